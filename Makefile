@@ -1,0 +1,40 @@
+# Amber-T2T build and test entry points
+
+VENV := build/venv
+PY := $(abspath $(VENV))/bin/python
+export PATH := $(abspath $(VENV))/bin:$(PATH)
+export TMPDIR ?= /tmp
+
+RTL_TOP := rtl/amb_t2t.f
+
+.PHONY: all setup lint test elab mutants model synth pnr clean
+
+all: lint elab test
+
+setup: $(VENV)/.stamp
+
+$(VENV)/.stamp: dv/requirements.txt
+	/usr/bin/python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q -r dv/requirements.txt
+	touch $@
+
+lint:
+	sh scripts/lint.sh $(RTL_TOP)
+
+elab:
+	sh scripts/elab.sh $(RTL_TOP)
+
+test: setup
+	$(PY) -m pytest -q -p no:cacheprovider dv/tests
+
+mutants: setup
+	$(PY) scripts/mutants.py run
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf build

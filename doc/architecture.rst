@@ -1,0 +1,349 @@
+Amber-T2T microarchitecture
+===========================
+
+Amber-T2T is one clock domain at 312.5 MHz. Receive words flow from the MAC through the
+parser, the field extractor, the scaler, instrument lookup and state, and the rule engine
+to commit control with no backpressure anywhere, one word or one event per cycle. Commit
+control queues orders, and the order builder and transmit MAC send them. The registers
+and table access reach every unit's RAMs through one host port per unit, where the
+datapath always has priority.
+
+.. code-block:: text
+
+    xgmii_rxd/rxc                                                   xgmii_txd/txc
+     ---> rx_mac --> hdr_parser --> field_extract --+--> price_scale --+          ^
+            |                                        |                  v          |
+            |                                        +--> instr_lookup -> instr_state
+            |                                                            |          |
+            |  verdict, in order behind each frame's data                rule_engine |
+            +------------------------------------------------------> commit_ctrl    |
+                                                                        v          |
+                                                 order_builder ---> tx_mac --------+
+    APB ---> regs --- table_access --- host port of every unit
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``amb_rx_mac``
+     - XGMII decode, preamble and SFD check, byte enables, CRC-32, abort, runt and
+       over-length flags, one verdict per frame
+   * - ``amb_hdr_parser``
+     - Ethernet, optional VLAN tag, IPv4 with header checksum, UDP, feed match against 64
+       entries in flops, sequence numbers, payload forwarding
+   * - ``amb_field_extract``
+     - message framing, type match, descriptor read, field capture, keys and message
+       records
+   * - ``amb_price_scale``
+     - price times the feed multiplier, saturating, in two stages
+   * - ``amb_instr_lookup``
+     - the two hashes, both key tables read in one cycle, 8-way compare
+   * - ``amb_instr_state``
+     - state read-modify-write with forwarding, speculative copies, verdicts
+   * - ``amb_rule_engine``
+     - rule read, three compares, fire select
+   * - ``amb_commit_ctrl``
+     - kill, token bucket, order queue, order IDs, commit policies
+   * - ``amb_order_builder``
+     - template read, patching, incremental checksums
+   * - ``amb_tx_mac``
+     - arbitration, preamble, padding, CRC-32 and FCS, poisoning, gap, XGMII encode
+   * - ``amb_table_access``
+     - staging registers, one table command at a time to the owning unit's host port
+   * - ``amb_regs``
+     - APB slave, control and status, counters, timestamps, bank swap
+   * - ``amb_ram_sp``, ``amb_sync``, ``amb_reset_sync``
+     - wrappers for single-port RAM, synchronizer and reset synchronizer
+
+Pipeline and latency budget
+---------------------------
+
+Cycle 0 is the cycle in which the deciding field's last byte is on ``xgmii_rxd``. In the
+common case the type byte is in an earlier word and both fields are captured live, with
+the instrument field two cycles ahead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Value path (deciding field)
+     - Lookup path (instrument field)
+   * - 0
+     - rxd registered
+     -
+   * - 1
+     - MAC decode
+     - captured, hash, key RAM address
+   * - 2
+     - parser stage, type match for a type byte in this word
+     - key compare, state and rule RAM address
+   * - 3
+     - field captured
+     - state row and rule registered
+   * - 4
+     - scale stage 1
+     -
+   * - 5
+     - scale stage 2
+     -
+   * - 6
+     - merge, forwarding
+     -
+   * - 7
+     - rule compares
+     -
+   * - 8
+     - fire select
+     -
+   * - 9
+     - commit
+     -
+   * - 10
+     - TX launch
+     -
+   * - 11
+     - /S/ in the txd register
+     -
+
+In the worst case the type byte is in the deciding field's last word and the instrument
+field ends before it. Both fields then come from the message history at cycle 4, the row
+is registered at 7, the merge is at 8 and /S/ leaves at 13, one cycle inside the target
+of 14. At the slow corner a 32-bit add takes 1.1 ns, a 16x16 multiply 1.5 ns and a RAM
+clock-to-output about 0.22 ns, so each stage holds one RAM access plus a compare or a
+hash, one three-operand 66-bit compare, or one partial-product multiply. A stage added
+later must come out of the one spare cycle.
+
+Unit interfaces
+---------------
+
+Every interface is a valid-qualified stream with no ready, except the order handshake
+between commit control and the order builder. Unless a group says otherwise, outputs are
+registered. Port names are those of ``rtl/amb_t2t.v``.
+
+Verdicts
+~~~~~~~~
+
+Every frame that starts with /S/ after reset gets exactly one verdict
+(``*_verdict_valid``, ``*_verdict_pass``, ``*_verdict_bank``). It travels through the
+parser, extractor, scaler, state and rule engine to commit control, behind every word,
+key, record and fire of its frame and ahead of anything of the next frame. A verdict never
+shares a cycle with a data word of the same stream. Frames that the MAC ignores (bad
+preamble, initialization not done) get a fail verdict with no data, so every /S/ that
+``rxm_frame_start`` counts is retired by exactly one ``cc_frame_retire``. Those two pulses
+carry the frame's bank and drive the per-bank count of frames in flight in ``amb_regs``.
+
+Receive MAC to parser (``rxm_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rxm_valid`` marks a frame data word. ``rxm_data`` is the frame word in XGMII lane order,
+``rxm_be`` its contiguous byte enables from lane 0, and ``rxm_offset`` the frame byte
+offset of lane 0 (a multiple of 4, 0 for the destination MAC). FCS bytes are forwarded as
+data, since they are known only at /T/. ``rxm_sof`` marks the first data word and carries
+``rxm_bank`` and ``rxm_ts``, the active bank and the cycle counter in the cycle that /S/
+was on the pins. The verdict follows the last data word. ``rxm_frame_start`` and
+``rxm_frame_bank`` pulse once per /S/ accepted in lane 0, in the cycle after it was on the
+pins.
+
+Parser to extractor (``hp_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``hp_match`` pulses once per accepted packet, after the header checksum has passed and the
+feed has matched, and no later than the cycle before the first payload word. It loads
+the frame context ``hp_ctx_*``: the feed index, bank, policy, timestamp, multiplier, key
+space, header length, length and type field layout, size adjustment, ``TYPE_VALID`` mask,
+and ``hp_ctx_plen``, the UDP payload length in bytes. The context holds until the next
+``hp_match``.
+
+``hp_valid`` marks a word with UDP payload. ``hp_data`` is the frame word unshifted, and
+``hp_be`` marks its payload bytes (contiguous). Payload always starts in lane 2, because
+the Ethernet, VLAN, IPv4 and UDP headers are all an even number of 16-bit words long,
+but the extractor does not rely on it. ``hp_sop`` marks the first payload word and
+``hp_eop`` the last. When the frame ends before the payload does, the parser ends the
+stream with ``hp_eop`` and ``hp_cut`` on a word that may have no byte enables, and then
+passes a fail verdict. Payload words leave the parser the cycle after the MAC word that
+carries them.
+
+Extractor to lookup (``fx_key_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fx_key_valid`` pulses in the capture cycle of a message's instrument field, with the
+64-bit value, the key space and the frame's bank. These outputs come straight from the
+capture multiplexer and are not registered, because lookup hashes them in the same cycle
+to address its key RAMs. ``fx_key_msg`` is the message number, a 4-bit count of keyed
+and unkeyed records per extractor.
+
+Extractor to scaler (``fx_rec_*``) and scaler to state (``ps_rec_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fx_rec_valid`` pulses once per message that got past its type match and field checks,
+in the cycle after its deciding field is captured. ``fx_rec_kind`` is ``AMB_REC_NORMAL``
+for a message with a key, ``AMB_REC_NOKEY`` for a message with no instrument field and
+``AMB_REC_ABANDON`` for a message cut short after its key went out. Every key is followed
+by exactly one ``NORMAL`` or ``ABANDON`` record with the same message number. Prices are
+the raw signed 64-bit values, quantities are already saturated to 32 bits, side fields
+are already resolved into bid or ask, and ``fx_rec_present`` has one bit per value. The
+record carries the frame context that later units need: feed, multiplier, bank, policy
+and timestamp.
+
+The scaler delays records and verdicts by exactly two cycles, replacing each price with
+its scaled value.
+
+Lookup to state and rules (``lk_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lk_valid`` pulses in the compare cycle, one cycle after ``fx_key_valid``, with
+``lk_hit``, ``lk_index`` and ``lk_bank``. These come from the compare logic without a
+register, and instrument state and the rule engine use them directly as their RAM read
+addresses in that cycle. A datapath read at ``lk_index`` therefore always wins its RAM port.
+Lookup counts a miss in ``lk_ev_no_instr``.
+
+State to rule engine (``st_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``st_valid`` pulses once per ``NORMAL`` or ``ABANDON`` record, in its merge order, after
+the merge. ``st_hit`` says the lookup found the key, and ``st_eval`` says the message is
+to be evaluated (``NORMAL``, hit and ``EVALUATE``). The bid and ask values are the
+instrument's state after the merge. The rule engine pushes the rule it reads on every
+``lk_valid`` with ``lk_hit`` and pops one on every ``st_valid`` with ``st_hit``, so the
+two stay paired by order. Records of kind ``NOKEY`` end in instrument state.
+
+Rule engine to commit (``re_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``re_fire_valid`` pulses once per fire, with the side, template index, bank, price,
+quantity, policy and receive timestamp.
+
+Commit to order builder and transmit MAC (``cc_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``cc_ord_valid`` and ``ob_ord_ready`` hand over the head order. The builder raises ready
+only when it can start the order at once. ``cc_inflight_known`` and ``cc_inflight_pass``
+give the verdict of the frame of the order in transmission, from its handover until
+``tx_ord_done``. ``cc_bank_busy`` has a bit per bank that is set while an order of that
+bank is queued or in transmission.
+
+Order builder to transmit MAC (``ob_*``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The builder raises ``ob_start_req`` when it holds an order. The MAC answers with
+``tx_ob_start`` at a frame boundary once the gap is met, sends /S/ in the next cycle and
+takes the builder's stream of ``ob_valid`` words, one per cycle with no stalls, up to
+``ob_last``. ``ob_be`` marks the bytes of the last word. The MAC adds padding to 60
+bytes, the verdict padding and the FCS.
+
+Host ports
+~~~~~~~~~~
+
+``amb_table_access`` drives one command at a time with ``ta_we``, ``ta_table``, ``ta_bank``,
+``ta_index`` and ``ta_wdata`` (512 bits) and raises the owning unit's ``ta_*_req``. The
+request holds until the unit's one-cycle ``*_ta_ack``, which carries read data on
+``*_ta_rdata``. Each unit serves its host port only in cycles that its datapath leaves
+free. Table ownership is: parser ``FEED`` and ``SEQ``, extractor ``TYPES`` and ``DESC``,
+lookup ``KEY0`` and ``KEY1``, state ``STATE``, rule engine ``RULE``, order builder
+``TMPL`` and ``TMPL_META``, and transmit MAC ``HOST_TX``.
+
+RAMs
+----
+
+Every RAM is an ``amb_ram_sp`` with one port and no write mask, so every write is a
+whole row. Arrays over 4,096 bits map to ASAP7 fakeram macros in synthesis, and smaller
+ones stay as flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RAM
+     - Rows x bits
+   * - extractor
+     - type codes, one row per feed
+     - 64 x 512
+   * - extractor
+     - descriptors
+     - 2,048 x 177
+   * - lookup
+     - key slots, one RAM per table and way
+     - 8 of 1,024 x 85
+   * - state
+     - instrument state, two copies per row
+     - 4,096 x 582
+   * - rule engine
+     - rules, one RAM per bank
+     - 2 of 4,096 x 275
+   * - order builder
+     - templates and metadata, per bank
+     - 2 of 8,192 x 32, 2 of 256 x 149
+   * - transmit MAC
+     - host transmit buffer
+     - 512 x 32
+
+Feed entries and sequence state are flops in the parser.
+
+Type matching
+-------------
+
+The plan's 8-bit type map could not tell apart some sets of two-byte type codes (for
+example 0x0000 and the sixteen codes with a single bit set), so it was replaced. The
+extractor reads the feed's row of 32 type codes when the feed matches and holds it for the
+frame. The message's type value is compared with all 32 codes in parallel in the cycle
+that the type map read would have taken, and the lowest valid match is the descriptor
+index. The descriptor read follows in the next cycle as before.
+
+Instrument state
+----------------
+
+A state row holds two copies of the instrument's values. Two flop vectors of 4,096 bits,
+``committed`` and ``dirty``, say which copy is committed and whether the other holds an
+update of the frame now arriving. A message merges into the speculative copy if its
+instrument is dirty and into a copy of the committed values otherwise, writes the whole
+row back with the result in the non-committed copy, and sets ``dirty``. A pass verdict
+flips ``committed`` for every dirty instrument and a fail verdict leaves it, and both
+clear ``dirty``. Both happen in the merge stage, in order behind the frame's last merge.
+
+The copy is selected at the merge with the current ``committed`` and ``dirty`` bits,
+never with a selection made when the row was read or forwarded. A row that sits in a
+forwarding source after a fail verdict therefore yields its committed copy, and a host
+read never sees a failed frame's update.
+
+Rows are fetched when the lookup hits and can wait a long time for their record, up to a
+512-byte message. Every fetched row that waits is compared with every merge write and
+every host write, and is replaced on a match. The merge itself takes its row from the
+youngest source: the previous merge, then the waiting row. A row read from the RAM is
+also checked against the write buffer as it arrives, because a write still in the buffer
+is younger than the RAM. Reads have priority at the RAM port, and writes wait in a short
+write buffer that drains into free cycles.
+
+Host reads and writes of state enter the pipeline as pseudo-messages, so they are ordered
+against messages where they enter. A host write sets both copies and leaves ``dirty`` as
+it is.
+
+Sequence state
+--------------
+
+The parser holds each packet's sequence number until its frame's verdict and updates the
+feed's sequence state only on a pass. A failed frame then leaves no trace in the sequence
+state, so a packet lost to a bad FCS shows up as a gap at the next good packet.
+
+Flow control and queues
+-----------------------
+
+Receive has no backpressure, so every queue between units is sized from the rate bounds
+and carries an overflow assertion. A message is at least 8 bytes, so at most one starts
+in any word and they average at most one every two cycles. Each message needs one key
+read, one rule read, one state read and one state write, so the state RAM is exactly full
+for back-to-back 8-byte messages and has free cycles in every frame gap. The order queue
+of 8 is the only place where work is dropped for capacity.
+
+Table commands
+--------------
+
+``amb_table_access`` holds the 512-bit staging vector, the index and the command. A
+command checks the table, index and bank at once and ends with an error in two cycles when
+one is wrong. Otherwise it raises the owning unit's request and waits for its ack. While
+``BUSY`` is set, APB writes to the staging words, index and command are refused, so a
+command that waits for a RAM port always writes the entry that was staged when it was
+issued.

@@ -1,0 +1,62 @@
+"""Build and run cocotb tests on Verilator with random initial state and assertions on."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+SVA = ROOT / "dv" / "sva"
+BUILD = ROOT / "build" / "sim"
+
+VERILATOR_BUILD_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-DECLFILENAME",
+    "-Wno-UNUSEDSIGNAL",
+    "-Wno-UNUSEDPARAM",
+    "--timescale", "1ns/1ps",
+    "-O2",
+]
+
+
+def read_filelist(name):
+    """Return the source paths listed in rtl/<name>.f, relative to the repository."""
+    paths = []
+    for line in (RTL / f"{name}.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith(("+", "-")):
+            paths.append(ROOT / line)
+    return paths
+
+
+def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
+        seed=1, checkers=(), build_args=(), test_dir=None):
+    """Build once per name into build/sim/<name> and run the cocotb module there."""
+    runner = get_runner("verilator")
+    build_dir = BUILD / name
+    srcs = [str(s) for s in sources] + [str(SVA / c) for c in checkers]
+    runner.build(
+        sources=srcs,
+        hdl_toplevel=toplevel,
+        build_dir=str(build_dir),
+        includes=[str(RTL / "include"), str(SVA)],
+        parameters=parameters or {},
+        build_args=VERILATOR_BUILD_ARGS + list(build_args),
+        always=False,
+        waves=False,
+    )
+    results = runner.test(
+        hdl_toplevel=toplevel,
+        test_module=test_module,
+        test_dir=str(test_dir) if test_dir else None,
+        build_dir=str(build_dir),
+        testcase=testcase,
+        seed=seed,
+        test_args=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), os.environ.get("PYTHONPATH", "")])},
+    )
+    return results

@@ -1,0 +1,18 @@
+#!/bin/sh
+# Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets.
+set -eu
+list="$1"
+srcs=$(sed -e 's://.*::' "$list" | grep -v '^ *$')
+top=$(basename "$list" .f)
+mkdir -p build/elab
+log=build/elab/$top.log
+yosys -q -l "$log" -p "
+  read_slang -I rtl/include --top $top $srcs
+  hierarchy -check -top $top
+  proc
+  flatten
+  opt_clean
+  check -assert -noinit
+  select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+" || { echo "elab: FAILED, see $log"; exit 1; }
+echo "elab: $top clean"
