@@ -855,6 +855,9 @@ their least significant bit at the lowest bit position.
 A feed entry written during a frame is used from the next frame.
 
 ``TYPES``: bits ``16d+15:16d`` hold the type code of descriptor d, for d from 0 to 31.
+The codes are read once per frame when the feed matches, so a ``TYPES`` entry written
+during a frame is used from the next frame. A ``DESC`` entry is used from the next message
+whose descriptor is read after the write.
 
 ``DESC``:
 
