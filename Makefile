@@ -28,7 +28,7 @@ test: setup
 	$(PY) -m pytest -q -p no:cacheprovider dv/tests
 
 mutants: setup
-	$(PY) scripts/mutants.py run
+	$(PY) scripts/mutants.py run $(MUTANT_ARGS)
 
 synth:
 	$(MAKE) -C syn synth

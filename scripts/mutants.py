@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Draw, apply and run one-line RTL mutants. The mutants are deliberate test bugs."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import random
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+
+# Fixed operator list, tried in this order from a seeded start
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    ("~", ""),
+    ("!", ""),
+    (" & ", " | "),
+    (" | ", " & "),
+    (" ^ ", " | "),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\bif\b|\bcase\b|valid|ready|state|_req\b|_ack\b|busy|pending|start|done|"
+    r"full|empty|kill|verdict|pass|hit|_en\b|_we\b")
+
+SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|"
+                  r"integer|genvar|end|begin|else\s*$)")
+
+
+def unit_files():
+    """Unit name to its RTL files (a unit's sub-modules share its prefix)."""
+    units = {}
+    for path in sorted((ROOT / "rtl").glob("amb_*.v")):
+        name = path.stem[len("amb_"):]
+        if name == "t2t":
+            continue
+        units.setdefault(name, []).append(path)
+    return units
+
+
+def candidates(path):
+    """Lines of logic with at least one operator from the list."""
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text.split("//")[0]
+        if not code.strip() or SKIP.match(code):
+            continue
+        if "<=" not in code and "assign" not in code and "if" not in code and "?" not in code:
+            continue
+        ops = [(old, new) for old, new in OPERATORS if old in code.replace("<=", "  ")]
+        if ops:
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append((number, text, kind, ops))
+    return rows
+
+
+def seeded_shuf(items, count, seed):
+    """Pick count items with coreutils shuf and a random source made from the seed."""
+    WORK.mkdir(parents=True, exist_ok=True)
+    source = WORK / f"random_source_{seed}"
+    rng = random.Random(seed)
+    source.write_bytes(bytes(rng.getrandbits(8) for _ in range(1 << 16)))
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                         input="\n".join(items) + "\n", capture_output=True, text=True,
+                         check=True)
+    return [line for line in out.stdout.splitlines() if line]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
+        handle.write("# design and run against the test named in its row. Never applied to rtl/.\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow(row)
+
+
+def draw(args):
+    """Add new rows, half control and half data, spread across the units."""
+    rows = read_table()
+    taken = {(r["file"], r["line"]) for r in rows}
+    units = unit_files()
+    pool = {"control": [], "data": []}
+    for unit, paths in units.items():
+        for path in paths:
+            rel = str(path.relative_to(ROOT))
+            for number, text, kind, ops in candidates(path):
+                if (rel, str(number)) not in taken:
+                    pool[kind].append(f"{unit}\t{rel}\t{number}")
+    rng = random.Random(args.seed)
+    next_id = max([int(r["id"][1:]) for r in rows] or [0]) + 1
+    tests = dict(item.split("=", 1) for item in args.test)
+    for kind in ("control", "data"):
+        picks = seeded_shuf(sorted(pool[kind]), args.count // 2, args.seed + len(kind))
+        for pick in picks:
+            unit, rel, number = pick.split("\t")
+            text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
+            ops = [op for n, t, k, op in candidates(ROOT / rel) if n == int(number)][0]
+            old, new = ops[rng.randrange(len(ops))]
+            code = text.split("//")[0]
+            position = code.replace("<=", "  ").find(old)
+            mutated = text[:position] + new + text[position + len(old):]
+            rows.append({
+                "id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": number,
+                "kind": kind, "old": text.strip(), "new": mutated.strip(),
+                "test": tests.get(unit, tests.get("*", "")), "ci": "no",
+            })
+            next_id += 1
+    write_table(rows)
+    print(f"table now has {len(rows)} rows")
+
+
+def apply_mutant(row, dest):
+    """Copy the project into dest and apply one row. Returns False if the line is gone."""
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    for item in ("rtl", "dv", "scripts", "Makefile"):
+        src = ROOT / item
+        if src.is_dir():
+            shutil.copytree(src, dest / item, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(src, dest / item)
+    target = dest / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def run_one(row, timeout):
+    dest = WORK / row["id"]
+    if not apply_mutant(row, dest):
+        return row["id"], "line-gone", ""
+    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
+    try:
+        proc = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout", ""
+    output = proc.stdout + proc.stderr
+    if proc.returncode == 0:
+        return row["id"], "survived", ""
+    if "Exiting due to" in output:
+        return row["id"], "no-build", ""
+    return row["id"], "killed", ""
+
+
+def run(args):
+    rows = [r for r in read_table() if not args.ci or r["ci"] == "yes"]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
+    if not rows:
+        print("mutants: no rows selected")
+        return 1
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            ident, outcome, _ = future.result()
+            results[ident] = outcome
+            print(f"{ident} {outcome}", flush=True)
+    killed = sum(1 for v in results.values() if v == "killed")
+    bad = {k: v for k, v in results.items() if v != "killed"}
+    print(f"mutants: {killed} killed, {len(bad)} not killed")
+    for ident, outcome in sorted(bad.items()):
+        print(f"  {ident}: {outcome}")
+    return 0 if not bad else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=2026)
+    draw_parser.add_argument("--test", action="append", default=[],
+                             help="unit=pytest node, or *=node as the default")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--ci", action="store_true", help="only rows marked for CI")
+    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
