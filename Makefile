@@ -25,7 +25,8 @@ elab:
 	sh scripts/elab.sh $(RTL_TOP)
 
 test: setup
-	$(PY) -m pytest -q -p no:cacheprovider dv/tests
+	$(PY) -m pytest -q -p no:cacheprovider -rxX --junitxml=build/test-results.xml dv/tests
+	$(PY) scripts/summary.py build/test-results.xml
 
 mutants: setup
 	$(PY) scripts/mutants.py run $(MUTANT_ARGS)
