@@ -378,7 +378,11 @@ module amb_t2t #(
   );
 
   // Table access
-  amb_table_access u_table_access (
+  amb_table_access #(
+      .FEED_AW (FEED_AW),
+      .INSTR_AW(INSTR_AW),
+      .TMPL_AW (TMPL_AW)
+  ) u_table_access (
       .clk(clk),
       .rst_n(rst_n_sync),
       .init_done(init_done),
