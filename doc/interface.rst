@@ -120,7 +120,8 @@ tables, instrument state and rules in parallel, one row per cycle. This takes 4,
 cycles at the shipped sizes. Until it is done, ``STATUS.INIT_DONE`` reads 0, a table
 command stays busy and runs once initialization ends, and every received frame is
 dropped and counted in ``RX_INIT_DROP``. A frame whose /S/ arrived before ``INIT_DONE``
-rose is dropped whole, and reception starts at the next /S/.
+rose is dropped whole, and reception starts at the next /S/. Such a frame counts in no
+other counter, not even ``RX_FRAMES``.
 
 After initialization every instrument state row reads as zero with no valid bits, every
 key slot is empty and every rule in both banks has its buy, sell and spread enables clear.
@@ -268,7 +269,7 @@ Notes on individual registers:
   and the held low half. The same low-first rule holds for ``CYCLE``, ``LAST_RX_TS`` and
   ``LAST_TX_TS``.
 - A write to ``RATE_REFILL`` or ``RATE_BURST`` fills the token bucket to ``RATE_BURST``
-  and restarts the refill count.
+  and restarts the refill count. Reset also leaves the bucket full.
 - ``BANK_SWAP`` is refused with ``pslverr`` while ``TBL_STATUS.BUSY`` or
   ``STATUS.SWAP_PENDING`` is set.
 - A write of ``HOST_TX_CTRL`` with ``SEND`` set is refused with ``pslverr`` while
@@ -431,7 +432,10 @@ IPv4 options are skipped. The destination MAC address and the UDP checksum are n
 checked. A packet that fails one of these checks is ignored. Otherwise it counts in
 ``RX_PACKETS`` and its UDP payload, bounded by the UDP length, is processed. A frame that
 ends before the end of its UDP payload fails and counts in ``RX_TRUNCATED``. Here the
-frame's end is the byte before its four FCS bytes.
+frame's end is the byte before its four FCS bytes. For an aborted or oversized frame,
+the last four bytes that the MAC forwarded (up to the abort, or up to byte ``MAX_FRAME``)
+are taken as the FCS. A frame that ends inside its IPv4 or UDP header counts in none of
+the header counters, except ``RX_NOT_UDP`` for an EtherType that is not IPv4.
 
 The feed entry, the rule and template bank, and the receive timestamp are taken once per
 frame. The bank is the active bank in the cycle that the frame's /S/ is on ``xgmii_rxd``.
@@ -462,7 +466,10 @@ signed ``LEN_ADJUST``. The size is bad when it is under 8, over 512, or when the
 would run past the end of the UDP payload. Any bytes after the last message that do not
 form a complete message, including a payload shorter than ``HDR_LEN``, also count as a bad
 size. A bad size counts one ``MSG_MALFORMED`` and the rest of the packet is skipped.
-Every message with a good size counts in ``MSG_COUNT``.
+Every message with a good size counts in ``MSG_COUNT``. When the frame ends inside the
+payload, the extractor sees every payload byte that arrived, FCS bytes included, so a
+message is framed and counted only if its length field arrived, and its type is matched
+only if its type field arrived.
 
 The type value (zero-extended to 16 bits) is compared with the 32 codes in the feed's
 ``TYPES`` entry whose ``TYPE_VALID`` bit is set, and the lowest matching descriptor is
@@ -726,7 +733,9 @@ been written or read. ``ERR`` then gives the outcome:
      - refused: a write to the active bank, to the old bank while a swap is pending, to a
        read-only table, or to ``HOST_TX`` while a host frame is being sent
 
-A refused or failed command changes nothing and ends within two cycles. A command waits
+When more than one error applies, the lowest ``ERR`` code other than 0 is reported. A
+read replaces all sixteen staging words, with zeros above the entry. A refused or
+failed command changes nothing and ends within two cycles. A command waits
 while initialization runs and while the datapath holds the table's RAM, which is at most
 the rest of the current frame and its gap. A written entry is used by the datapath from
 the first use that starts after ``BUSY`` clears. ``BANK`` selects the bank of the
