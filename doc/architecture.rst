@@ -229,11 +229,19 @@ bank is queued or in transmission.
 Order builder to transmit MAC (``ob_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The builder raises ``ob_start_req`` when it holds an order. The MAC answers with
-``tx_ob_start`` at a frame boundary once the gap is met, sends /S/ in the next cycle and
+The MAC raises ``tx_ob_ready`` while it is idle with the gap met, and the builder raises
+``ob_ord_ready`` only then, so an order is started in the cycle of its handover.
+``ob_start`` is that handover, and it wins over a host frame that waits in the same cycle.
+The MAC puts /S/ in its output register at once, and two cycles after the handover it
 takes the builder's stream of ``ob_valid`` words, one per cycle with no stalls, up to
-``ob_last``. ``ob_be`` marks the bytes of the last word. The MAC adds padding to 60
-bytes, the verdict padding and the FCS.
+``ob_last``. ``ob_be`` marks the bytes of the last word. ``ob_ts`` holds the order's
+receive timestamp from the cycle after the handover. The MAC adds padding to 60 bytes,
+the verdict padding and the FCS.
+
+The builder reads the metadata and template word 0 in the handover cycle and registers
+each patched word, so word 0 is patched straight from the RAM outputs. The sums of the
+patched bytes take three more cycles and are ready from template word 3, which is well
+ahead of the checksums of any IPv4 frame (bytes 24 and 40 without a VLAN tag).
 
 Host ports
 ~~~~~~~~~~
@@ -276,7 +284,7 @@ ones stay as flops.
      - 2 of 4,096 x 275
    * - order builder
      - templates and metadata, per bank
-     - 2 of 8,192 x 32, 2 of 256 x 149
+     - 2 of 8,192 x 32, 2 of 256 x 74
    * - transmit MAC
      - host transmit buffer
      - 512 x 32

@@ -920,7 +920,9 @@ replaces the state, and the new value stands whatever the verdict of a frame in 
 three patch descriptors for ``PRICE`` at bit 64, ``QTY`` at bit 96 and ``OID`` at bit
 128. Each patch descriptor has its byte ``OFFSET`` in bits 7:0, ``WIDTH`` minus 1 in bits
 10:8, ``LE`` in bit 11 and ``EN`` in bit 12. Checksum offsets give the first byte of the
-16-bit field, which is sent big-endian.
+16-bit field, which is sent big-endian. An enabled checksum must be at an even offset of
+at least 12, as every IPv4 and UDP checksum is. A ``LEN`` of 0 is sent as 1 byte and a
+``LEN`` above 128 as 128 bytes.
 
 ``SEQ``: bits 63:0 ``EXPECTED`` and bit 64 ``VALID``, the feed's sequence state.
 

@@ -278,8 +278,8 @@ module amb_t2t #(
   wire cc_ev_poisoned;
 
   // Order builder to transmit MAC
-  wire ob_start_req;
-  wire tx_ob_start;
+  wire ob_start;
+  wire tx_ob_ready;
   wire ob_valid;
   wire [AMB_DATA_W-1:0] ob_data;
   wire [AMB_BE_W-1:0] ob_be;
@@ -825,8 +825,8 @@ module amb_t2t #(
       .cc_ord_qty(cc_ord_qty),
       .cc_ord_oid(cc_ord_oid),
       .cc_ord_ts(cc_ord_ts),
-      .ob_start_req(ob_start_req),
-      .tx_ob_start(tx_ob_start),
+      .ob_start(ob_start),
+      .tx_ob_ready(tx_ob_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
@@ -848,8 +848,8 @@ module amb_t2t #(
       .rst_n(rst_n_sync),
       .xgmii_txd(xgmii_txd),
       .xgmii_txc(xgmii_txc),
-      .ob_start_req(ob_start_req),
-      .tx_ob_start(tx_ob_start),
+      .ob_start(ob_start),
+      .tx_ob_ready(tx_ob_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
