@@ -1,0 +1,56 @@
+"""Top-level tests of amb_t2t on Verilator, one build shared by every test."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(HERE))
+
+from tb.runner import read_filelist, run  # noqa: E402
+
+CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
+
+
+def _run(module, testcase, seed):
+    run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"), test_module=module,
+        testcase=testcase, seed=seed, checkers=CHECKERS)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("smoke", 11),
+    ("random_traffic", 202),
+    ("failed_frames", 31),
+    ("same_instrument", 41),
+    ("cut_messages", 51),
+    ("host_state_race", 61),
+    ("multipliers", 71),
+    ("max_frame_cap", 81),
+])
+def test_functional(testcase, seed):
+    _run("tb_top", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("latency", 91),
+    ("throughput_min_frames", 92),
+    ("throughput_max_frames", 93),
+])
+def test_performance(testcase, seed):
+    _run("tb_top_perf", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("reset_mid_traffic", 101),
+    ("busy_refusals", 103),
+    ("review_forwarding", 104),
+    ("review_failed_read", 105),
+    ("review_seq_gap", 106),
+    ("bank_swap_race", 107),
+    ("kill_switch", 108),
+])
+def test_control(testcase, seed):
+    _run("tb_top_control", testcase, seed)
