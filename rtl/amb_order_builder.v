@@ -260,8 +260,8 @@ module amb_order_builder #(
   always @(posedge clk) begin
     if (ob_start) begin
       ob_price_q <= cc_ord_price;
-      ob_qty_q <= {32'd0, cc_ord_qty};
-      ob_oid_q <= cc_ord_oid;
+      ob_qty_q   <= {32'd0, cc_ord_qty};
+      ob_oid_q   <= cc_ord_oid;
     end
   end
 
@@ -274,7 +274,7 @@ module amb_order_builder #(
   end
 
   // Metadata, straight from the RAM for word 0 and held after that
-  reg [META_W-1:0] ob_meta_q;
+  reg  [META_W-1:0] ob_meta_q;
   wire [META_W-1:0] ob_meta_ram = ob_meta_rdata[ob_bank_q];
   wire [META_W-1:0] ob_meta_s1 = ob_first_s1 ? ob_meta_ram : ob_meta_q;
 
@@ -359,8 +359,8 @@ module amb_order_builder #(
       assign ob_psum_c1[sum_idx] = ob_odd_c1[sum_idx] ? csum_swap(folded) : folded;
 
       always @(posedge clk) begin
-        ob_seq_c1[sum_idx] <= ob_patch_en[sum_idx] ? ob_patch_seq[sum_idx] : 64'd0;
-        ob_odd_c1[sum_idx] <= ob_patch_off[sum_idx][0];
+        ob_seq_c1[sum_idx]  <= ob_patch_en[sum_idx] ? ob_patch_seq[sum_idx] : 64'd0;
+        ob_odd_c1[sum_idx]  <= ob_patch_off[sum_idx][0];
         ob_psum_c2[sum_idx] <= ob_psum_c1[sum_idx];
       end
     end
@@ -369,8 +369,9 @@ module amb_order_builder #(
   wire [17:0] ob_sum3_c2 = {2'd0, ob_psum_c2[0]} + {2'd0, ob_psum_c2[1]} + {2'd0, ob_psum_c2[2]};
 
   always @(posedge clk) begin
-    ob_ip_p_c1 <= !ob_patch_en[P_IPID] ? 16'd0 :
-        ob_patch_off[P_IPID][0] ? csum_swap(ob_oid_q[15:0]) : ob_oid_q[15:0];
+    ob_ip_p_c1 <= !ob_patch_en[P_IPID] ? 16'd0 : ob_patch_off[P_IPID][0] ? csum_swap(
+        ob_oid_q[15:0]
+    ) : ob_oid_q[15:0];
     ob_udp_p_c3 <= csum_fold18(ob_sum3_c2);
     ob_ip_p_c3 <= ob_ip_p_c1;
   end

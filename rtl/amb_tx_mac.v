@@ -23,9 +23,9 @@ module amb_tx_mac (
     input wire ob_last,
     input wire [63:0] ob_ts,
 
-    input wire cc_inflight_known,
-    input wire cc_inflight_pass,
-    output reg tx_ord_done,
+    input  wire cc_inflight_known,
+    input  wire cc_inflight_pass,
+    output reg  tx_ord_done,
 
     input wire rg_htx_send,
     // A length of 2,048 is held as 0 and still ends on the last buffer word
@@ -170,7 +170,7 @@ module amb_tx_mac (
       ST_IDLE: begin
         if (tx_start_order || tx_start_host) tx_state_next = ST_PRE;
       end
-      ST_PRE: tx_state_next = ST_DATA;
+      ST_PRE:  tx_state_next = ST_DATA;
       ST_DATA: begin
         if (tx_src_last) begin
           if (tx_content_end < MIN_DATA) begin
@@ -217,12 +217,12 @@ module amb_tx_mac (
 
   // A poisoned frame carries the CRC register itself, the complement of the good FCS
   wire [31:0] tx_fcs = tx_end_poison ? tx_crc_end : ~tx_crc_end;
-  wire [1:0] tx_end_rest = 2'd3 - tx_end_n;
+  wire [ 1:0] tx_end_rest = 2'd3 - tx_end_n;
   wire [31:0] tx_fcs_placed = tx_fcs << (8 * tx_end_n);
 
   // Tail word: rest of the FCS, then /T/ and idles
-  reg [31:0] tx_tail_data;
-  reg [3:0] tx_tail_ctl;
+  reg  [31:0] tx_tail_data;
+  reg  [ 3:0] tx_tail_ctl;
 
   always @* begin
     for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
@@ -276,7 +276,7 @@ module amb_tx_mac (
       xgmii_txc <= 4'b1111;
       tx_state <= ST_IDLE;
       tx_order <= 1'b0;
-      tx_gap <= 2'd0;
+      tx_gap <= 2'd3;
       tx_fb <= {AMB_FOFF_W{1'b0}};
       tx_tail_n <= 2'd0;
       tx_tail_poison <= 1'b0;
@@ -333,14 +333,14 @@ module amb_tx_mac (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_htx_pend <= 1'b0;
-      tx_htx_busy <= 1'b0;
+      tx_htx_pend  <= 1'b0;
+      tx_htx_busy  <= 1'b0;
       tx_htx_len_q <= {(AMB_HTX_LEN_W - 1) {1'b0}};
-      tx_htx_word <= {AMB_HTX_AW{1'b0}};
+      tx_htx_word  <= {AMB_HTX_AW{1'b0}};
     end else begin
       if (rg_htx_send && !tx_htx_busy) begin
-        tx_htx_pend <= 1'b1;
-        tx_htx_busy <= 1'b1;
+        tx_htx_pend  <= 1'b1;
+        tx_htx_busy  <= 1'b1;
         tx_htx_len_q <= rg_htx_len[AMB_HTX_LEN_W-2:0];
       end
       if (tx_start_host) tx_htx_pend <= 1'b0;

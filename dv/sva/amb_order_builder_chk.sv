@@ -60,7 +60,7 @@ module amb_order_builder_chk (
   assert property (@(posedge clk) disable iff (!rst_n) ob_valid |-> streaming)
   else $error("word outside an order");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ob_valid |-> words < MAX_WORDS)
+  assert property (@(posedge clk) disable iff (!rst_n) ob_valid |-> int'(words) < MAX_WORDS)
   else $error("order longer than a template");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,11 +76,11 @@ module amb_order_builder_chk (
 
   // Template metadata the builder can honour
   assert property (@(posedge clk) disable iff (!rst_n)
-      ob_first_s1 && ob_ipcsum_en |-> ob_ipcsum_off >= MIN_CSUM_OFFSET && !ob_ipcsum_off[0])
+      ob_first_s1 && ob_ipcsum_en |-> int'(ob_ipcsum_off) >= MIN_CSUM_OFFSET && !ob_ipcsum_off[0])
   else $error("IPv4 checksum offset %0d is odd or too early", ob_ipcsum_off);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ob_first_s1 && ob_udpcsum_en |-> ob_udpcsum_off >= MIN_CSUM_OFFSET && !ob_udpcsum_off[0])
+      ob_first_s1 && ob_udpcsum_en |-> int'(ob_udpcsum_off) >= MIN_CSUM_OFFSET && !ob_udpcsum_off[0])
   else $error("UDP checksum offset %0d is odd or too early", ob_udpcsum_off);
 
 endmodule

@@ -99,15 +99,15 @@ module amb_tx_mac_chk (
     else $error("/S/ outside lane 0");
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) start_word |-> gap_bytes >= MIN_GAP)
+  assert property (@(posedge clk) disable iff (!rst_n) start_word |-> int'(gap_bytes) >= MIN_GAP)
   else $error("inter-frame gap of %0d bytes", gap_bytes);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_frame && !in_preamble && !start_word && has_term |-> frame_bytes_end >= MIN_FRAME)
+      in_frame && !in_preamble && !start_word && has_term |-> int'(frame_bytes_end) >= MIN_FRAME)
   else $error("frame of %0d bytes is a runt", frame_bytes_end);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_frame && !in_preamble && frame_order |-> frame_bytes_end <= ORDER_CAP)
+      in_frame && !in_preamble && frame_order |-> int'(frame_bytes_end) <= ORDER_CAP)
   else $error("order frame passes %0d bytes", ORDER_CAP);
 
   assert property (@(posedge clk) disable iff (!rst_n)
