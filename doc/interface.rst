@@ -273,7 +273,8 @@ Notes on individual registers:
 - ``BANK_SWAP`` is refused with ``pslverr`` while ``TBL_STATUS.BUSY`` or
   ``STATUS.SWAP_PENDING`` is set.
 - A write of ``HOST_TX_CTRL`` with ``SEND`` set is refused with ``pslverr`` while
-  ``STATUS.HOST_TX_BUSY`` is set, or when ``LEN`` is 0 or above 2,048.
+  ``STATUS.HOST_TX_BUSY`` is set, or when ``LEN`` is 0 or above 2,048. A refused write
+  leaves ``LEN`` unchanged.
 - While ``TBL_STATUS.BUSY`` is set, writes to ``TBL_CMD``, ``TBL_INDEX`` and every
   ``TBL_DATA`` word are refused with ``pslverr`` and leave the register unchanged.
 - Reads of write-only registers return zero without error.
@@ -733,7 +734,8 @@ been written or read. ``ERR`` then gives the outcome:
      - refused: a write to the active bank, to the old bank while a swap is pending, to a
        read-only table, or to ``HOST_TX`` while a host frame is being sent
 
-When more than one error applies, the lowest ``ERR`` code other than 0 is reported. A
+When more than one error applies, the lowest ``ERR`` code other than 0 is reported.
+``ERR`` reads 0 from the ``TBL_CMD`` write until the command ends. A
 read replaces all sixteen staging words, with zeros above the entry. A refused or
 failed command changes nothing and ends within two cycles. A command waits
 while initialization runs and while the datapath holds the table's RAM, which is at most
