@@ -85,7 +85,6 @@ module amb_commit_ctrl #(
   // Token bucket
   reg [TOKEN_W-1:0] cc_tokens;
   reg [AMB_RATE_W-1:0] cc_refill_count;
-  reg cc_rate_load_s1;
 
   // Fire checks
   wire cc_rate_on = (rg_rate_refill != {AMB_RATE_W{1'b0}});
@@ -230,8 +229,7 @@ module amb_commit_ctrl #(
     end
   endgenerate
 
-  // Token bucket. A register write may change the burst size in the same cycle as its load
-  // pulse, so the fill is applied one cycle later to pick up the new value.
+  // Token bucket, the load pulse comes with the new register values in place
   wire [AMB_RATE_W:0] cc_refill_count_inc = {1'b0, cc_refill_count} + 1'b1;
   wire cc_refill_tick = cc_rate_on && (cc_refill_count_inc >= {1'b0, rg_rate_refill});
   wire [TOKEN_W-1:0] cc_tokens_sum = cc_tokens + {{(TOKEN_W - 1) {1'b0}}, cc_refill_tick} -
@@ -240,12 +238,10 @@ module amb_commit_ctrl #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cc_rate_load_s1 <= 1'b0;
       cc_tokens <= {1'b0, AMB_RATE_BURST_RESET};
       cc_refill_count <= {AMB_RATE_W{1'b0}};
     end else begin
-      cc_rate_load_s1 <= rg_rate_load;
-      if (cc_rate_load_s1) begin
+      if (rg_rate_load) begin
         cc_tokens <= cc_burst;
         cc_refill_count <= {AMB_RATE_W{1'b0}};
       end else begin

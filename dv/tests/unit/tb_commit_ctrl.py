@@ -22,7 +22,6 @@ class Model:
         self.inflight = None
         self.tokens = BURST_RESET
         self.refill_count = 0
-        self.load_pending = False
         self.next_oid = 0
         self.events = self.no_events()
 
@@ -125,7 +124,7 @@ class Model:
             self.queue.append(push)
 
         take = push is not None and rate_on
-        if self.load_pending:
+        if i["rate_load"]:
             self.tokens = i["burst"]
             self.refill_count = 0
         else:
@@ -135,7 +134,6 @@ class Model:
                 self.refill_count = 0
             elif rate_on:
                 self.refill_count += 1
-        self.load_pending = i["rate_load"]
 
         if push is not None:
             self.next_oid = (push["oid"] + 1) & MASK64
@@ -398,8 +396,8 @@ async def token_bucket(dut):
     bench.refill = 4
     bench.burst = 2
     await bench.step(rate_load=True)
-    await bench.idle(4)
-    # The fill lands the cycle after the load pulse, so this is the refill cycle
+    await bench.idle(3)
+    # The fourth cycle after the load brings a token
     await bench.step(fire=fire())
     outcomes = [(await bench.step(fire=fire()))["outcome"] for _ in range(3)]
     assert outcomes == ["queued", "queued", "rate_limited"], outcomes
