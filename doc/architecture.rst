@@ -215,7 +215,10 @@ Rule engine to commit (``re_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``re_fire_valid`` pulses once per fire, with the side, template index, bank, price,
-quantity, policy and receive timestamp.
+quantity, policy and receive timestamp. The compares are registered at cycle 7 and the
+fire select at cycle 8, and verdicts take the same two stages, so a fire never shares a
+cycle with a verdict. The rule FIFO holds 8 rules, more than the lookups that can wait
+for their records at the highest message rate.
 
 Commit to order builder and transmit MAC (``cc_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,6 +228,12 @@ only when it can start the order at once. ``cc_inflight_known`` and ``cc_infligh
 give the verdict of the frame of the order in transmission, from its handover until
 ``tx_ord_done``. ``cc_bank_busy`` has a bit per bank that is set while an order of that
 bank is queued or in transmission.
+
+The queue head is held in flops, so a fire accepted with the queue empty is offered with
+``cc_ord_valid`` in the next cycle. ``cc_ord_valid`` stays low while kill is active and
+while an order is in transmission. A fire that meets ``rg_oid_load`` takes the loaded ID,
+and ``rg_rate_load`` comes with the new ``RATE_REFILL`` and ``RATE_BURST`` values already
+in place.
 
 Order builder to transmit MAC (``ob_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -634,10 +634,15 @@ enters the queue (``ORD_QUEUED``). An order ID that is taken is never reused, ev
 its order is dropped later.
 
 The token bucket holds up to ``RATE_BURST`` tokens and gains one every ``RATE_REFILL``
-cycles. A refill and a take in the same cycle both apply.
+cycles. A refill and a take in the same cycle both apply, so a full bucket stays full.
+A fire is checked against the tokens and queued orders held at the start of its cycle,
+so a token that arrives or an order that leaves in that cycle comes too late for it.
+While the rate limit is off, fires take no tokens.
 
 When kill becomes active, every queued order that has not started is discarded and
-counted in ``ORD_KILLED``. An order whose /S/ has been sent always finishes.
+counted in ``ORD_KILLED``, even when its frame has already failed. An order whose /S/
+has been sent always finishes. Queued orders are discarded one per cycle, so a queue of 8
+is empty 8 cycles after kill becomes active.
 
 Commit policies
 ~~~~~~~~~~~~~~~
