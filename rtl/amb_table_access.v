@@ -79,6 +79,19 @@ module amb_table_access #(
   localparam [ENTRIES_W-1:0] META_ENTRIES = 1 << TMPL_AW;
   localparam [ENTRIES_W-1:0] HTX_ENTRIES = 1 << AMB_HTX_AW;
 
+  // Read data above each entry is cleared
+  localparam [AMB_TBL_DATA_W-1:0] ALL_ONES = {AMB_TBL_DATA_W{1'b1}};
+  localparam [AMB_TBL_DATA_W-1:0] FEED_MASK = ~(ALL_ONES << AMB_FEED_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] TYPES_MASK = ALL_ONES;
+  localparam [AMB_TBL_DATA_W-1:0] DESC_MASK = ~(ALL_ONES << AMB_DESC_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] KEY_MASK = ~(ALL_ONES << AMB_KEYE_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] STATE_MASK = ~(ALL_ONES << AMB_STE_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] RULE_MASK = ~(ALL_ONES << AMB_RULE_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] TMPL_MASK = ~(ALL_ONES << AMB_TMPL_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] META_MASK = ~(ALL_ONES << AMB_META_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] SEQ_MASK = ~(ALL_ONES << AMB_SEQE_ENTRY_W);
+  localparam [AMB_TBL_DATA_W-1:0] HTX_MASK = ~(ALL_ONES << AMB_HTXE_ENTRY_W);
+
   input wire clk;
   input wire rst_n;
   input wire init_done;
@@ -163,54 +176,66 @@ module amb_table_access #(
 
   // Command check
   reg [ENTRIES_W-1:0] ta_entries;
+  reg [AMB_TBL_DATA_W-1:0] ta_entry_mask;
   reg [PORTS-1:0] ta_port;
   reg ta_banked;
 
   always @(*) begin
     ta_entries = {ENTRIES_W{1'b0}};
+    ta_entry_mask = {AMB_TBL_DATA_W{1'b0}};
     ta_port = {PORTS{1'b0}};
     ta_banked = 1'b0;
     case (ta_cmd_table)
       AMB_TBL_FEED: begin
+        ta_entry_mask = FEED_MASK;
         ta_entries = FEED_ENTRIES;
         ta_port[PORT_HP] = 1'b1;
       end
       AMB_TBL_TYPES: begin
+        ta_entry_mask = TYPES_MASK;
         ta_entries = FEED_ENTRIES;
         ta_port[PORT_FX] = 1'b1;
       end
       AMB_TBL_DESC: begin
+        ta_entry_mask = DESC_MASK;
         ta_entries = DESC_ENTRIES;
         ta_port[PORT_FX] = 1'b1;
       end
       AMB_TBL_KEY0, AMB_TBL_KEY1: begin
+        ta_entry_mask = KEY_MASK;
         ta_entries = KEY_ENTRIES;
         ta_port[PORT_LK] = 1'b1;
       end
       AMB_TBL_STATE: begin
+        ta_entry_mask = STATE_MASK;
         ta_entries = INSTR_ENTRIES;
         ta_port[PORT_ST] = 1'b1;
       end
       AMB_TBL_RULE: begin
+        ta_entry_mask = RULE_MASK;
         ta_entries = INSTR_ENTRIES;
         ta_port[PORT_RE] = 1'b1;
         ta_banked = 1'b1;
       end
       AMB_TBL_TMPL: begin
+        ta_entry_mask = TMPL_MASK;
         ta_entries = TMPL_ENTRIES;
         ta_port[PORT_OB] = 1'b1;
         ta_banked = 1'b1;
       end
       AMB_TBL_TMPL_META: begin
+        ta_entry_mask = META_MASK;
         ta_entries = META_ENTRIES;
         ta_port[PORT_OB] = 1'b1;
         ta_banked = 1'b1;
       end
       AMB_TBL_SEQ: begin
+        ta_entry_mask = SEQ_MASK;
         ta_entries = FEED_ENTRIES;
         ta_port[PORT_HP] = 1'b1;
       end
       AMB_TBL_HOST_TX: begin
+        ta_entry_mask = HTX_MASK;
         ta_entries = HTX_ENTRIES;
         ta_port[PORT_TX] = 1'b1;
       end
@@ -284,7 +309,7 @@ module amb_table_access #(
     end else if (ta_wr_ok & ta_sel_stage) begin
       ta_stage[ta_stage_word*32+:32] <= rg_tbl_wdata;
     end else if (ta_done & ~ta_cmd_write) begin
-      ta_stage <= ta_rdata_sel;
+      ta_stage <= ta_rdata_sel & ta_entry_mask;
     end
   end
 

@@ -44,19 +44,19 @@ KILL_ACTIVE = 1 << 3
 KILL_PIN = 1 << 4
 HOST_TX_BUSY = 1 << 5
 
-# Tables: id -> (name, entries, host port, banked)
+# Tables: id -> (name, entries, host port, banked, entry bits)
 TABLES = {
-    0: ("FEED", 64, 0, False),
-    1: ("TYPES", 64, 1, False),
-    2: ("DESC", 2048, 1, False),
-    3: ("KEY0", 4096, 2, False),
-    4: ("KEY1", 4096, 2, False),
-    5: ("STATE", 4096, 3, False),
-    6: ("RULE", 4096, 4, True),
-    7: ("TMPL", 8192, 5, True),
-    8: ("TMPL_META", 256, 5, True),
-    9: ("SEQ", 64, 0, False),
-    10: ("HOST_TX", 512, 6, False),
+    0: ("FEED", 64, 0, False, 192),
+    1: ("TYPES", 64, 1, False, 512),
+    2: ("DESC", 2048, 1, False, 320),
+    3: ("KEY0", 4096, 2, False, 128),
+    4: ("KEY1", 4096, 2, False, 128),
+    5: ("STATE", 4096, 3, False, 320),
+    6: ("RULE", 4096, 4, True, 320),
+    7: ("TMPL", 8192, 5, True, 32),
+    8: ("TMPL_META", 256, 5, True, 160),
+    9: ("SEQ", 64, 0, False, 96),
+    10: ("HOST_TX", 512, 6, False, 32),
 }
 TBL_RULE = 6
 TBL_TMPL = 7
@@ -620,7 +620,7 @@ async def test_table_commands(dut):
     bench = await start(dut, 17)
 
     # Every table, written at its last index and read back
-    for table, (name, entries, port, banked) in TABLES.items():
+    for table, (name, entries, port, banked, bits) in TABLES.items():
         bank = 1 if banked else random.randrange(2)
         index = entries - 1
         if table == TBL_SEQ:
@@ -637,7 +637,8 @@ async def test_table_commands(dut):
         assert await bench.command(table, False, index, bank) == ERR_NONE, name
         assert len(bench.requests) == 1 and bench.requests[0]["port"] == port
         assert bench.requests[0]["write"] == 0
-        assert await bench.staged() == value, name
+        # Bits above the entry read as zero whatever the unit returns
+        assert await bench.staged() == value & ((1 << bits) - 1), name
 
     # SEQ reads go to the parser, writes are refused
     bench.requests.clear()
@@ -648,7 +649,7 @@ async def test_table_commands(dut):
     assert not bench.requests
 
     # Index one past the end of every table
-    for table, (name, entries, port, banked) in TABLES.items():
+    for table, (name, entries, port, banked, _) in TABLES.items():
         if entries >= 8192:
             continue
         for write in (False, True):
@@ -740,7 +741,7 @@ async def test_busy_refusals(dut):
     assert await bench.staged() == 0
     bench.levels["tb_hold"] = 0
     assert await bench.wait_idle() == ERR_NONE
-    assert await bench.staged() == value
+    assert await bench.staged() == value & ((1 << 320) - 1)
 
     # Writes are accepted again once idle
     await bench.write(TBL_INDEX, 9)
