@@ -252,6 +252,17 @@ each patched word, so word 0 is patched straight from the RAM outputs. The sums 
 patched bytes take three more cycles and are ready from template word 3, which is well
 ahead of the checksums of any IPv4 frame (bytes 24 and 40 without a VLAN tag).
 
+Registers (``rg_*``)
+~~~~~~~~~~~~~~~~~~~~
+
+``rg_rate_load``, ``rg_oid_load`` and ``rg_htx_send`` pulse for one cycle, in the cycle
+after the access cycle of the APB write, and ``rg_rate_refill``, ``rg_rate_burst``,
+``rg_oid_value`` and ``rg_htx_len`` already hold the written values in that cycle.
+``rg_active_bank`` flips at the edge that ends the ``BANK_SWAP`` access cycle. ``rg_kill``
+rises in the cycle after ``kill_sync`` is first high. ``STATUS.HOST_TX_BUSY`` is
+``tx_htx_busy`` or a pending ``rg_htx_send``, so the transmit MAC must raise
+``tx_htx_busy`` in the cycle after the pulse.
+
 Host ports
 ~~~~~~~~~~
 
