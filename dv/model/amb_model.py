@@ -410,6 +410,7 @@ class AmbModel:
             self.tbl_cmd = value & (0xF | L.TBL_CMD_WRITE | L.TBL_CMD_BANK)
             if not self.init_done:
                 self.tbl_busy = True
+                self.tbl_err = L.ERR_NONE
                 self.pending_cmd = (self.tbl_cmd, self.tbl_index, list(self.staging))
             else:
                 self._run_command(self.tbl_cmd, self.tbl_index, self.staging)
@@ -616,7 +617,7 @@ class AmbModel:
     def expected_order_bytes(self, tmpl, bank, price, qty, oid) -> bytes:
         """Patched template padded to 60 bytes, without FCS."""
         meta = self._meta(bank, tmpl)
-        length = meta["len"]
+        length = min(max(meta["len"], 1), 128)
         data = bytearray()
         for w in range((length + 3) // 4):
             word = self.tmpl[bank].get(tmpl * 32 + w)
