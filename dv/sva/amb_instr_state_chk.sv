@@ -30,44 +30,49 @@ module amb_instr_state_chk #(
     input logic st_ta_ack
 );
 
+  // Registers start random in simulation, so checking starts with the first reset
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen;
+
   // The join is empty when a verdict is applied
   a_join_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       verdict_go |-> (rf_count == 0) && !rf_arriving);
 
   // Queue bounds
   a_rf_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_push |-> (int'(rf_count) < RF_DEPTH) || rf_pop);
+  assert property (@(posedge clk) disable iff (checks_off) rf_push |-> (int'(rf_count) < RF_DEPTH) || rf_pop);
   a_rf_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rf_pop |-> rf_count != 0);
+  assert property (@(posedge clk) disable iff (checks_off) rf_pop |-> rf_count != 0);
   a_oq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_push |-> (int'(oq_count) < OQ_DEPTH) || oq_pop);
+  assert property (@(posedge clk) disable iff (checks_off) oq_push |-> (int'(oq_count) < OQ_DEPTH) || oq_pop);
   a_oq_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) oq_pop |-> oq_count != 0);
+  assert property (@(posedge clk) disable iff (checks_off) oq_pop |-> oq_count != 0);
   a_wb_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> (int'(wb_count) < WB_DEPTH) || wb_pop);
+  assert property (@(posedge clk) disable iff (checks_off) wb_push |-> (int'(wb_count) < WB_DEPTH) || wb_pop);
   a_wb_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_pop |-> wb_count != 0);
+  assert property (@(posedge clk) disable iff (checks_off) wb_pop |-> wb_count != 0);
 
   // A record merges with the row of its own message
   a_pair_msg :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_go |-> rec_msg == row_msg);
+  assert property (@(posedge clk) disable iff (checks_off) rec_go |-> rec_msg == row_msg);
 
   // Upstream protocol
   a_no_lookup_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) lk_valid |-> st_init_done);
+  assert property (@(posedge clk) disable iff (checks_off) lk_valid |-> st_init_done);
   a_no_share :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ps_rec_valid && ps_verdict_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(ps_rec_valid && ps_verdict_valid));
 
   // Outputs
   a_out_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(st_valid && st_verdict_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(st_valid && st_verdict_valid));
   a_ack_needs_req :
-  assert property (@(posedge clk) disable iff (!rst_n) st_ta_ack |-> ta_st_req);
+  assert property (@(posedge clk) disable iff (checks_off) st_ta_ack |-> ta_st_req);
   a_ack_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) st_ta_ack |=> !st_ta_ack);
+  assert property (@(posedge clk) disable iff (checks_off) st_ta_ack |=> !st_ta_ack);
   a_init_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) st_init_done |=> st_init_done);
+  assert property (@(posedge clk) disable iff (checks_off) st_init_done |=> st_init_done);
 
 endmodule
 

@@ -15,6 +15,11 @@ module amb_price_scale_chk (
     input logic ps_verdict_valid
 );
 
+  // Registers start random in simulation, so checking starts with the first reset
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen;
+
   function automatic logic [63:0] sat_scale(input logic [63:0] price, input logic [15:0] mult);
     logic signed [80:0] product;
     product = $signed({{17{price[63]}}, price}) * $signed({65'd0, mult});
@@ -25,30 +30,30 @@ module amb_price_scale_chk (
 
   // Two-cycle delay
   a_rec_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_rec_valid == $past(fx_rec_valid, 2));
+  assert property (@(posedge clk) disable iff (checks_off) ps_rec_valid == $past(fx_rec_valid, 2));
   a_verdict_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_verdict_valid == $past(
+  assert property (@(posedge clk) disable iff (checks_off) ps_verdict_valid == $past(
       fx_verdict_valid, 2
   ));
 
   // Scaled prices
   a_bid :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_rec_valid |-> ps_rec_bid_px == sat_scale(
+  assert property (@(posedge clk) disable iff (checks_off) ps_rec_valid |-> ps_rec_bid_px == sat_scale(
       $past(fx_rec_bid_px, 2), $past(fx_rec_mult, 2)
   ));
   a_ask :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_rec_valid |-> ps_rec_ask_px == sat_scale(
+  assert property (@(posedge clk) disable iff (checks_off) ps_rec_valid |-> ps_rec_ask_px == sat_scale(
       $past(fx_rec_ask_px, 2), $past(fx_rec_mult, 2)
   ));
   a_trade :
-  assert property (@(posedge clk) disable iff (!rst_n) ps_rec_valid |->
+  assert property (@(posedge clk) disable iff (checks_off) ps_rec_valid |->
       ps_rec_trade_px == sat_scale(
       $past(fx_rec_trade_px, 2), $past(fx_rec_mult, 2)
   ));
 
   // Inputs keep records and verdicts apart
   a_no_share :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fx_rec_valid && fx_verdict_valid));
+  assert property (@(posedge clk) disable iff (checks_off) !(fx_rec_valid && fx_verdict_valid));
 
 endmodule
 
