@@ -903,3 +903,122 @@ async def test_random_registers(dut):
             got = await bench.read(addr)
             want = stage[(addr - TBL_DATA0) // 4] if addr >= TBL_DATA0 else model[addr]
             assert got == want, "0x%03x: 0x%x, expected 0x%x" % (addr, got, want)
+
+
+@cocotb.test()
+async def test_random_commands(dut):
+    """Random table commands under random port stalls, swaps and refused busy writes."""
+    bench = await start(dut, 22)
+    state = {"bank": 0, "pending": False, "htx": 0}
+    stalls = {"rate": 0.0}
+
+    def stall(b):
+        hold = 0
+        for port in range(7):
+            if random.random() < stalls["rate"]:
+                hold |= 1 << port
+        b.levels["tb_hold"] = hold
+
+    bench.hooks.append(stall)
+    written = {}
+    stage = [0] * 16
+    index = 0
+    errors = [0, 0, 0, 0]
+    refusals = 0
+
+    for step in range(200):
+        stalls["rate"] = random.choice([0.0, 0.5, 0.9])
+        choice = random.random()
+
+        # Swap, held pending by an order of the old bank, or released
+        if choice < 0.08 and not state["pending"]:
+            await bench.write(BANK_SWAP, 0)
+            bench.levels["cc_bank_busy"] = 0b11
+            state["bank"] ^= 1
+            state["pending"] = True
+            continue
+        if choice < 0.16 and state["pending"]:
+            bench.levels["cc_bank_busy"] = 0
+            await bench.cyc(3)
+            state["pending"] = False
+            continue
+        if choice < 0.22:
+            state["htx"] ^= 1
+            bench.levels["tx_htx_busy"] = state["htx"]
+            continue
+
+        status = await bench.read(STATUS)
+        assert bool(status & ACTIVE_BANK) == bool(state["bank"])
+        assert bool(status & SWAP_PENDING) == state["pending"]
+
+        # Stage some words and pick an index
+        for word in random.sample(range(16), random.randrange(0, 5)):
+            stage[word] = random.getrandbits(32)
+            await bench.write(TBL_DATA0 + 4 * word, stage[word])
+        if random.random() < 0.5:
+            index = random.choice([random.randrange(0, 8), random.randrange(0, 0x2000)])
+            await bench.write(TBL_INDEX, index)
+
+        table = random.choice(list(range(11)) * 3 + [11, 12, 13, 14, 15])
+        write = random.random() < 0.5
+        bank = random.randrange(2)
+        if table in TABLES:
+            name, entries, port, banked, bits = TABLES[table]
+            if index >= entries:
+                want = ERR_INDEX
+            elif write and (table == TBL_SEQ or (table == TBL_HOST_TX and state["htx"]) or
+                            (banked and (bank == state["bank"] or state["pending"]))):
+                want = ERR_REFUSED
+            else:
+                want = ERR_NONE
+        else:
+            want = ERR_TABLE
+        errors[want] += 1
+
+        # With every port stalled a good command stays busy, so writes must be refused
+        rate = stalls["rate"]
+        probes = random.randrange(4)
+        if probes:
+            stalls["rate"] = 1.0
+        bench.requests.clear()
+        await bench.write(TBL_CMD, table | (int(write) << 8) | (bank << 9))
+        while True:
+            status = await bench.read(TBL_STATUS)
+            if not status & 1:
+                break
+            assert status >> 1 == 0, "ERR set while busy"
+            if probes:
+                target = random.choice([TBL_CMD, TBL_INDEX, BANK_SWAP,
+                                        TBL_DATA0 + 4 * random.randrange(16)])
+                await bench.write(target, random.getrandbits(32), err=1)
+                refusals += 1
+                probes -= 1
+            else:
+                stalls["rate"] = rate
+        assert status >> 1 == want, "step %d table %d write %d bank %d index %d: ERR %d, " \
+            "expected %d" % (step, table, write, bank, index, status >> 1, want)
+
+        value = sum(word << (32 * n) for n, word in enumerate(stage))
+        row = ((table & 1) << 3) | (bank << 2) | (index & 3)
+        if want != ERR_NONE:
+            assert not bench.requests
+        else:
+            assert len(bench.requests) == 1
+            req = bench.requests[0]
+            assert (req["port"], req["table"], req["bank"], req["index"], req["write"]) == (
+                port, table, bank, index, int(write))
+            if write:
+                assert req["wdata"] == value
+                written[(port, row)] = value
+            elif (port, row) in written:
+                want_value = written[(port, row)] & ((1 << bits) - 1)
+                for word in range(16):
+                    stage[word] = (want_value >> (32 * word)) & 0xFFFFFFFF
+                assert await bench.staged() == want_value
+            else:
+                stage = [(await bench.read(TBL_DATA0 + 4 * word)) for word in range(16)]
+        assert await bench.read(TBL_INDEX) == index
+
+    # Every outcome came up, and refused writes were tried under busy commands
+    assert all(count > 5 for count in errors), errors
+    assert refusals > 20, refusals

@@ -59,3 +59,7 @@ def test_bank_swap():
 
 def test_random_registers():
     _run("test_random_registers")
+
+
+def test_random_commands():
+    _run("test_random_commands")
