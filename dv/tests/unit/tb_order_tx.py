@@ -115,10 +115,19 @@ def build_order(tmpl, price, qty, oid):
 
 
 def random_raw_template(rng, length=None):
-    """Any bytes, patches anywhere (word 0 included), no checksums."""
+    """Any bytes, patches anywhere (word 0 included), checksum fields at any even offset."""
     length = length if length is not None else rng.randint(1, TMPL_BYTES)
     tmpl = Template(bytes(rng.getrandbits(8) for _ in range(TMPL_BYTES)), length)
     used = set()
+    for name in ("ipcsum", "udpcsum"):
+        if length >= 14 and rng.random() < 0.6:
+            for _ in range(20):
+                off = 2 * rng.randint(6, (length - 2) // 2)
+                if not {off, off + 1} & used:
+                    used |= {off, off + 1}
+                    setattr(tmpl, name + "_off", off)
+                    setattr(tmpl, name + "_en", 1)
+                    break
     for name in ("price", "qty", "oid", "ipid"):
         if rng.random() < 0.7:
             width = 2 if name == "ipid" else rng.randint(1, 8)
@@ -570,6 +579,9 @@ async def test_order_frames(dut):
                                                                61, 62, 63, 64, 127, 128]))
         await env.load_template(index, bank, tmpl)
         slots.append((bank, index))
+        if i < 4 and (1 - bank, index) not in env.templates:
+            await env.load_template(index, 1 - bank, random_raw_template(rng))
+            slots.append((1 - bank, index))
     # Edge lengths outside 1 to 128
     for length in (0, 129, 255):
         tmpl = random_raw_template(rng, length=min(length, 128) or 1)
@@ -616,8 +628,20 @@ async def test_poison_padding(dut):
     env.check_orders(orders)
     poisoned = sum(o.poisoned for o in orders)
     assert env.ev_poisoned == poisoned and env.ev_sent == len(orders) - poisoned
-    padded = [o for o in orders if len(o.frame["bytes"]) - 4 > max(MIN_DATA, o.frame and 0)]
-    assert padded, "no order was padded for its verdict"
+    # Every way an order can end is seen
+    ends = {"mid-word FCS": 0, "verdict padding": 0, "fail": 0, "plain": 0}
+    for order in orders:
+        sent = len(order.frame["bytes"]) - 4
+        content = max(MIN_DATA, env.templates[(order.bank, order.tmpl_index)].sent_len())
+        if not order.verdict:
+            ends["fail"] += 1
+        if sent > content:
+            ends["verdict padding"] += 1
+        elif sent % 4:
+            ends["mid-word FCS"] += 1
+        else:
+            ends["plain"] += 1
+    assert all(count >= 5 for count in ends.values()), ends
 
 
 @cocotb.test()
