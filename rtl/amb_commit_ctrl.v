@@ -127,6 +127,7 @@ module amb_commit_ctrl #(
   reg [DEPTH-1:0] cc_q_bank_next;
   reg [DEPTH-1:0] cc_q_load;
   integer slot;
+  integer entry;
 
   always @(*) begin
     if (cc_pop) begin
@@ -180,19 +181,19 @@ module amb_commit_ctrl #(
   end
 
   always @(posedge clk) begin
-    for (slot = 0; slot < DEPTH; slot = slot + 1) begin
-      if (cc_q_load[slot]) begin
-        cc_q_tmpl[slot] <= re_fire_tmpl;
-        cc_q_price[slot] <= re_fire_price;
-        cc_q_qty[slot] <= re_fire_qty;
-        cc_q_oid[slot] <= cc_push_oid;
-        cc_q_ts[slot] <= re_fire_ts;
-      end else if (cc_pop && slot < DEPTH - 1) begin
-        cc_q_tmpl[slot] <= cc_q_tmpl[slot+1];
-        cc_q_price[slot] <= cc_q_price[slot+1];
-        cc_q_qty[slot] <= cc_q_qty[slot+1];
-        cc_q_oid[slot] <= cc_q_oid[slot+1];
-        cc_q_ts[slot] <= cc_q_ts[slot+1];
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (cc_q_load[entry]) begin
+        cc_q_tmpl[entry] <= re_fire_tmpl;
+        cc_q_price[entry] <= re_fire_price;
+        cc_q_qty[entry] <= re_fire_qty;
+        cc_q_oid[entry] <= cc_push_oid;
+        cc_q_ts[entry] <= re_fire_ts;
+      end else if (cc_pop && entry < DEPTH - 1) begin
+        cc_q_tmpl[entry] <= cc_q_tmpl[entry+1];
+        cc_q_price[entry] <= cc_q_price[entry+1];
+        cc_q_qty[entry] <= cc_q_qty[entry+1];
+        cc_q_oid[entry] <= cc_q_oid[entry+1];
+        cc_q_ts[entry] <= cc_q_ts[entry+1];
       end
     end
   end

@@ -466,5 +466,8 @@ async def random_traffic_with_verdicts_and_host(dut):
     assert len(fires) > 100, f"only {len(fires)} fires"
     assert len(bench.seen) == len(bench.expected)
     bench.check_stream()
-    for we, bank, index, _, rdata, _, _ in bench.host_results:
+    waited = 0
+    for we, bank, index, _, rdata, start_cycle, ack_cycle in bench.host_results:
         assert rdata == L.pack_rule(**rules[(bank, index)]), f"host read {bank}/{index}"
+        waited += ack_cycle - start_cycle > 1
+    assert waited > 0, "no host read ever waited for the datapath"
