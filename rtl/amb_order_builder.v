@@ -323,7 +323,7 @@ module amb_order_builder #(
   wire [31:0] ob_tmpl_s1 = ob_tmpl_rdata[ob_bank_q];
   reg [31:0] ob_patched_s1;
   reg [7:0] ob_frame_off;
-  reg [7:0] ob_rel;
+  reg [7:0] ob_patch_pos;
   integer lane;
   integer patch;
 
@@ -332,10 +332,10 @@ module amb_order_builder #(
     for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
       ob_frame_off = {1'b0, ob_word_s1, lane[1:0]};
       for (patch = 0; patch < PATCHES; patch = patch + 1) begin
-        ob_rel = ob_frame_off - ob_patch_off[patch];
+        ob_patch_pos = ob_frame_off - ob_patch_off[patch];
         if (ob_patch_en[patch] && ob_frame_off >= ob_patch_off[patch] &&
-            ob_rel <= {5'd0, ob_patch_wm1[patch]}) begin
-          ob_patched_s1[8*lane+:8] = ob_patch_seq[patch][63-8*ob_rel[2:0]-:8];
+            ob_patch_pos <= {5'd0, ob_patch_wm1[patch]}) begin
+          ob_patched_s1[8*lane+:8] = ob_patch_seq[patch][63-8*ob_patch_pos[2:0]-:8];
         end
       end
     end

@@ -88,14 +88,14 @@ module amb_tx_mac (
   reg [2:0] tx_state;
   reg tx_order;
   reg [1:0] tx_gap;
-  reg [AMB_FOFF_W-1:0] tx_fb;
+  reg [AMB_FOFF_W-1:0] tx_count;
   reg [31:0] tx_crc;
   reg [23:0] tx_tail_fcs;
-  reg [1:0] tx_tail_n;
+  reg [1:0] tx_tail_lane;
   reg tx_tail_poison;
 
   // Host frame
-  reg tx_htx_pend;
+  reg tx_htx_pending;
   reg [AMB_HTX_LEN_W-2:0] tx_htx_len_q;
   reg [AMB_HTX_AW-1:0] tx_htx_word;
   wire [31:0] tx_htx_rdata;
@@ -114,21 +114,21 @@ module amb_tx_mac (
 
   assign tx_ob_ready = (tx_state == ST_IDLE) && (tx_gap == 2'd0);
   wire tx_start_order = tx_ob_ready && ob_start;
-  wire tx_start_host = tx_ob_ready && !ob_start && tx_htx_pend;
+  wire tx_start_host = tx_ob_ready && !ob_start && tx_htx_pending;
 
   // Source word
   wire tx_in_data = tx_state == ST_DATA;
   wire [31:0] tx_src_data = tx_order ? ob_data : tx_htx_rdata;
   wire tx_src_last = tx_order ? ob_last : tx_htx_last;
   wire [3:0] tx_src_mask = !tx_src_last ? 4'b1111 : tx_order ? ob_be : tx_htx_be;
-  reg [2:0] tx_src_nb;
+  reg [2:0] tx_src_bytes;
 
   always @* begin
     case (tx_src_mask)
-      4'b0001: tx_src_nb = 3'd1;
-      4'b0011: tx_src_nb = 3'd2;
-      4'b0111: tx_src_nb = 3'd3;
-      default: tx_src_nb = 3'd4;
+      4'b0001: tx_src_bytes = 3'd1;
+      4'b0011: tx_src_bytes = 3'd2;
+      4'b0111: tx_src_bytes = 3'd3;
+      default: tx_src_bytes = 3'd4;
     endcase
   end
 
@@ -152,18 +152,18 @@ module amb_tx_mac (
 
   // End of frame decision
   wire tx_can_end = !tx_order || cc_inflight_known;
-  wire [AMB_FOFF_W-1:0] tx_fb_next = tx_fb + WORD_BYTES;
-  wire [AMB_FOFF_W-1:0] tx_content_end = tx_fb + {{(AMB_FOFF_W - 3) {1'b0}}, tx_src_nb};
-  wire tx_cap = tx_order && (tx_fb >= CAP_WORD_START);
+  wire [AMB_FOFF_W-1:0] tx_count_next = tx_count + WORD_BYTES;
+  wire [AMB_FOFF_W-1:0] tx_content_end = tx_count + {{(AMB_FOFF_W - 3) {1'b0}}, tx_src_bytes};
+  wire tx_cap = tx_order && (tx_count >= CAP_WORD_START);
 
   reg tx_end;
-  reg [1:0] tx_end_n;
+  reg [1:0] tx_end_lane;
   reg tx_end_poison;
   reg [2:0] tx_state_next;
 
   always @* begin
     tx_end = 1'b0;
-    tx_end_n = 2'd0;
+    tx_end_lane = 2'd0;
     tx_end_poison = 1'b0;
     tx_state_next = tx_state;
     case (tx_state)
@@ -174,10 +174,10 @@ module amb_tx_mac (
       ST_DATA: begin
         if (tx_src_last) begin
           if (tx_content_end < MIN_DATA) begin
-            tx_state_next = (tx_fb_next >= MIN_DATA) ? ST_VPAD : ST_PAD;
-          end else if (tx_src_nb != 3'd4 && tx_can_end) begin
+            tx_state_next = (tx_count_next >= MIN_DATA) ? ST_VPAD : ST_PAD;
+          end else if (tx_src_bytes != 3'd4 && tx_can_end) begin
             tx_end = 1'b1;
-            tx_end_n = tx_src_nb[1:0];
+            tx_end_lane = tx_src_bytes[1:0];
             tx_end_poison = tx_order && !cc_inflight_pass;
           end else begin
             tx_state_next = ST_VPAD;
@@ -185,7 +185,7 @@ module amb_tx_mac (
         end
       end
       ST_PAD: begin
-        if (tx_fb_next >= MIN_DATA) tx_state_next = ST_VPAD;
+        if (tx_count_next >= MIN_DATA) tx_state_next = ST_VPAD;
       end
       ST_VPAD: begin
         if (tx_can_end) begin
@@ -193,7 +193,7 @@ module amb_tx_mac (
           tx_end_poison = tx_order && !cc_inflight_pass;
         end else if (tx_cap) begin
           tx_end = 1'b1;
-          tx_end_n = 2'd2;
+          tx_end_lane = 2'd2;
           tx_end_poison = 1'b1;
         end
       end
@@ -207,7 +207,7 @@ module amb_tx_mac (
   reg [31:0] tx_crc_end;
 
   always @* begin
-    case (tx_end_n)
+    case (tx_end_lane)
       2'd0: tx_crc_end = tx_crc;
       2'd1: tx_crc_end = tx_crc1;
       2'd2: tx_crc_end = tx_crc2;
@@ -217,8 +217,8 @@ module amb_tx_mac (
 
   // A poisoned frame carries the CRC register itself, the complement of the good FCS
   wire [31:0] tx_fcs = tx_end_poison ? tx_crc_end : ~tx_crc_end;
-  wire [ 1:0] tx_end_rest = 2'd3 - tx_end_n;
-  wire [31:0] tx_fcs_placed = tx_fcs << (8 * tx_end_n);
+  wire [ 1:0] tx_end_rest = 2'd3 - tx_end_lane;
+  wire [31:0] tx_fcs_placed = tx_fcs << (8 * tx_end_lane);
 
   // Tail word: rest of the FCS, then /T/ and idles
   reg  [31:0] tx_tail_data;
@@ -226,10 +226,10 @@ module amb_tx_mac (
 
   always @* begin
     for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
-      if (lane[1:0] < tx_tail_n) begin
+      if (lane[1:0] < tx_tail_lane) begin
         tx_tail_data[8*lane+:8] = tx_tail_fcs[8*lane+:8];
         tx_tail_ctl[lane] = 1'b0;
-      end else if (lane[1:0] == tx_tail_n) begin
+      end else if (lane[1:0] == tx_tail_lane) begin
         tx_tail_data[8*lane+:8] = AMB_XGMII_TERM;
         tx_tail_ctl[lane] = 1'b1;
       end else begin
@@ -277,8 +277,8 @@ module amb_tx_mac (
       tx_state <= ST_IDLE;
       tx_order <= 1'b0;
       tx_gap <= 2'd3;
-      tx_fb <= {AMB_FOFF_W{1'b0}};
-      tx_tail_n <= 2'd0;
+      tx_count <= {AMB_FOFF_W{1'b0}};
+      tx_tail_lane <= 2'd0;
       tx_tail_poison <= 1'b0;
       tx_ts_valid <= 1'b0;
       tx_ord_done <= 1'b0;
@@ -297,19 +297,19 @@ module amb_tx_mac (
 
       if (tx_state == ST_IDLE && tx_gap != 2'd0) tx_gap <= tx_gap - 1'b1;
       if (tx_start_order || tx_start_host) tx_order <= tx_start_order;
-      if (tx_state == ST_PRE) tx_fb <= {AMB_FOFF_W{1'b0}};
+      if (tx_state == ST_PRE) tx_count <= {AMB_FOFF_W{1'b0}};
       else if (!tx_end && (tx_state == ST_DATA || tx_state == ST_PAD || tx_state == ST_VPAD))
-        tx_fb <= tx_fb_next;
+        tx_count <= tx_count_next;
 
       if (tx_end) begin
-        tx_tail_n <= tx_end_n;
+        tx_tail_lane   <= tx_end_lane;
         tx_tail_poison <= tx_end_poison;
       end
 
       // Twelve idle bytes with the /T/ take two more idle words after a /T/ in lane 0
       // and three after a /T/ in any other lane
       if (tx_state == ST_TAIL) begin
-        tx_gap <= (tx_tail_n == 2'd0) ? 2'd2 : 2'd3;
+        tx_gap <= (tx_tail_lane == 2'd0) ? 2'd2 : 2'd3;
         tx_ord_done <= tx_order;
         tx_ev_sent <= tx_order && !tx_tail_poison;
         tx_ev_poisoned <= tx_order && tx_tail_poison;
@@ -333,17 +333,17 @@ module amb_tx_mac (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_htx_pend  <= 1'b0;
-      tx_htx_busy  <= 1'b0;
+      tx_htx_pending <= 1'b0;
+      tx_htx_busy <= 1'b0;
       tx_htx_len_q <= {(AMB_HTX_LEN_W - 1) {1'b0}};
-      tx_htx_word  <= {AMB_HTX_AW{1'b0}};
+      tx_htx_word <= {AMB_HTX_AW{1'b0}};
     end else begin
       if (rg_htx_send && !tx_htx_busy) begin
-        tx_htx_pend  <= 1'b1;
-        tx_htx_busy  <= 1'b1;
+        tx_htx_pending <= 1'b1;
+        tx_htx_busy <= 1'b1;
         tx_htx_len_q <= rg_htx_len[AMB_HTX_LEN_W-2:0];
       end
-      if (tx_start_host) tx_htx_pend <= 1'b0;
+      if (tx_start_host) tx_htx_pending <= 1'b0;
       if (tx_state == ST_TAIL && !tx_order) tx_htx_busy <= 1'b0;
       if (tx_state == ST_PRE) tx_htx_word <= {AMB_HTX_AW{1'b0}};
       else if (tx_htx_rd) tx_htx_word <= tx_htx_rd_addr;
