@@ -2,7 +2,7 @@
 # Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets.
 set -eu
 list="$1"
-srcs=$(sed -e 's://.*::' "$list" | grep -v '^ *$')
+srcs=$(sed -e 's://.*::' "$list" | grep -v '^ *$' | tr '\n' ' ')
 top=$(basename "$list" .f)
 mkdir -p build/elab
 log=build/elab/$top.log
