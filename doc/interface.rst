@@ -470,7 +470,9 @@ size. A bad size counts one ``MSG_MALFORMED`` and the rest of the packet is skip
 Every message with a good size counts in ``MSG_COUNT``. When the frame ends inside the
 payload, the extractor sees every payload byte that arrived, FCS bytes included, so a
 message is framed and counted only if its length field arrived, and its type is matched
-only if its type field arrived.
+only if its type field arrived. A message whose fields all arrived is processed whole
+and may fire, even when the frame ends before the message does. A message cut short
+before that is skipped and does not count in ``MSG_MALFORMED``.
 
 The type value (zero-extended to 16 bits) is compared with the 32 codes in the feed's
 ``TYPES`` entry whose ``TYPE_VALID`` bit is set, and the lowest matching descriptor is

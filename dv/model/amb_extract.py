@@ -105,8 +105,9 @@ def build_record(msg, desc, used):
 class Extracted:
     """One message as the extractor sees it.
 
-    outcome: 'record' (whole message, record of kind kind), 'unknown_type',
-    'malformed_size', 'malformed_field' or 'cut'. key is the 64-bit instrument value
+    outcome: 'record' (every role field arrived, record of kind kind), 'unknown_type',
+    'malformed_size', 'malformed_field' or 'cut' (the packet ended before the last role
+    field). cut is also set on a record whose message was cut after its last role field. key is the 64-bit instrument value
     when a key went out (key_sent), and kind is REC_NORMAL, REC_NOKEY or REC_ABANDON
     for messages that produce a record.
     """
@@ -121,6 +122,7 @@ class Extracted:
     key_sent: bool = False
     evaluate: bool = False
     record: Optional[dict] = None
+    cut: bool = False
 
 
 def extract_packet(payload, plen, feed, codes, desc_of):
@@ -201,13 +203,22 @@ def extract_packet(payload, plen, feed, codes, desc_of):
                 ext.key_sent = True
 
         if pos + size > visible:
-            ext.outcome = "cut"
-            ext.kind = L.REC_ABANDON if ext.key_sent else None
-            messages.append(ext)
-            break
+            # The record goes out once the last role field is in, so a cut after that
+            # point still gives a whole record. Every role field counts, also one that
+            # a higher-numbered field of the same role overrides.
+            ext.cut = True
+            deciding_end = max([f["offset"] + f["width"] for f in fields
+                                if L.ROLE_INSTR <= f["role"] <= L.ROLE_SIDE] + [0])
+            if pos + deciding_end > visible:
+                ext.outcome = "cut"
+                ext.kind = L.REC_ABANDON if ext.key_sent else None
+                messages.append(ext)
+                break
 
         ext.kind = L.REC_NORMAL if L.ROLE_INSTR in used else L.REC_NOKEY
         ext.record = build_record(msg, desc, used)
         messages.append(ext)
+        if ext.cut:
+            break
         pos += size
     return messages, events

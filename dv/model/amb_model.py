@@ -38,7 +38,9 @@ advance_cycles. Predictions stay exact when the test keeps to these rules:
   the MAC forwarded (for an oversized frame, the first MAX_FRAME bytes), and the last
   four of them are taken as the FCS when checking for truncation. In a packet cut
   short, a message is framed once its length field has arrived, matched once its type
-  field has arrived, and its key is sent once the instrument field has arrived.
+  field has arrived, and its key is sent once the instrument field has arrived. Once
+  its last role field has arrived it is processed whole, so it updates the speculative
+  state and may fire, with the order then poisoned or dropped.
 
 Entries are Python ints laid out as in the interface specification (bit b of the entry
 is bit b of the int). amb_layout has pack and unpack helpers for every table.

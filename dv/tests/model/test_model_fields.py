@@ -214,10 +214,14 @@ def test_field_past_end_and_no_key():
 def test_cut_packet():
     fd = feed()
     body = bytes([16, 0x41, 0, 0, 0, 9, 0, 7] + [0] * 8)
-    # key arrived, message cut: abandon record
-    msgs, ev = run(body[:10], fd, [KEYED], plen=16)
+    # key arrived, cut before the last role field: abandon record
+    msgs, ev = run(body[:7], fd, [KEYED], plen=16)
     assert msgs[0].outcome == "cut" and msgs[0].kind == L.REC_ABANDON and msgs[0].key == 9
     assert ev["msg"] == 1
+    # cut after the last role field: the record is whole
+    msgs, ev = run(body[:8], fd, [KEYED], plen=16)
+    assert msgs[0].outcome == "record" and msgs[0].cut and msgs[0].kind == L.REC_NORMAL
+    assert msgs[0].record["bid_qty"] == 7
     # cut before the key
     msgs, ev = run(body[:4], fd, [KEYED], plen=16)
     assert msgs[0].outcome == "cut" and not msgs[0].key_sent and msgs[0].kind is None

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from model import amb_extract as X
 from model import amb_layout as L
@@ -158,7 +158,7 @@ def random_desc(rng, max_end=64):
 class Packet:
     """A payload to drive, with the lane of its first byte and where it is cut."""
 
-    def __init__(self, feed, payload, lane=2, cut=None, verdict=True, empty_cut_word=False):
+    def __init__(self, feed, payload, lane=2, cut=None, verdict=True, empty_cut_word=None):
         self.feed = feed
         self.ctx = dict(feed.ctx)
         self.layout = dict(feed.layout)
@@ -169,6 +169,23 @@ class Packet:
         self.cut = cut
         self.verdict = verdict if cut is None else False
         self.empty_cut_word = empty_cut_word
+
+    def fields_of(self, ext):
+        if ext.desc is None:
+            return ()
+        return tuple((n, f["offset"], f["width"], f["role"])
+                     for n, f in enumerate(self.descs[ext.desc]["fields"])
+                     if L.ROLE_INSTR <= f["role"] <= L.ROLE_SIDE)
+
+    def describe(self, ext):
+        """Cut position and field ends of a message, for mismatch reports."""
+        if self.cut is None or ext.desc is None:
+            return ""
+        ends = [(n, f["offset"], f["width"], f["role"])
+                for n, f in enumerate(self.descs[ext.desc]["fields"])
+                if L.ROLE_INSTR <= f["role"] <= L.ROLE_SIDE]
+        return ", cut after %d of %d payload bytes, fields (number, offset, width, role) %s" % (
+            self.cut, len(self.payload), ends)
 
     def expected(self):
         plen = len(self.payload)
@@ -194,6 +211,7 @@ class Env:
         self.frames = []
         self.errors = []
         self.mid_task = None
+        self.event_log = []
 
     async def start(self):
         dut = self.dut
@@ -205,6 +223,8 @@ class Env:
         self.drive_ctx({"feed": 0, "bank": 0, "policy": 0, "ts": 0, "mult": 0, "keyspace": 0,
                         "hdr_len": 0, "len_off": 0, "len_w2": 0, "len_le": 0, "type_off": 0,
                         "type_w2": 0, "type_le": 0, "len_adj": 0, "type_valid": 0}, 0)
+        # hold reset before the first clock edge so no checker sees random state
+        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
         cocotb.start_soon(self._watchdog())
         cocotb.start_soon(self._monitor())
@@ -244,9 +264,10 @@ class Env:
                 self.verdicts.append({"cycle": self.cycle,
                                       "pass": int(dut.fx_verdict_pass.value),
                                       "bank": int(dut.fx_verdict_bank.value)})
-            self.events["msg"] += int(dut.fx_ev_msg.value)
-            self.events["malformed"] += int(dut.fx_ev_malformed.value)
-            self.events["unknown_type"] += int(dut.fx_ev_unknown_type.value)
+            for name in ("msg", "malformed", "unknown_type"):
+                if getattr(dut, "fx_ev_" + name).value == 1:
+                    self.events[name] += 1
+                    self.event_log.append((self.cycle, name))
 
     def drive_ctx(self, ctx, plen):
         dut = self.dut
@@ -344,7 +365,12 @@ class Env:
                     data[lane] = rng.getrandbits(8)
             words.append((int.from_bytes(data, "little"), be))
             pos += 4
-        if packet.cut is not None and packet.empty_cut_word:
+        # As the parser does it, a cut after a whole word comes on an empty word, because
+        # the MAC sees the frame end in the next word. empty_cut_word forces either form.
+        empty = packet.empty_cut_word
+        if empty is None:
+            empty = stop % 4 == 0
+        if packet.cut is not None and empty:
             words.append((rng.getrandbits(32), 0))
         for i, (data, be) in enumerate(words):
             dut.hp_valid.value = 1
@@ -368,78 +394,105 @@ class Env:
         await self.idle(GAP_MIN if gap is None else gap)
 
     # Checking
-    def check(self, drain_cycles=0):
-        expected_keys = []
-        expected_recs = []
+    def check(self):
+        """Compare keys, records, verdicts and events with the model, frame by frame.
+
+        Keys and records are given to the frame whose verdict follows them, so one
+        missing or extra record is reported in its own frame only.
+        """
+        errors = self.errors
+        if len(self.verdicts) != len(self.frames):
+            errors.append("%d verdicts seen, %d expected" % (len(self.verdicts), len(self.frames)))
         expected_events = {"msg": 0, "malformed": 0, "unknown_type": 0}
-        rec_limits = []
-        for frame in self.frames:
+        counts = {"keys": 0, "records": 0}
+        start = -1
+        for i, (frame, verdict) in enumerate(zip(self.frames, self.verdicts)):
+            end = verdict["cycle"]
+            keys = [k for k in self.keys if start < k["cycle"] < end]
+            recs = [r for r in self.recs if start < r["cycle"] < end]
+            if any(r["cycle"] == end for r in self.recs) or any(k["cycle"] == end for k in self.keys):
+                errors.append("frame %d: verdict shares a cycle with a key or record" % i)
+            seen_events = {"msg": 0, "malformed": 0, "unknown_type": 0}
+            for cycle, name in self.event_log:
+                if start < cycle <= end:
+                    seen_events[name] += 1
+            start = end
+            if (verdict["pass"], verdict["bank"]) != (int(frame["pass"]), frame["bank"]):
+                errors.append("frame %d: verdict pass %d bank %d, expected pass %d bank %d" % (
+                    i, verdict["pass"], verdict["bank"], frame["pass"], frame["bank"]))
             packet = frame["packet"]
+            want_keys, want_recs = [], []
             if packet is not None:
                 messages, events = packet.expected()
                 for name in expected_events:
                     expected_events[name] += events[name]
+                if seen_events != events:
+                    errors.append("frame %d (lane %d, %d payload bytes, header %d, cut after %s): "
+                                  "events %s, expected %s for messages %s" % (
+                                      i, packet.lane, len(packet.payload), packet.ctx["hdr_len"],
+                                      packet.cut, seen_events, events,
+                                      [(e.offset, e.size, e.outcome) for e in messages]))
                 for ext in messages:
                     if ext.key_sent:
-                        expected_keys.append((packet, ext, len(expected_recs)))
+                        want_keys.append((ext, len(want_recs)))
                     if ext.kind is not None:
-                        expected_recs.append((packet, ext))
-            rec_limits.append(len(expected_recs))
+                        want_recs.append(ext)
+            counts["keys"] += len(keys)
+            counts["records"] += len(recs)
+            self._compare_frame(i, packet, keys, recs, want_keys, want_recs)
 
+        # Message numbers run on across frames
+        for a, b in zip(self.recs, self.recs[1:]):
+            if b["msg"] != (a["msg"] + 1) & 0xF:
+                errors.append("record message number %d follows %d" % (b["msg"], a["msg"]))
+                break
+        if self.events != expected_events:
+            errors.append("events %s, expected %s" % (self.events, expected_events))
+        self.dut._log.info("checked %d keys, %d records, %d verdicts, events %s",
+                           counts["keys"], counts["records"], len(self.verdicts), self.events)
+        if errors:
+            raise AssertionError("%d mismatches:\n  %s" % (len(errors), "\n  ".join(errors[:30])))
+
+    def _compare_frame(self, i, packet, keys, recs, want_keys, want_recs):
         errors = self.errors
-        if len(self.keys) != len(expected_keys):
-            errors.append("%d keys seen, %d expected" % (len(self.keys), len(expected_keys)))
-        if len(self.recs) != len(expected_recs):
-            errors.append("%d records seen, %d expected" % (len(self.recs), len(expected_recs)))
-        if len(self.verdicts) != len(self.frames):
-            errors.append("%d verdicts seen, %d expected" % (len(self.verdicts), len(self.frames)))
-
-        # Records
-        first_msg = self.recs[0]["msg"] if self.recs else 0
-        for i, (seen, (packet, ext)) in enumerate(zip(self.recs, expected_recs)):
-            where = "record %d (payload offset %d, size %s, lane %d)" % (
-                i, ext.offset, ext.size, packet.lane)
+        tag = "frame %d" % i
+        if packet is not None:
+            tag += " (lane %d, %d payload bytes%s)" % (
+                packet.lane, len(packet.payload),
+                "" if packet.cut is None else ", cut after %d" % packet.cut)
+        if len(keys) != len(want_keys) or len(recs) != len(want_recs):
+            errors.append("%s: %d keys and %d records, expected %d and %d; expected messages %s" % (
+                tag, len(keys), len(recs), len(want_keys), len(want_recs),
+                [(e.offset, e.size, e.kind, e.key_sent) + packet.fields_of(e) for e in want_recs]
+                if packet is not None else []))
+            return
+        first = recs[0]["msg"] if recs else 0
+        for j, (seen, ext) in enumerate(zip(recs, want_recs)):
             ctx = packet.ctx
-            want = {"msg": (first_msg + i) & 0xF, "kind": ext.kind, "feed": ctx["feed"],
+            want = {"msg": (first + j) & 0xF, "kind": ext.kind, "feed": ctx["feed"],
                     "bank": ctx["bank"], "policy": ctx["policy"], "ts": ctx["ts"],
                     "mult": ctx["mult"]}
             if ext.kind == L.REC_NORMAL:
                 want["eval"] = int(ext.evaluate)
+            if ext.kind != L.REC_ABANDON:
                 want["present"] = ext.record["present"]
                 for name, bit in zip(VALUE_NAMES, PRESENT_BITS):
                     if ext.record["present"] & bit:
                         want[name] = ext.record[name] & MASK64
             for name, value in want.items():
                 if seen[name] != value:
-                    errors.append("%s: %s is 0x%x, expected 0x%x" % (where, name, seen[name], value))
-
-        # Keys
-        for i, (seen, (packet, ext, rec_index)) in enumerate(zip(self.keys, expected_keys)):
-            where = "key %d (payload offset %d, lane %d)" % (i, ext.offset, packet.lane)
+                    errors.append("%s: record %d (message at %d, size %s%s): %s is 0x%x, expected 0x%x"
+                                  % (tag, j, ext.offset, ext.size, packet.describe(ext), name,
+                                     seen[name], value))
+        for seen, (ext, rec_index) in zip(keys, want_keys):
             want = {"value": ext.key, "space": packet.ctx["keyspace"], "bank": packet.ctx["bank"],
-                    "msg": (first_msg + rec_index) & 0xF}
+                    "msg": (first + rec_index) & 0xF}
             for name, value in want.items():
                 if seen[name] != value:
-                    errors.append("%s: %s is 0x%x, expected 0x%x" % (where, name, seen[name], value))
-            if rec_index < len(self.recs) and self.recs[rec_index]["cycle"] <= seen["cycle"]:
-                errors.append("%s: its record came first" % where)
-
-        # Verdicts behind their frame's records and ahead of the next frame's
-        for i, (seen, frame) in enumerate(zip(self.verdicts, self.frames)):
-            if (seen["pass"], seen["bank"]) != (int(frame["pass"]), frame["bank"]):
-                errors.append("verdict %d is pass %d bank %d, expected pass %d bank %d" % (
-                    i, seen["pass"], seen["bank"], frame["pass"], frame["bank"]))
-            before = sum(1 for r in self.recs if r["cycle"] < seen["cycle"])
-            if before != rec_limits[i]:
-                errors.append("verdict %d has %d records ahead of it, expected %d" % (
-                    i, before, rec_limits[i]))
-            if any(r["cycle"] == seen["cycle"] for r in self.recs):
-                errors.append("verdict %d shares a cycle with a record" % i)
-
-        if self.events != expected_events:
-            errors.append("events %s, expected %s" % (self.events, expected_events))
-        if errors:
-            raise AssertionError("%d mismatches:\n  %s" % (len(errors), "\n  ".join(errors[:25])))
+                    errors.append("%s: key of message at %d: %s is 0x%x, expected 0x%x" % (
+                        tag, ext.offset, name, seen[name], value))
+            if recs[rec_index]["cycle"] <= seen["cycle"]:
+                errors.append("%s: key of message at %d came after its record" % (tag, ext.offset))
 
 
 def packet_of(feed, rng, count):
@@ -583,7 +636,7 @@ async def cut_packets(dut):
         payload = packet_of(feed, rng, rng.randrange(1, 4))
         cut = rng.randrange(1, len(payload)) if len(payload) > 1 else 1
         await env.send(Packet(feed, payload, lane=rng.choice([2, 0, 1, 3]), cut=cut,
-                              empty_cut_word=rng.random() < 0.3))
+                              empty_cut_word=rng.choice([True, False, None, None, None])))
         # a whole packet after each cut one shows that nothing is left over
         await env.send(Packet(feed, packet_of(feed, rng, 2), lane=2))
     await env.idle(40)
