@@ -5,6 +5,9 @@ rtl/amb_regs.v
 rtl/amb_table_access.v
 rtl/amb_rx_mac.v
 rtl/amb_hdr_parser.v
+rtl/amb_fx_capture.v
+rtl/amb_fx_frame.v
+rtl/amb_fx_fields.v
 rtl/amb_field_extract.v
 rtl/amb_price_scale.v
 rtl/amb_instr_lookup.v

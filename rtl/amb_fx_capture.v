@@ -1,0 +1,42 @@
+// Field capture multiplexer: one field of 1 to 8 bytes out of a 16-byte window, extended to 64 bits
+module amb_fx_capture (
+    input wire [127:0] cap_window,
+    input wire [3:0] cap_end,
+    input wire [2:0] cap_wm1,
+    input wire cap_le,
+    input wire cap_signed,
+    output reg [63:0] cap_value
+);
+
+  localparam integer WINDOW_BYTES = 16;
+  localparam integer VALUE_BYTES = 8;
+
+  wire [7:0] win_byte[0:WINDOW_BYTES-1];
+
+  genvar gb;
+  generate
+    for (gb = 0; gb < WINDOW_BYTES; gb = gb + 1) begin : g_byte
+      assign win_byte[gb] = cap_window[gb*8+:8];
+    end
+  endgenerate
+
+  // The field's first byte in the window and its most significant byte
+  wire [3:0] first_pos = cap_end - {1'b0, cap_wm1};
+  wire [3:0] msb_pos = cap_le ? cap_end : first_pos;
+  wire fill = cap_signed && cap_window[{msb_pos, 3'd7}];
+
+  integer k;
+  reg [3:0] pos;
+  always @* begin
+    cap_value = 64'd0;
+    for (k = 0; k < VALUE_BYTES; k = k + 1) begin
+      pos = cap_le ? first_pos + k[3:0] : cap_end - k[3:0];
+      if (k[2:0] <= cap_wm1) begin
+        cap_value[k*8+:8] = win_byte[pos];
+      end else begin
+        cap_value[k*8+:8] = {8{fill}};
+      end
+    end
+  end
+
+endmodule
