@@ -468,11 +468,13 @@ would run past the end of the UDP payload. Any bytes after the last message that
 form a complete message, including a payload shorter than ``HDR_LEN``, also count as a bad
 size. A bad size counts one ``MSG_MALFORMED`` and the rest of the packet is skipped.
 Every message with a good size counts in ``MSG_COUNT``. When the frame ends inside the
-payload, the extractor sees every payload byte that arrived, FCS bytes included, so a
-message is framed and counted only if its length field arrived, and its type is matched
-only if its type field arrived. A message whose fields all arrived is processed whole
-and may fire, even when the frame ends before the message does. A message cut short
-before that is skipped and does not count in ``MSG_MALFORMED``.
+payload, the extractor still handles every payload byte that arrived, FCS bytes
+included. A message is then framed and counted when its length field arrived, its type
+is matched when its type field arrived, and its key is looked up when its instrument
+field arrived, even if the descriptor is read after the end. A message whose fields all
+arrived is processed whole and may fire, even when the frame ends before the message
+does. A message cut short before that is skipped and does not count in
+``MSG_MALFORMED``.
 
 The type value (zero-extended to 16 bits) is compared with the 32 codes in the feed's
 ``TYPES`` entry whose ``TYPE_VALID`` bit is set, and the lowest matching descriptor is

@@ -730,3 +730,25 @@ async def table_readback_and_timing(dut):
     await env.send(second)
     await env.idle(40)
     env.check()
+
+
+@cocotb.test()
+async def cut_inside_word(dut):
+    """A cut whose last word carries the instrument field's last byte, at every lane and
+    every position in the word: the key goes out and an abandon record follows."""
+    env = Env(dut, seed=18, watchdog_cycles=100000)
+    await env.start()
+    rng = env.rng
+    feed = Feed(11, rng, type_off=2, type_w2=False, hdr_len=0)
+    feed.codes[0] = 0x61
+    feed.set_desc(0, L.pack_desc([L.desc_field(4, 4, L.ROLE_INSTR),
+                                  L.desc_field(30, 4, L.ROLE_ASK_QTY)]))
+    feed.set_type_valid(1)
+    await env.program(feed)
+    for lane in range(4):
+        for extra in range(4):
+            payload = feed.header() + feed.message(d=0, size=40)
+            await env.send(Packet(feed, payload, lane=lane, cut=8 + extra,
+                                  empty_cut_word=False))
+    await env.idle(40)
+    env.check()
