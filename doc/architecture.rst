@@ -349,6 +349,21 @@ Host reads and writes of state enter the pipeline as pseudo-messages, so they ar
 against messages where they enter. A host write sets both copies and leaves ``dirty`` as
 it is.
 
+Every ``lk_valid`` reads the RAM, hit or miss, so ``lk_hit`` stays off the port control.
+A miss still queues an entry so that rows and records pair by order. The row joins the
+waiting rows in the cycle after ``lk_valid``, and a record that arrives after that
+merges in its own arrival cycle, with ``st_*`` registered one cycle later. A record that
+comes earlier waits in a queue of records and verdicts, and a verdict waits behind it.
+``NOKEY`` records are dropped on arrival. The waiting rows, the record queue and the
+write buffer hold four entries each. The ``st_*`` values of a miss are undefined.
+
+A host read is issued in a cycle with no lookup and an empty write buffer. It is served
+from the row as it arrives, checked against the write buffer and the last merge like a
+message row, and returns the copy that ``committed`` selects in that cycle. It therefore
+sees every merge before its read cycle and none after, and its ack follows two cycles
+after the read. A host write takes a merge-stage cycle that no record or verdict uses,
+while the write buffer holds at most one row, and is acked in the next cycle.
+
 Sequence state
 --------------
 
