@@ -270,8 +270,7 @@ async def init_sweep_and_host_port(dut):
 
 
 DIRECTED = [
-    # name, rule, state, expected fire (sell, price, qty) or None is computed; listed for
-    # the record of what each case is about
+    # Name, rule and book, the expected fire comes from evaluate()
     ("spread wraps in 64 bits at the low limit",
      make_rule(buy_en=1, spread_en=1, buy_limit=200, max_spread=50, order_qty=10, buy_tmpl=3),
      make_state(bid_px=PX_MIN, bid_qty=5, ask_px=100, ask_qty=5)),
