@@ -812,3 +812,29 @@ async def test_table_port(dut):
     await env.idle(10)
     env.check_orders(orders)
     assert reads > 10
+
+    # Writes to other templates and host buffer reads while orders and a host frame run
+    orders = [random_order(env, i % 2, 10 + i % 4) for i in range(8)]
+    env.orders = list(orders)
+    host_data = bytes(rng.getrandbits(8) for _ in range(64))
+    fresh = random_udp_template(rng)
+    for w, word in enumerate(fresh.words()):
+        await env.table(TBL_TMPL, 20 * 32 + w, word, bank=1)
+        if w == 8:
+            await env.load_host(host_data)
+            env.htx_send_at = {"cycle": env.cycle, "len": len(host_data)}
+    await env.table(TBL_TMPL_META, 20, fresh.meta_bits(), bank=1)
+    env.templates[(1, 20)] = fresh
+    while env.busy_trace[-1] or env.htx_send_at is not None:
+        w = rng.randrange(16)
+        got = await env.table(TBL_HOST_TX, w, we=0)
+        assert got == int.from_bytes(host_data[4 * w:4 * w + 4], "little")
+    await env.run_until(lambda: not env.orders and env.inflight is None)
+    await env.idle(20)
+    env.check_orders(orders)
+    assert any(f["bytes"] == expected_host(host_data) for f in env.frames)
+    more = [random_order(env, 1, 20) for _ in range(3)]
+    env.orders = list(more)
+    await env.run_until(lambda: not env.orders and env.inflight is None)
+    await env.idle(10)
+    env.check_orders(more)
