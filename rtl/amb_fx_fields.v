@@ -161,12 +161,12 @@ module amb_fx_fields #(
 
   wire [NF-1:0] pending_s2 = fx_cx_need & ~fx_cx_done;
   wire cut_s2 = fx_fr_ended && ((pending_s2 & ~cap_in_s2) != {NF{1'b0}});
-  wire [NF-1:0] cap_s2 = {NF{fx_cx_on && !cut_s2}} & pending_s2 & cap_in_s2;
+  wire [NF-1:0] cap_s2 = {NF{fx_cx_on}} & pending_s2 & cap_in_s2;
   wire [NF-1:0] key_sel = fx_cx_has[AMB_ROLE_INSTR] ?
       ({{(NF - 1) {1'b0}}, 1'b1} << fx_cx_win[AMB_ROLE_INSTR]) : {NF{1'b0}};
   wire key_cap_s2 = (cap_s2 & key_sel) != {NF{1'b0}};
   wire rec_go_s2 = fx_cx_on && !cut_s2 && ((pending_s2 & ~cap_in_s2) == {NF{1'b0}});
-  wire abandon_s2 = fx_cx_on && cut_s2 && fx_cx_key_sent;
+  wire abandon_s2 = fx_cx_on && cut_s2 && (fx_cx_key_sent || key_cap_s2);
 
   assign fx_cx_end_s2 = rec_go_s2 || (fx_cx_on && cut_s2);
 

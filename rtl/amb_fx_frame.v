@@ -60,6 +60,10 @@ module amb_fx_frame #(
   reg [AMB_FOFF_W-1:0] fx_fr_rem;
   reg [AMB_FOFF_W-1:0] fx_fr_first_rem;
   reg fx_fr_hdr_bad;
+  reg fx_fr_trail;
+  reg fx_fr_first_trail;
+  reg fx_fr_len_seen;
+  reg fx_fr_len_good;
 
   // Delivered bytes
   wire [3:0] be_s0 = hp_valid ? hp_be : 4'd0;
@@ -90,11 +94,21 @@ module amb_fx_frame #(
   // Head of the current message
   wire [3:0] len_end = {1'b0, hp_ctx_len_off} + {3'd0, hp_ctx_len_w2};
   wire [3:0] type_end = {1'b0, hp_ctx_type_off} + {3'd0, hp_ctx_type_w2};
-  wire [3:0] head_end = (len_end > type_end) ? len_end : type_end;
+  wire [3:0] head_end = fx_fr_trail ? 4'd0 : (len_end > type_end) ? len_end : type_end;
   wire signed [POS_W-1:0] head_pos_s0 = fx_fr_pos + $signed({{(POS_W - 4) {1'b0}}, head_end});
+  wire signed [POS_W-1:0] len_pos_s0 = fx_fr_pos + $signed({{(POS_W - 4) {1'b0}}, len_end});
   wire head_in_s0 = head_pos_s0 <= last_s0;
+  wire len_in_s0 = len_pos_s0 <= last_s0;
   wire resolve_s0 = fx_fr_on && head_in_s0;
   wire stuck_s0 = fx_fr_on && ended_s0 && !head_in_s0;
+
+  // A trailing piece too short for a message is flagged once its first byte has arrived
+  wire trail_s0 = resolve_s0 && fx_fr_trail;
+  wire msg_s0 = resolve_s0 && !fx_fr_trail;
+
+  // In a cut packet, a length that arrived without its type still counts the message
+  wire len_early_s0 = fx_fr_on && !fx_fr_trail && !fx_fr_len_seen && len_in_s0 && !head_in_s0;
+  wire part_s0 = stuck_s0 && !fx_fr_trail && (fx_fr_len_seen || len_in_s0);
 
   // Head window, positions 4 to 19
   wire [127:0] head_window = {hp_data, fx_word_s1, fx_word_s2, fx_word_s3};
@@ -123,7 +137,8 @@ module amb_fx_frame #(
   wire [AMB_FOFF_W-1:0] rem_after_s0 = fx_fr_rem - size_s0[AMB_FOFF_W-1:0];
   wire packet_done_s0 = rem_after_s0 == {AMB_FOFF_W{1'b0}};
   wire trailing_s0 = !packet_done_s0 && (rem_after_s0 < REM_MIN);
-  wire good_s0 = resolve_s0 && !size_bad_s0;
+  wire good_s0 = msg_s0 && !size_bad_s0;
+  wire part_good_s0 = fx_fr_len_seen ? fx_fr_len_good : !size_bad_s0;
   wire signed [POS_W-1:0] next_pos_s0 = fx_fr_pos + $signed(
       {{(POS_W - 10) {1'b0}}, size_s0[9:0]}
   ) - POS_STEP;
@@ -153,14 +168,15 @@ module amb_fx_frame #(
   assign fx_hd_go_s0 = good_s0 && any_hit_s0;
   assign fx_hd_pos_s0 = fx_fr_pos;
   assign fx_hd_size_s0 = size_s0[9:0];
-  assign fx_hd_msg_s0 = good_s0;
+  assign fx_hd_msg_s0 = good_s0 || (part_s0 && part_good_s0);
   assign fx_hd_unknown_s0 = good_s0 && !any_hit_s0;
-  assign fx_hd_malformed_s0 = fx_fr_hdr_bad || (resolve_s0 && (size_bad_s0 || trailing_s0));
+  assign fx_hd_malformed_s0 = fx_fr_hdr_bad || trail_s0 || (msg_s0 && size_bad_s0) ||
+      (part_s0 && !part_good_s0);
 
   // Bytes left after the packet header
   wire [AMB_FOFF_W:0] hdr_rem = {1'b0, hp_ctx_plen} - {6'd0, hp_ctx_hdr_len};
   wire hdr_short = hdr_rem[AMB_FOFF_W];
-  wire hdr_room = !hdr_short && (hdr_rem >= {1'b0, REM_MIN});
+  wire hdr_empty = hdr_rem == {(AMB_FOFF_W + 1) {1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,6 +185,8 @@ module amb_fx_frame #(
       fx_fr_hdr_bad <= 1'b0;
       fx_fr_ended <= 1'b0;
       fx_fr_last <= POS_FLOOR;
+      fx_fr_trail <= 1'b0;
+      fx_fr_len_seen <= 1'b0;
     end else begin
       fx_fr_hdr_bad <= 1'b0;
       if (hp_match || (last_s0 < POS_FLOOR + POS_STEP)) begin
@@ -177,18 +195,24 @@ module amb_fx_frame #(
         fx_fr_last <= last_s0 - POS_STEP;
       end
       if (hp_match) begin
-        fx_fr_armed <= hdr_room;
+        fx_fr_armed <= !hdr_short && !hdr_empty;
         fx_fr_on <= 1'b0;
-        fx_fr_hdr_bad <= !hdr_room && (hdr_rem != {(AMB_FOFF_W + 1) {1'b0}});
+        fx_fr_hdr_bad <= hdr_short;
         fx_fr_ended <= 1'b0;
       end else begin
         if (hp_valid && hp_sop && fx_fr_armed) begin
           fx_fr_on <= 1'b1;
           fx_fr_armed <= 1'b0;
+          fx_fr_trail <= fx_fr_first_trail;
+          fx_fr_len_seen <= 1'b0;
         end else if (resolve_s0) begin
-          fx_fr_on <= !size_bad_s0 && !packet_done_s0 && !trailing_s0;
+          fx_fr_on <= msg_s0 && !size_bad_s0 && !packet_done_s0;
+          fx_fr_trail <= trailing_s0;
+          fx_fr_len_seen <= 1'b0;
         end else if (stuck_s0) begin
           fx_fr_on <= 1'b0;
+        end else if (len_early_s0) begin
+          fx_fr_len_seen <= 1'b1;
         end
         if (hp_valid && hp_eop) begin
           fx_fr_ended <= 1'b1;
@@ -200,7 +224,11 @@ module amb_fx_frame #(
 
   always @(posedge clk) begin
     if (hp_match) begin
-      fx_fr_first_rem <= hdr_rem[AMB_FOFF_W-1:0];
+      fx_fr_first_rem   <= hdr_rem[AMB_FOFF_W-1:0];
+      fx_fr_first_trail <= hdr_rem < {1'b0, REM_MIN};
+    end
+    if (len_early_s0) begin
+      fx_fr_len_good <= !size_bad_s0;
     end
     if (hp_valid && hp_sop && fx_fr_armed) begin
       fx_fr_pos <= POS_NEXT_HP0 + $signed(

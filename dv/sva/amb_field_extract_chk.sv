@@ -25,6 +25,11 @@ module amb_field_extract_chk (
   localparam [1:0] REC_NOKEY = 2'd1;
   localparam [1:0] REC_ABANDON = 2'd2;
 
+  // Registers start random in simulation, so checking starts with the first reset
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen;
+
   // Keys waiting for their record, and the next message number
   reg chk_key_wait;
   reg [3:0] chk_key_num;
@@ -71,47 +76,47 @@ module amb_field_extract_chk (
 
   // Each key is followed by one NORMAL or ABANDON record with its number
   a_keyed_record_has_key :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       rec_keyed |-> chk_key_wait && (fx_rec_msg == chk_key_num));
   a_nokey_record_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_nokey |-> !chk_key_wait);
+  assert property (@(posedge clk) disable iff (checks_off) rec_nokey |-> !chk_key_wait);
   a_key_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) fx_key_valid |-> !chk_key_wait || rec_keyed);
+  assert property (@(posedge clk) disable iff (checks_off) fx_key_valid |-> !chk_key_wait || rec_keyed);
 
   // Message numbers count records in order
   a_nokey_number :
-  assert property (@(posedge clk) disable iff (!rst_n) rec_nokey |-> fx_rec_msg == chk_num_next);
+  assert property (@(posedge clk) disable iff (checks_off) rec_nokey |-> fx_rec_msg == chk_num_next);
   a_key_number :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       fx_key_valid |-> fx_key_msg == chk_num_next + {3'd0, rec_nokey});
   a_record_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       fx_rec_valid |-> fx_rec_kind inside {REC_NORMAL, REC_NOKEY, REC_ABANDON});
 
   // Verdicts come behind every key and record of their frame
   a_no_verdict_on_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) fx_verdict_valid |-> !chk_key_wait);
+  assert property (@(posedge clk) disable iff (checks_off) fx_verdict_valid |-> !chk_key_wait);
   a_verdict_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       fx_verdict_valid |-> !fx_rec_valid && !fx_key_valid);
   a_nothing_after_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       chk_verdict_seen |-> !fx_rec_valid && !fx_key_valid);
 
   // One message is captured at a time, and the last one ends by the cycle the next one loads
   a_context_free_on_load :
-  assert property (@(posedge clk) disable iff (!rst_n) fx_cx_load_s1 |-> !fx_cx_on || fx_cx_end_s2);
+  assert property (@(posedge clk) disable iff (checks_off) fx_cx_load_s1 |-> !fx_cx_on || fx_cx_end_s2);
   a_malformed_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) fx_malformed_pend <= 3'd2);
+  assert property (@(posedge clk) disable iff (checks_off) fx_malformed_pend <= 3'd2);
 
   // Payload bytes arrive in consecutive cycles; only the word that ends a cut stream may follow a gap
   a_gap_only_before_cut :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       hp_valid && chk_gap |-> hp_eop && (hp_be == 4'h0));
 
   // Host port
   a_ack_on_request :
-  assert property (@(posedge clk) disable iff (!rst_n) fx_ta_ack |-> $past(ta_fx_req));
+  assert property (@(posedge clk) disable iff (checks_off) fx_ta_ack |-> $past(ta_fx_req));
 
 endmodule
 

@@ -102,13 +102,15 @@ def frame_model(lay, descs, payload, delivered=None):
     ev = {"msg": 0, "mal": 0, "unk": 0}
     msgs = []
     rem = plen - lay.hdr_len
-    if rem < 0 or 0 < rem < 8:
+    if rem < 0:
         ev["mal"] += 1
         return ev, msgs
     p = lay.hdr_len
-    head_end = max(lay.len_off + lay.len_w2, lay.type_off + lay.type_w2)
-    while rem > 0:
-        if p + head_end >= got:
+    while 0 < rem and p < got:
+        if rem < 8:
+            ev["mal"] += 1
+            break
+        if p + lay.len_off + lay.len_w2 >= got:
             break
         length = read_value(payload, p + lay.len_off, 1 + lay.len_w2, lay.len_le)
         size = length + lay.adj
@@ -116,6 +118,8 @@ def frame_model(lay, descs, payload, delivered=None):
             ev["mal"] += 1
             break
         ev["msg"] += 1
+        if p + lay.type_off + lay.type_w2 >= got:
+            break
         tval = read_value(payload, p + lay.type_off, 1 + lay.type_w2, lay.type_le)
         hit = [d for d in range(32) if (lay.type_valid >> d) & 1 and lay.codes[d] == tval]
         if not hit:
@@ -126,13 +130,13 @@ def frame_model(lay, descs, payload, delivered=None):
                 ev["mal"] += 1
             else:
                 complete = all(p + e < got for e in need_ends)
-                msgs.append({"rec": rec, "complete": complete, "start": p,
+                instr = [off + wm1 for off, wm1, _, _, role in descs[hit[0]].fields
+                         if role == ROLE_INSTR]
+                key_in = bool(instr) and p + instr[-1] < got
+                msgs.append({"rec": rec, "complete": complete, "key_in": key_in, "start": p,
                              "desc": hit[0], "size": size})
         p += size
         rem -= size
-        if 0 < rem < 8:
-            ev["mal"] += 1
-            break
     return ev, msgs
 
 
@@ -325,11 +329,12 @@ class Bench:
             for m in msgs:
                 rec = m["rec"]
                 if not m["complete"]:
-                    # A message cut short sends nothing, or a key and then an abandon record
-                    if rec["key"] is not None and keys and recs and keys[0]["msg"] == num and \
-                            recs[0]["kind"] == REC_ABANDON and recs[0]["msg"] == num:
-                        assert keys.popleft()["value"] == rec["key"]
-                        recs.popleft()
+                    # A message cut short sends its key if that arrived, then an abandon record
+                    if m["key_in"]:
+                        k = keys.popleft()
+                        r = recs.popleft()
+                        assert k["value"] == rec["key"] and k["msg"] == num
+                        assert r["kind"] == REC_ABANDON and r["msg"] == num
                         num = (num + 1) % 16
                     continue
                 if rec["key"] is not None:
