@@ -79,7 +79,7 @@ the instrument field two cycles ahead.
      - MAC decode
      - captured, hash, key RAM address
    * - 2
-     - parser stage, type match for a type byte in this word
+     - parser stage, type match when the length and type fields end in this word
      - key compare, state and rule RAM address
    * - 3
      - field captured
@@ -155,8 +155,8 @@ Parser to extractor (``hp_*``)
 feed has matched, and no later than the cycle before the first payload word. It loads
 the frame context ``hp_ctx_*``: the feed index, bank, policy, timestamp, multiplier, key
 space, header length, length and type field layout, size adjustment, ``TYPE_VALID`` mask,
-and ``hp_ctx_plen``, the UDP payload length in bytes. The context holds until the next
-``hp_match``.
+and ``hp_ctx_plen``, the UDP payload length in bytes. The context is valid in the
+``hp_match`` cycle and holds until the next ``hp_match``.
 
 ``hp_valid`` marks a word with UDP payload. ``hp_data`` is the frame word unshifted, and
 ``hp_be`` marks its payload bytes (contiguous). Payload always starts in lane 2, because
@@ -165,7 +165,8 @@ but the extractor does not rely on it. ``hp_sop`` marks the first payload word a
 ``hp_eop`` the last. When the frame ends before the payload does, the parser ends the
 stream with ``hp_eop`` and ``hp_cut`` on a word that may have no byte enables, and then
 passes a fail verdict. Payload words leave the parser the cycle after the MAC word that
-carries them.
+carries them, so payload bytes arrive in consecutive cycles from ``hp_sop`` on. Only the
+empty word that ends a cut stream may follow a gap.
 
 Extractor to lookup (``fx_key_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -188,6 +189,23 @@ the raw signed 64-bit values, quantities are already saturated to 32 bits, side 
 are already resolved into bid or ask, and ``fx_rec_present`` has one bit per value. The
 record carries the frame context that later units need: feed, multiplier, bank, policy
 and timestamp.
+
+The extractor matches a message's type in the cycle that the later of its length and
+type fields is on ``hp_data``. When that is also the word in which the message's start
+became known (the first payload word, or the word that sized the message before), the match
+is one cycle later. The descriptor is read in the next cycle. A role field that
+ends in a later word is captured in the cycle after its last byte is on ``hp_data``, and
+one that ends in or before the matching word is captured from history two cycles after the
+match. A message with no role fields gets its ``NOKEY`` record three cycles after the
+match. Verdicts leave three cycles after they arrive, which is always behind the frame's
+last record. A ``fx_ev_malformed`` pulse is one cycle late when two malformed messages are
+found in the same cycle.
+
+In a cut packet the extractor uses every byte that arrived. A message counts in
+``MSG_COUNT`` once its length field has arrived, and its key goes out once its instrument
+field has arrived. If any role field is missing, the message ends with an ``ABANDON``
+record when its key went out and with nothing otherwise. Trailing bytes count as a bad size
+only when their first byte arrived.
 
 The scaler delays records and verdicts by exactly two cycles, replacing each price with
 its scaled value.
