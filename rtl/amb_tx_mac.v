@@ -59,7 +59,7 @@ module amb_tx_mac (
   localparam [2:0] ST_PRE = 3'd1;
   localparam [2:0] ST_DATA = 3'd2;
   localparam [2:0] ST_PAD = 3'd3;
-  localparam [2:0] ST_VPAD = 3'd4;
+  localparam [2:0] ST_VERDICT = 3'd4;
   localparam [2:0] ST_TAIL = 3'd5;
 
   localparam [31:0] START_WORD = {{3{AMB_XGMII_PREAMBLE}}, AMB_XGMII_START};
@@ -174,20 +174,20 @@ module amb_tx_mac (
       ST_DATA: begin
         if (tx_src_last) begin
           if (tx_content_end < MIN_DATA) begin
-            tx_state_next = (tx_count_next >= MIN_DATA) ? ST_VPAD : ST_PAD;
+            tx_state_next = (tx_count_next >= MIN_DATA) ? ST_VERDICT : ST_PAD;
           end else if (tx_src_bytes != 3'd4 && tx_can_end) begin
             tx_end = 1'b1;
             tx_end_lane = tx_src_bytes[1:0];
             tx_end_poison = tx_order && !cc_inflight_pass;
           end else begin
-            tx_state_next = ST_VPAD;
+            tx_state_next = ST_VERDICT;
           end
         end
       end
       ST_PAD: begin
-        if (tx_count_next >= MIN_DATA) tx_state_next = ST_VPAD;
+        if (tx_count_next >= MIN_DATA) tx_state_next = ST_VERDICT;
       end
-      ST_VPAD: begin
+      ST_VERDICT: begin
         if (tx_can_end) begin
           tx_end = 1'b1;
           tx_end_poison = tx_order && !cc_inflight_pass;
@@ -257,7 +257,7 @@ module amb_tx_mac (
         tx_txd_next = PREAMBLE_WORD;
         tx_txc_next = 4'b0000;
       end
-      ST_DATA, ST_PAD, ST_VPAD: begin
+      ST_DATA, ST_PAD, ST_VERDICT: begin
         tx_txd_next = tx_end ? (tx_word | tx_fcs_placed) : tx_word;
         tx_txc_next = 4'b0000;
       end
@@ -298,7 +298,7 @@ module amb_tx_mac (
       if (tx_state == ST_IDLE && tx_gap != 2'd0) tx_gap <= tx_gap - 1'b1;
       if (tx_start_order || tx_start_host) tx_order <= tx_start_order;
       if (tx_state == ST_PRE) tx_count <= {AMB_FOFF_W{1'b0}};
-      else if (!tx_end && (tx_state == ST_DATA || tx_state == ST_PAD || tx_state == ST_VPAD))
+      else if (!tx_end && (tx_state == ST_DATA || tx_state == ST_PAD || tx_state == ST_VERDICT))
         tx_count <= tx_count_next;
 
       if (tx_end) begin
