@@ -171,11 +171,12 @@ module amb_hdr_parser #(
 
   // Feed table and sequence state
   reg [FEEDS-1:0] hp_feed_valid;
-  reg [31:0] hp_feed_group[0:FEEDS-1];
-  reg [15:0] hp_feed_port[0:FEEDS-1];
-  reg [CX_W-1:0] hp_feed_ctx[0:FEEDS-1];
+  // Flat vectors, so synthesis keeps the table in flops instead of inferring a memory
+  reg [FEEDS*32-1:0] hp_feed_group;
+  reg [FEEDS*16-1:0] hp_feed_port;
+  reg [FEEDS*CX_W-1:0] hp_feed_ctx;
   reg [FEEDS-1:0] hp_seq_valid;
-  reg [SEQ_W-1:0] hp_seq_expected[0:FEEDS-1];
+  reg [FEEDS*SEQ_W-1:0] hp_seq_expected;
 
   // Header walk
   reg [2:0] hp_state;
@@ -264,7 +265,7 @@ module amb_hdr_parser #(
   always @* begin
     for (feed = 0; feed < FEEDS; feed = feed + 1) begin
       port_hit[feed] = hp_feed_valid[feed] && hp_group_hit[feed] &&
-          (hp_feed_port[feed] == udp_port);
+          (hp_feed_port[feed*16+:16] == udp_port);
     end
     group_seen = 1'b0;
     for (group = 0; group < PRI_GROUPS; group = group + 1) begin
@@ -283,7 +284,7 @@ module amb_hdr_parser #(
     match_ctx   = {CX_W{1'b0}};
     match_index = {FEED_AW{1'b0}};
     for (feed = 0; feed < FEEDS; feed = feed + 1) begin
-      match_ctx   = match_ctx | (hp_feed_ctx[feed] & {CX_W{first_hit[feed]}});
+      match_ctx   = match_ctx | (hp_feed_ctx[feed*CX_W+:CX_W] & {CX_W{first_hit[feed]}});
       match_index = match_index | (feed[FEED_AW-1:0] & {FEED_AW{first_hit[feed]}});
     end
   end
@@ -434,7 +435,7 @@ module amb_hdr_parser #(
   always @(posedge clk) begin
     if (word_ip && (hp_word == 5'd5)) begin
       for (entry = 0; entry < FEEDS; entry = entry + 1) begin
-        hp_group_hit[entry] <= hp_feed_group[entry] == {hp_dst_hi, half_lo};
+        hp_group_hit[entry] <= hp_feed_group[entry*32+:32] == {hp_dst_hi, half_lo};
       end
     end
   end
@@ -588,7 +589,7 @@ module amb_hdr_parser #(
     if (hp_su_go_s1) begin
       hp_su_feed_s2 <= hp_su_feed_s1;
       hp_su_value_s2 <= hp_su_value_s1;
-      hp_su_expected_s2 <= hp_seq_expected[hp_su_feed_s1];
+      hp_su_expected_s2 <= hp_seq_expected[hp_su_feed_s1*SEQ_W+:SEQ_W];
       hp_su_known_s2 <= hp_seq_valid[hp_su_feed_s1];
     end
   end
@@ -628,15 +629,15 @@ module amb_hdr_parser #(
 
   always @* begin
     host_read = {AMB_TBL_DATA_W{1'b0}};
-    read_ctx  = hp_feed_ctx[host_feed];
+    read_ctx  = hp_feed_ctx[host_feed*CX_W+:CX_W];
     if (ta_table == AMB_TBL_SEQ) begin
       if (hp_seq_valid[host_feed]) begin
-        host_read[AMB_SEQE_EXPECTED_LSB+:SEQ_W] = hp_seq_expected[host_feed];
+        host_read[AMB_SEQE_EXPECTED_LSB+:SEQ_W] = hp_seq_expected[host_feed*SEQ_W+:SEQ_W];
         host_read[AMB_SEQE_VALID] = 1'b1;
       end
     end else begin
-      host_read[AMB_FEED_GROUP_LSB+:32] = hp_feed_group[host_feed];
-      host_read[AMB_FEED_PORT_LSB+:16] = hp_feed_port[host_feed];
+      host_read[AMB_FEED_GROUP_LSB+:32] = hp_feed_group[host_feed*32+:32];
+      host_read[AMB_FEED_PORT_LSB+:16] = hp_feed_port[host_feed*16+:16];
       host_read[AMB_FEED_VALID] = hp_feed_valid[host_feed];
       host_read[AMB_FEED_POLICY] = read_ctx[CX_POLICY];
       host_read[AMB_FEED_KEYSPACE_LSB+:AMB_KEYSPACE_W] = read_ctx[CX_KEYSPACE+:AMB_KEYSPACE_W];
@@ -679,12 +680,12 @@ module amb_hdr_parser #(
       hp_ta_rdata <= host_read;
     end
     if (host_feed_write) begin
-      hp_feed_group[host_feed] <= ta_wdata[AMB_FEED_GROUP_LSB+:32];
-      hp_feed_port[host_feed]  <= ta_wdata[AMB_FEED_PORT_LSB+:16];
-      hp_feed_ctx[host_feed]   <= host_ctx;
+      hp_feed_group[host_feed*32+:32] <= ta_wdata[AMB_FEED_GROUP_LSB+:32];
+      hp_feed_port[host_feed*16+:16] <= ta_wdata[AMB_FEED_PORT_LSB+:16];
+      hp_feed_ctx[host_feed*CX_W+:CX_W] <= host_ctx;
     end
     if (hp_su_go_s2 && su_advance) begin
-      hp_seq_expected[hp_su_feed_s2] <= hp_su_value_s2 + 64'd1;
+      hp_seq_expected[hp_su_feed_s2*SEQ_W+:SEQ_W] <= hp_su_value_s2 + 64'd1;
     end
   end
 

@@ -1,0 +1,33 @@
+# ORFS design configuration for amb_t2t on ASAP7
+AMB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = amb_t2t
+export DESIGN_NICKNAME ?= amb_t2t
+
+# Sources, with large RAMs mapped to fakeram macros
+export VERILOG_FILES = $(addprefix $(AMB_ROOT)/,$(shell sed -e 's://.*::' $(AMB_ROOT)/rtl/amb_t2t.f))
+export VERILOG_INCLUDE_DIRS = $(AMB_ROOT)/rtl/include
+export VERILOG_DEFINES = -D AMB_RAM_MACROS
+export SDC_FILE = $(AMB_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Macros
+AMB_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(AMB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(AMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.55
