@@ -148,6 +148,14 @@ was on the pins. The verdict follows the last data word. ``rxm_frame_start`` and
 ``rxm_frame_bank`` pulse once per /S/ accepted in lane 0, in the cycle after it was on the
 pins.
 
+The MAC registers the pins and decides everything in the cycle after, so a data word
+leaves two cycles after it was on ``xgmii_rxd``. A frame that reaches /T/ gets its verdict
+three cycles after the /T/ word was on the pins. A bad preamble, an abort or an
+over-length gives its fail verdict two cycles after the word that shows it, and the data
+of that word is not forwarded. A frame whose /S/ arrived before ``init_done`` is dropped
+as an init drop whatever its preamble, and gets its fail verdict with no data when its
+preamble word has passed.
+
 Parser to extractor (``hp_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -167,6 +175,16 @@ stream with ``hp_eop`` and ``hp_cut`` on a word that may have no byte enables, a
 passes a fail verdict. Payload words leave the parser the cycle after the MAC word that
 carries them, so payload bytes arrive in consecutive cycles from ``hp_sop`` on. Only the
 empty word that ends a cut stream may follow a gap.
+
+Every ``hp_match`` is followed by exactly one ``hp_sop`` and one ``hp_eop``. A packet with
+a UDP length of 8 gets one word with both and no byte enables, and a cut stream that had
+not started gets a cut word with both. Verdicts leave the parser two cycles after the MAC
+verdict, which leaves room for the cut word in between. ``hp_match`` comes from the word
+with the UDP destination port and length, so it is always in the cycle just before the
+first payload word. A packet whose frame ends before that word counts in no header
+counter. The parser serves its host port only while it is not walking a header and no
+sequence update is in flight, so a feed entry never changes between the group compare and
+the port compare of one packet.
 
 Extractor to lookup (``fx_key_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
