@@ -181,7 +181,9 @@ a UDP length of 8 gets one word with both and no byte enables, and a cut stream 
 not started gets a cut word with both. Verdicts leave the parser two cycles after the MAC
 verdict, which leaves room for the cut word in between. ``hp_match`` comes from the word
 with the UDP destination port and length, so it is always in the cycle just before the
-first payload word. A packet whose frame ends before that word counts in no header
+first payload word. The word with the IPv4 protocol decides ``RX_NOT_UDP`` and the IPv4
+field errors of ``RX_IP_ERR`` (an EtherType that is not IPv4 is decided at once), and the
+port word decides the rest. A frame that ends before its deciding word counts in no header
 counter. The parser serves its host port only while it is not walking a header and no
 sequence update is in flight, so a feed entry never changes between the group compare and
 the port compare of one packet.
