@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from model import amb_extract as X
 from model import amb_layout as L
@@ -223,8 +223,6 @@ class Env:
         self.drive_ctx({"feed": 0, "bank": 0, "policy": 0, "ts": 0, "mult": 0, "keyspace": 0,
                         "hdr_len": 0, "len_off": 0, "len_w2": 0, "len_le": 0, "type_off": 0,
                         "type_w2": 0, "type_le": 0, "len_adj": 0, "type_valid": 0}, 0)
-        # hold reset before the first clock edge so no checker sees random state
-        await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
         cocotb.start_soon(self._watchdog())
         cocotb.start_soon(self._monitor())
