@@ -434,9 +434,11 @@ checked. A packet that fails one of these checks is ignored. Otherwise it counts
 ``RX_PACKETS`` and its UDP payload, bounded by the UDP length, is processed. A frame that
 ends before the end of its UDP payload fails and counts in ``RX_TRUNCATED``. Here the
 frame's end is the byte before its four FCS bytes. For an aborted or oversized frame,
-the last four bytes that the MAC forwarded (up to the abort, or up to byte ``MAX_FRAME``)
-are taken as the FCS. A frame that ends inside its IPv4 or UDP header counts in none of
-the header counters, except ``RX_NOT_UDP`` for an EtherType that is not IPv4.
+the last four bytes that the MAC forwarded are taken as the FCS. The MAC forwards no
+byte of the word that shows the abort or passes ``MAX_FRAME``. A frame that ends before
+the protocol byte counts in no header counter, except ``RX_NOT_UDP`` for an EtherType
+that is not IPv4, and one that ends before the UDP length counts only ``RX_NOT_UDP``
+and the IPv4 field errors of ``RX_IP_ERR``.
 
 The feed entry, the rule and template bank, and the receive timestamp are taken once per
 frame. The bank is the active bank in the cycle that the frame's /S/ is on ``xgmii_rxd``.

@@ -35,8 +35,10 @@ advance_cycles. Predictions stay exact when the test keeps to these rules:
 - CYCLE, LAST_RX_TS and LAST_TX_TS are timing values. The model returns its own cycle
   count and whatever the test stores in last_rx_ts and last_tx_ts.
 - Truncated, aborted and oversized frames: the parser and extractor see every byte that
-  the MAC forwarded (for an oversized frame, the first MAX_FRAME bytes), and the last
-  four of them are taken as the FCS when checking for truncation. In a packet cut
+  the MAC forwarded, which ends before the word that shows the abort or the passing of
+  MAX_FRAME, and the last four of them are taken as the FCS when checking for
+  truncation. A frame that ends before the word that decides a header check counts in
+  no header counter. In a packet cut
   short, a message is framed once its length field has arrived, matched once its type
   field has arrived, and its key is sent once the instrument field has arrived. Once
   its last role field has arrived it is processed whole, so it updates the speculative
@@ -717,13 +719,13 @@ class AmbModel:
             ip = 18
         if etype != N.ETH_IPV4:
             return "RX_NOT_UDP", None, 0, 0
-        if n < ip + 20:
+        # The word with the protocol byte decides the IPv4 field checks, and the word
+        # with the UDP port and length decides the rest.
+        if n < ip + 10:
             return None, None, 0, 0
         version = seen[ip] >> 4
         ihl = seen[ip] & 0xF
         hdr_bytes = 4 * ihl
-        if n < ip + max(hdr_bytes, 20) + 8:
-            return None, None, 0, 0
         if seen[ip + 9] != N.IP_PROTO_UDP:
             return "RX_NOT_UDP", None, 0, 0
         total = int.from_bytes(seen[ip + 2:ip + 4], "big")
@@ -731,6 +733,8 @@ class AmbModel:
         if version != 4 or ihl < 5 or flags_frag & 0x3FFF or total < hdr_bytes + 8:
             return "RX_IP_ERR", None, 0, 0
         udp = ip + hdr_bytes
+        if n < udp + 6:
+            return None, None, 0, 0
         udp_len = int.from_bytes(seen[udp + 4:udp + 6], "big")
         if udp_len < 8 or udp_len > total - hdr_bytes:
             return "RX_IP_ERR", None, 0, 0
@@ -747,20 +751,22 @@ class AmbModel:
                  drain=True, queue_free=None, queue_full=()) -> FrameOutcome:
         """Process one frame, destination MAC through FCS, as it arrived after the SFD.
 
-        For an aborted frame, pass the bytes that arrived before the abort. queue_free
-        and queue_full declare order queue drops (see the module description).
+        For an aborted frame, pass the bytes that arrived before the abort. The MAC does
+        not forward the word that shows an abort or the passing of MAX_FRAME, so the
+        model drops those bytes. queue_free and queue_full declare order queue drops
+        (see the module description).
         """
         frame = bytes(frame)
         bank = self.active_bank
         out = FrameOutcome(verdict_pass=False, drop_reason=None, packet_accepted=False,
                            feed=None, bank=bank)
-        if not preamble_ok:
-            self._count("RX_PREAMBLE_ERR")
-            out.drop_reason = "RX_PREAMBLE_ERR"
-            return out
         if not (init_done and self.init_done):
             self._count("RX_INIT_DROP")
             out.drop_reason = "RX_INIT_DROP"
+            return out
+        if not preamble_ok:
+            self._count("RX_PREAMBLE_ERR")
+            out.drop_reason = "RX_PREAMBLE_ERR"
             return out
 
         # MAC
@@ -778,7 +784,11 @@ class AmbModel:
             mac = "RX_OK"
         self._count(mac)
         out.mac_result = mac
-        seen = frame[:self.max_frame] if size > self.max_frame else frame
+        seen = frame
+        if size > self.max_frame:
+            seen = frame[:self.max_frame & ~3]
+        if aborted:
+            seen = seen[:len(seen) & ~3]
         verdict = mac == "RX_OK"
         if not verdict:
             out.drop_reason = mac

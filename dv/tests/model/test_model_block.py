@@ -530,3 +530,38 @@ def test_rate_limit_and_queue_full():
              "ORD_CHECK_FAILED")
     assert sum(c[n] for n in fates) == c["FIRES"] == 12
     assert (c["ORD_RATE_LIMITED"], c["ORD_QUEUE_FULL"]) == (3, 3)
+
+
+def test_init_drop_comes_before_preamble():
+    m = AmbModel()
+    m.reset(init_done=False)
+    assert m.rx_frame(S.packet(1, []), preamble_ok=False).drop_reason == "RX_INIT_DROP"
+    assert m.counter("RX_PREAMBLE_ERR") == 0
+
+
+def test_short_frames_and_header_counters():
+    m = setup()
+    good = S.packet(1, [S.quote(INSTR, "ask", 150, 5)])
+    # ends right after the protocol word: a wrong protocol counts, a bad UDP length cannot
+    assert m.rx_frame(with_ip(good, 9, 6)[:24], aborted=True).header_result == "RX_NOT_UDP"
+    assert m.rx_frame(with_ip(good, 0, 0x44)[:24], aborted=True).header_result == "RX_IP_ERR"
+    assert m.rx_frame(good[:24], aborted=True).header_result is None
+    assert m.rx_frame(good[:23], aborted=True).header_result is None
+    # the UDP port and length word (bytes 36 to 39) decides the feed
+    assert m.rx_frame(good[:40], aborted=True).header_result == "ok"
+    assert m.rx_frame(good[:43], aborted=True).header_result == "ok"
+    assert m.rx_frame(good[:39], aborted=True).header_result is None
+    c = m.counters_dict()
+    assert (c["RX_NOT_UDP"], c["RX_IP_ERR"], c["RX_PACKETS"], c["RX_TRUNCATED"]) == (1, 1, 2, 2)
+
+
+def test_oversize_stops_before_its_word():
+    m = setup()
+    frame = S.packet(1, [S.quote(INSTR, "ask", 150, 5)] * 4)
+    m.reg_write(L.REG_MAX_FRAME, 78)
+    out = m.rx_frame(frame)
+    # bytes 0 to 75 are forwarded, so the first message (payload 4 to 27, frame 46 to 69)
+    # is whole and the second is cut before its fields
+    assert out.mac_result == "RX_OVERSIZE" and out.truncated
+    assert [x.outcome for x in out.messages] == ["hit", "cut"]
+    assert [o.fate for o in out.orders] == ["poisoned"]
