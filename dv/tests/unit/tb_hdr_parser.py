@@ -533,3 +533,25 @@ async def verdict_stream(dut):
     assert [v["bank"] for v in tb.verdicts] == [i & 1 for i in range(6)]
     assert len(tb.matches) == 6 and tb.events["packet"] == 6
     assert sum(w["eop"] for w in tb.words) == 6
+
+
+@cocotb.test()
+async def host_during_frame(dut):
+    """A feed write waits out the header walk and never changes a matched frame."""
+    tb = await setup(dut)
+    frame = build_frame(GROUP_A, 5000, payload_bytes(200, 8))
+    for delay, label in [(5, "header"), (20, "payload")]:
+        tb.clear()
+        sender = cocotb.start_soon(tb.send(frame))
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        new_mult = 100 + delay
+        await tb.write_feed(0, group=GROUP_A, port=5000, multiplier=new_mult)
+        ack_cycle = tb.cycle
+        await sender
+        await tb.settle()
+        assert len(tb.matches) == 1 and tb.events["packet"] == 1, label
+        assert tb.matches[0]["mult"] != new_mult, "%s: matched frame saw the new entry" % label
+        assert ack_cycle > tb.matches[0]["cycle"], "%s: write landed inside the header" % label
+        await tb.check(frame, label="after write in " + label)
+        assert tb.matches[0]["mult"] == new_mult

@@ -38,3 +38,7 @@ def test_sequence_numbers():
 
 def test_verdict_stream():
     _run("verdict_stream")
+
+
+def test_host_during_frame():
+    _run("host_during_frame")
