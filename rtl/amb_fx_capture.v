@@ -1,15 +1,15 @@
 // Field capture multiplexer: one field of 1 to 8 bytes out of a 16-byte window, extended to 64 bits
-module amb_fx_capture (
-    input wire [127:0] cap_window,
+module amb_fx_capture #(
+    parameter integer WINDOW_BYTES = 16,
+    parameter integer VALUE_BYTES  = 8
+) (
+    input wire [8*WINDOW_BYTES-1:0] cap_window,
     input wire [3:0] cap_end,
     input wire [2:0] cap_wm1,
     input wire cap_le,
     input wire cap_signed,
-    output reg [63:0] cap_value
+    output reg [8*VALUE_BYTES-1:0] cap_value
 );
-
-  localparam integer WINDOW_BYTES = 16;
-  localparam integer VALUE_BYTES = 8;
 
   wire [7:0] win_byte[0:WINDOW_BYTES-1];
 
@@ -28,7 +28,7 @@ module amb_fx_capture (
   integer k;
   reg [3:0] pos;
   always @* begin
-    cap_value = 64'd0;
+    cap_value = {8 * VALUE_BYTES{1'b0}};
     for (k = 0; k < VALUE_BYTES; k = k + 1) begin
       pos = cap_le ? first_pos + k[3:0] : cap_end - k[3:0];
       if (k[2:0] <= cap_wm1) begin

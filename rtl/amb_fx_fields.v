@@ -7,56 +7,97 @@ module amb_fx_fields #(
     parameter integer FEED_AW = 6,
     parameter integer POS_W   = 12
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire fx_hd_go_s0,
-    input wire [POS_W-1:0] fx_hd_pos_s0,
-    input wire [9:0] fx_hd_size_s0,
-    input wire [319:0] fx_desc_s1,
-    input wire fx_fr_ended,
-    input wire [POS_W-1:0] fx_fr_last,
-    input wire [127:0] fx_cap_window,
-
-    input wire [FEED_AW-1:0] hp_ctx_feed,
-    input wire hp_ctx_bank,
-    input wire hp_ctx_policy,
-    input wire [63:0] hp_ctx_ts,
-    input wire [15:0] hp_ctx_mult,
-    input wire [7:0] hp_ctx_keyspace,
-
-    output wire fx_fd_malformed_s1,
-
-    output wire fx_key_valid,
-    output wire [3:0] fx_key_msg,
-    output wire [63:0] fx_key_value,
-    output wire [7:0] fx_key_space,
-    output wire fx_key_bank,
-
-    output reg fx_rec_valid,
-    output reg [3:0] fx_rec_msg,
-    output reg [1:0] fx_rec_kind,
-    output reg fx_rec_eval,
-    output reg [5:0] fx_rec_present,
-    output reg [63:0] fx_rec_bid_px,
-    output reg [31:0] fx_rec_bid_qty,
-    output reg [63:0] fx_rec_ask_px,
-    output reg [31:0] fx_rec_ask_qty,
-    output reg [63:0] fx_rec_trade_px,
-    output reg [31:0] fx_rec_trade_qty,
-    output reg [15:0] fx_rec_mult,
-    output reg [FEED_AW-1:0] fx_rec_feed,
-    output reg fx_rec_bank,
-    output reg fx_rec_policy,
-    output reg [63:0] fx_rec_ts,
-
-    output reg  fx_cx_on,
-    output wire fx_cx_load_s1,
-    output wire fx_cx_end_s2
+    clk,
+    rst_n,
+    fx_hd_go_s0,
+    fx_hd_pos_s0,
+    fx_hd_size_s0,
+    fx_desc_s1,
+    fx_fr_ended,
+    fx_fr_last,
+    fx_cap_window,
+    hp_ctx_feed,
+    hp_ctx_bank,
+    hp_ctx_policy,
+    hp_ctx_ts,
+    hp_ctx_mult,
+    hp_ctx_keyspace,
+    fx_fd_malformed_s1,
+    fx_key_valid,
+    fx_key_msg,
+    fx_key_value,
+    fx_key_space,
+    fx_key_bank,
+    fx_rec_valid,
+    fx_rec_msg,
+    fx_rec_kind,
+    fx_rec_eval,
+    fx_rec_present,
+    fx_rec_bid_px,
+    fx_rec_bid_qty,
+    fx_rec_ask_px,
+    fx_rec_ask_qty,
+    fx_rec_trade_px,
+    fx_rec_trade_qty,
+    fx_rec_mult,
+    fx_rec_feed,
+    fx_rec_bank,
+    fx_rec_policy,
+    fx_rec_ts,
+    fx_cx_on,
+    fx_cx_load_s1,
+    fx_cx_end_s2
 );
 
   `include "amb_defs.vh"
   `include "amb_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire fx_hd_go_s0;
+  input wire [POS_W-1:0] fx_hd_pos_s0;
+  input wire [AMB_MSIZE_W-1:0] fx_hd_size_s0;
+  input wire [AMB_DESC_ENTRY_W-1:0] fx_desc_s1;
+  input wire fx_fr_ended;
+  input wire [POS_W-1:0] fx_fr_last;
+  input wire [4*AMB_DATA_W-1:0] fx_cap_window;
+
+  input wire [FEED_AW-1:0] hp_ctx_feed;
+  input wire hp_ctx_bank;
+  input wire hp_ctx_policy;
+  input wire [AMB_TS_W-1:0] hp_ctx_ts;
+  input wire [AMB_MULT_W-1:0] hp_ctx_mult;
+  input wire [AMB_KEYSPACE_W-1:0] hp_ctx_keyspace;
+
+  output wire fx_fd_malformed_s1;
+
+  output wire fx_key_valid;
+  output wire [AMB_MSGNUM_W-1:0] fx_key_msg;
+  output wire [AMB_KEY_W-1:0] fx_key_value;
+  output wire [AMB_KEYSPACE_W-1:0] fx_key_space;
+  output wire fx_key_bank;
+
+  output reg fx_rec_valid;
+  output reg [AMB_MSGNUM_W-1:0] fx_rec_msg;
+  output reg [1:0] fx_rec_kind;
+  output reg fx_rec_eval;
+  output reg [AMB_PRES_W-1:0] fx_rec_present;
+  output reg [AMB_PX_W-1:0] fx_rec_bid_px;
+  output reg [AMB_QTY_W-1:0] fx_rec_bid_qty;
+  output reg [AMB_PX_W-1:0] fx_rec_ask_px;
+  output reg [AMB_QTY_W-1:0] fx_rec_ask_qty;
+  output reg [AMB_PX_W-1:0] fx_rec_trade_px;
+  output reg [AMB_QTY_W-1:0] fx_rec_trade_qty;
+  output reg [AMB_MULT_W-1:0] fx_rec_mult;
+  output reg [FEED_AW-1:0] fx_rec_feed;
+  output reg fx_rec_bank;
+  output reg fx_rec_policy;
+  output reg [AMB_TS_W-1:0] fx_rec_ts;
+
+  output reg fx_cx_on;
+  output wire fx_cx_load_s1;
+  output wire fx_cx_end_s2;
 
   localparam integer NF = AMB_FIELDS;
   localparam integer NR = 11;
@@ -65,7 +106,7 @@ module amb_fx_fields #(
   // Head stage to descriptor stage
   reg fx_fd_on_s1;
   reg signed [POS_W-1:0] fx_fd_pos_s1;
-  reg [9:0] fx_fd_size_s1;
+  reg [AMB_MSIZE_W-1:0] fx_fd_size_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,16 +180,16 @@ module amb_fx_fields #(
   reg [NR-1:0] fx_cx_has;
   reg [2:0] fx_cx_win[0:NR-1];
   reg fx_cx_eval;
-  reg [15:0] fx_cx_bid_code;
-  reg [15:0] fx_cx_ask_code;
+  reg [AMB_SIDE_CODE_W-1:0] fx_cx_bid_code;
+  reg [AMB_SIDE_CODE_W-1:0] fx_cx_ask_code;
   reg signed [POS_W-1:0] fx_cx_key_epos;
   reg [2:0] fx_cx_key_wm1;
   reg fx_cx_key_le;
   reg fx_cx_key_signed;
   reg fx_cx_key_sent;
-  reg [3:0] fx_cx_num;
-  reg [3:0] fx_msg_next;
-  reg [63:0] fx_cx_value[0:NF-1];
+  reg [AMB_MSGNUM_W-1:0] fx_cx_num;
+  reg [AMB_MSGNUM_W-1:0] fx_msg_next;
+  reg [AMB_KEY_W-1:0] fx_cx_value[0:NF-1];
 
   // Field state in this cycle
   reg [NF-1:0] cap_in_s2;
@@ -171,8 +212,8 @@ module amb_fx_fields #(
   assign fx_cx_end_s2 = rec_go_s2 || (fx_cx_on && cut_s2);
 
   // Capture multiplexers
-  wire [63:0] cap_value_s2 [0:NF-1];
-  reg  [63:0] value_next_s2[0:NF-1];
+  wire [AMB_KEY_W-1:0] cap_value_s2 [0:NF-1];
+  reg  [AMB_KEY_W-1:0] value_next_s2[0:NF-1];
 
   genvar gf;
   generate
@@ -208,31 +249,31 @@ module amb_fx_fields #(
   assign fx_key_bank  = hp_ctx_bank;
 
   // Role values
-  function automatic [31:0] qty_saturate(input [63:0] raw, input is_signed);
+  function automatic [AMB_QTY_W-1:0] qty_saturate(input [AMB_KEY_W-1:0] raw, input is_signed);
     if (is_signed && raw[63]) begin
       qty_saturate = 32'd0;
     end else if (raw[63:32] != 32'd0) begin
       qty_saturate = 32'hFFFF_FFFF;
     end else begin
-      qty_saturate = raw[31:0];
+      qty_saturate = raw[AMB_QTY_W-1:0];
     end
   endfunction
 
-  wire [63:0] bid_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_BID_PX]];
-  wire [63:0] ask_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_ASK_PX]];
-  wire [63:0] trade_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_TRADE_PX]];
-  wire [63:0] side_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_SIDE_PX]];
-  wire [63:0] side_s2 = value_next_s2[fx_cx_win[AMB_ROLE_SIDE]];
-  wire [31:0] bid_qty_s2 = qty_saturate(
+  wire [AMB_KEY_W-1:0] bid_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_BID_PX]];
+  wire [AMB_KEY_W-1:0] ask_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_ASK_PX]];
+  wire [AMB_KEY_W-1:0] trade_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_TRADE_PX]];
+  wire [AMB_KEY_W-1:0] side_px_s2 = value_next_s2[fx_cx_win[AMB_ROLE_SIDE_PX]];
+  wire [AMB_KEY_W-1:0] side_s2 = value_next_s2[fx_cx_win[AMB_ROLE_SIDE]];
+  wire [AMB_QTY_W-1:0] bid_qty_s2 = qty_saturate(
       value_next_s2[fx_cx_win[AMB_ROLE_BID_QTY]], fx_cx_signed[fx_cx_win[AMB_ROLE_BID_QTY]]
   );
-  wire [31:0] ask_qty_s2 = qty_saturate(
+  wire [AMB_QTY_W-1:0] ask_qty_s2 = qty_saturate(
       value_next_s2[fx_cx_win[AMB_ROLE_ASK_QTY]], fx_cx_signed[fx_cx_win[AMB_ROLE_ASK_QTY]]
   );
-  wire [31:0] trade_qty_s2 = qty_saturate(
+  wire [AMB_QTY_W-1:0] trade_qty_s2 = qty_saturate(
       value_next_s2[fx_cx_win[AMB_ROLE_TRADE_QTY]], fx_cx_signed[fx_cx_win[AMB_ROLE_TRADE_QTY]]
   );
-  wire [31:0] side_qty_s2 = qty_saturate(
+  wire [AMB_QTY_W-1:0] side_qty_s2 = qty_saturate(
       value_next_s2[fx_cx_win[AMB_ROLE_SIDE_QTY]], fx_cx_signed[fx_cx_win[AMB_ROLE_SIDE_QTY]]
   );
 
@@ -290,8 +331,8 @@ module amb_fx_fields #(
       fx_cx_need <= dsc_need;
       fx_cx_has <= dsc_has;
       fx_cx_eval <= fx_desc_s1[AMB_DESC_EVAL];
-      fx_cx_bid_code <= fx_desc_s1[AMB_DESC_BID_CODE_LSB+:16];
-      fx_cx_ask_code <= fx_desc_s1[AMB_DESC_ASK_CODE_LSB+:16];
+      fx_cx_bid_code <= fx_desc_s1[AMB_DESC_BID_CODE_LSB+:AMB_SIDE_CODE_W];
+      fx_cx_ask_code <= fx_desc_s1[AMB_DESC_ASK_CODE_LSB+:AMB_SIDE_CODE_W];
       fx_cx_key_epos <= dsc_epos[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_wm1 <= dsc_wm1[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_le <= dsc_le[dsc_win[AMB_ROLE_INSTR]];

@@ -6,44 +6,77 @@
 module amb_fx_frame #(
     parameter integer POS_W = 12
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire hp_valid,
-    input wire [31:0] hp_data,
-    input wire [3:0] hp_be,
-    input wire hp_sop,
-    input wire hp_eop,
-    input wire hp_match,
-    input wire [8:0] hp_ctx_hdr_len,
-    input wire [2:0] hp_ctx_len_off,
-    input wire hp_ctx_len_w2,
-    input wire hp_ctx_len_le,
-    input wire [2:0] hp_ctx_type_off,
-    input wire hp_ctx_type_w2,
-    input wire hp_ctx_type_le,
-    input wire [9:0] hp_ctx_len_adj,
-    input wire [31:0] hp_ctx_type_valid,
-    input wire [13:0] hp_ctx_plen,
-
-    input wire [ 31:0] fx_word_s1,
-    input wire [ 31:0] fx_word_s2,
-    input wire [ 31:0] fx_word_s3,
-    input wire [511:0] fx_type_codes,
-
-    output wire fx_hd_go_s0,
-    output reg [4:0] fx_hd_desc_s0,
-    output wire [POS_W-1:0] fx_hd_pos_s0,
-    output wire [9:0] fx_hd_size_s0,
-    output wire fx_hd_msg_s0,
-    output wire fx_hd_unknown_s0,
-    output wire fx_hd_malformed_s0,
-
-    output reg fx_fr_ended,
-    output reg [POS_W-1:0] fx_fr_last
+    clk,
+    rst_n,
+    hp_valid,
+    hp_data,
+    hp_be,
+    hp_sop,
+    hp_eop,
+    hp_match,
+    hp_ctx_hdr_len,
+    hp_ctx_len_off,
+    hp_ctx_len_w2,
+    hp_ctx_len_le,
+    hp_ctx_type_off,
+    hp_ctx_type_w2,
+    hp_ctx_type_le,
+    hp_ctx_len_adj,
+    hp_ctx_type_valid,
+    hp_ctx_plen,
+    fx_word_s1,
+    fx_word_s2,
+    fx_word_s3,
+    fx_type_codes,
+    fx_hd_go_s0,
+    fx_hd_desc_s0,
+    fx_hd_pos_s0,
+    fx_hd_size_s0,
+    fx_hd_msg_s0,
+    fx_hd_unknown_s0,
+    fx_hd_malformed_s0,
+    fx_fr_ended,
+    fx_fr_last
 );
 
   `include "amb_defs.vh"
+  `include "amb_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire hp_valid;
+  input wire [AMB_DATA_W-1:0] hp_data;
+  input wire [AMB_BE_W-1:0] hp_be;
+  input wire hp_sop;
+  input wire hp_eop;
+  input wire hp_match;
+  input wire [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
+  input wire [2:0] hp_ctx_len_off;
+  input wire hp_ctx_len_w2;
+  input wire hp_ctx_len_le;
+  input wire [2:0] hp_ctx_type_off;
+  input wire hp_ctx_type_w2;
+  input wire hp_ctx_type_le;
+  input wire [AMB_LEN_ADJ_W-1:0] hp_ctx_len_adj;
+  input wire [AMB_DESC_PER_FEED-1:0] hp_ctx_type_valid;
+  input wire [AMB_FOFF_W-1:0] hp_ctx_plen;
+
+  input wire [AMB_DATA_W-1:0] fx_word_s1;
+  input wire [AMB_DATA_W-1:0] fx_word_s2;
+  input wire [AMB_DATA_W-1:0] fx_word_s3;
+  input wire [AMB_TYPES_ENTRY_W-1:0] fx_type_codes;
+
+  output wire fx_hd_go_s0;
+  output reg [AMB_DESC_AW-1:0] fx_hd_desc_s0;
+  output wire [POS_W-1:0] fx_hd_pos_s0;
+  output wire [AMB_MSIZE_W-1:0] fx_hd_size_s0;
+  output wire fx_hd_msg_s0;
+  output wire fx_hd_unknown_s0;
+  output wire fx_hd_malformed_s0;
+
+  output reg fx_fr_ended;
+  output reg [POS_W-1:0] fx_fr_last;
 
   localparam signed [POS_W-1:0] POS_HP0 = 16;
   localparam signed [POS_W-1:0] POS_NEXT_HP0 = 12;
@@ -111,9 +144,9 @@ module amb_fx_frame #(
   wire part_s0 = stuck_s0 && !fx_fr_trail && (fx_fr_len_seen || len_in_s0);
 
   // Head window, positions 4 to 19
-  wire [127:0] head_window = {hp_data, fx_word_s1, fx_word_s2, fx_word_s3};
+  wire [4*AMB_DATA_W-1:0] head_window = {hp_data, fx_word_s1, fx_word_s2, fx_word_s3};
 
-  function automatic [7:0] window_byte(input [127:0] window, input [3:0] index);
+  function automatic [7:0] window_byte(input [4*AMB_DATA_W-1:0] window, input [3:0] index);
     window_byte = window[{index, 3'b000}+:8];
   endfunction
 
@@ -124,9 +157,9 @@ module amb_fx_frame #(
   wire [7:0] type_byte0 = window_byte(head_window, type_index);
   wire [7:0] type_byte1 = window_byte(head_window, type_index + 4'd1);
 
-  wire [15:0] len_value_s0 = !hp_ctx_len_w2 ? {8'd0, len_byte0} :
+  wire [AMB_TYPE_W-1:0] len_value_s0 = !hp_ctx_len_w2 ? {8'd0, len_byte0} :
       hp_ctx_len_le ? {len_byte1, len_byte0} : {len_byte0, len_byte1};
-  wire [15:0] type_value_s0 = !hp_ctx_type_w2 ? {8'd0, type_byte0} :
+  wire [AMB_TYPE_W-1:0] type_value_s0 = !hp_ctx_type_w2 ? {8'd0, type_byte0} :
       hp_ctx_type_le ? {type_byte1, type_byte0} : {type_byte0, type_byte1};
 
   // Size checks
@@ -144,7 +177,7 @@ module amb_fx_frame #(
   ) - POS_STEP;
 
   // Type match, lowest valid code wins
-  reg [31:0] code_hit_s0;
+  reg [AMB_DESC_PER_FEED-1:0] code_hit_s0;
   integer d;
   always @* begin
     code_hit_s0 = 32'd0;
