@@ -81,7 +81,8 @@ module amb_fx_frame #(
   localparam signed [POS_W-1:0] POS_HP0 = 16;
   localparam signed [POS_W-1:0] POS_NEXT_HP0 = 12;
   localparam signed [POS_W-1:0] POS_STEP = 4;
-  localparam signed [POS_W-1:0] POS_FLOOR = -256;
+  // The last delivered position stops here in idle time, far below any position still in use
+  localparam signed [POS_W-1:0] POS_FLOOR = -1024;
   localparam [17:0] SIZE_MIN = 18'd8;
   localparam [17:0] SIZE_MAX = 18'd512;
   localparam [AMB_FOFF_W-1:0] REM_MIN = 8;
