@@ -198,10 +198,10 @@ module amb_instr_state #(
   // RAM port
   // Every lookup takes the port, miss or hit, so that lk_hit stays off the port control.
   wire [INSTR_AW-1:0] st_host_idx = ta_index[INSTR_AW-1:0];
-  wire st_hrd_go_s2 = ta_st_req && !ta_we && st_init_done && !st_host_busy && !lk_valid &&
-      (st_wb_count == {(WB_AW + 1) {1'b0}});
-  wire st_port_free_s2 = st_init_done && !lk_valid && !st_hrd_go_s2;
   wire st_wb_empty = (st_wb_count == {(WB_AW + 1) {1'b0}});
+  wire st_hrd_go_s2 = ta_st_req && !ta_we && st_init_done && !st_host_busy && !lk_valid &&
+      st_wb_empty;
+  wire st_port_free_s2 = st_init_done && !lk_valid && !st_hrd_go_s2;
   wire st_drain_buf = st_port_free_s2 && !st_wb_empty;
   wire st_drain_mw = st_port_free_s2 && st_wb_empty && st_mw_valid_s7;
 
