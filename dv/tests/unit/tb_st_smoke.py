@@ -96,6 +96,8 @@ class Env:
         self.verdict_count = 0
         self.latencies = []
         self.errors = []
+        self.cover = {"record_waits": 0, "merge_bypass": 0, "wb_max": 0, "rf_max": 0,
+                      "host_write_in_frame": 0}
 
     async def start(self):
         dut = self.dut
@@ -196,6 +198,7 @@ class Env:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
+            self.sample_cover()
             ack = dut.st_ta_ack.value == 1
             # A read holds every output of earlier cycles and none of this one
             if ack and self.host_op and not self.host_op[0]:
@@ -218,6 +221,15 @@ class Env:
             if ack and self.host_op and self.host_op[0]:
                 self.model.host_write(self.host_op[1], self.host_op[2])
                 self.host_done.append(None)
+
+    def sample_cover(self):
+        dut = self.dut
+        c = self.cover
+        c["record_waits"] += int(dut.st_oq_push.value)
+        c["merge_bypass"] += int(dut.st_rec_go_s6.value) & int(dut.st_mw_fwd_s6.value)
+        c["wb_max"] = max(c["wb_max"], int(dut.st_wb_count.value))
+        c["rf_max"] = max(c["rf_max"], int(dut.st_rf_count.value))
+        c["host_write_in_frame"] += int(dut.st_hwr_go_s6.value) & (int(dut.st_dirty.value) != 0)
 
     def check_st(self, rec):
         dut = self.dut
@@ -252,7 +264,7 @@ class Env:
         return rec
 
     def frame(self, t, hot, n_msgs, dense=False, latencies=(1, 2, 3, 4, 4, 4, 5, 8),
-              long_wait=0.0, pass_rate=0.6):
+              long_wait=0.0, pass_rate=0.6, key_gaps=(1, 2, 2, 2, 3, 5)):
         """Schedule one frame from cycle t. Returns the cycle after its verdict."""
         r = self.rng
         key_t = t
@@ -278,13 +290,16 @@ class Env:
                 rec_times.append(rt)
                 self.at(rt, ("rec", rec))
                 self.expect.append(rec)
-                key_t += 2 if dense else r.choice([1, 2, 2, 2, 3, 5])
+                key_t += 2 if dense else r.choice(key_gaps)
             msg = (msg + 1) % 16
         vt = (rec_times[-1] if rec_times else t) + 1 + (0 if dense else r.randrange(4))
         self.at(vt, ("verdict", int(r.random() < pass_rate), r.getrandbits(1)))
         return vt + (2 if dense else r.randrange(2, 12))
 
-    def finish(self):
+    def finish(self, **cover_min):
+        self.dut._log.info("coverage %s", self.cover)
+        for name, least in cover_min.items():
+            assert self.cover[name] >= least, "coverage %s is %d" % (name, self.cover[name])
         assert not self.errors, "%d mismatches, first: %s" % (len(self.errors), self.errors[0])
         assert not self.expect, "%d records never merged" % len(self.expect)
 
@@ -342,7 +357,7 @@ async def frames_random(dut):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
     assert env.verdict_count == 60
-    env.finish()
+    env.finish(record_waits=5, merge_bypass=5)
 
 
 @cocotb.test()
@@ -358,7 +373,7 @@ async def frames_dense(dut):
     for _ in range(10):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
-    env.finish()
+    env.finish(rf_max=2)
 
 
 @cocotb.test()
@@ -376,7 +391,7 @@ async def long_waits(dut):
     for _ in range(10):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
-    env.finish()
+    env.finish(host_write_in_frame=3)
 
 
 @cocotb.test()
@@ -394,4 +409,23 @@ async def host_races(dut):
     for _ in range(10):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
-    env.finish()
+    env.finish(host_write_in_frame=5, wb_max=2)
+
+
+@cocotb.test()
+async def bursts(dut):
+    """Keys one and three cycles apart at the full message rate, with host requests."""
+    env = Env(dut, 26, 80000)
+    await env.start()
+    hot = [200, 201, 202, 203]
+    t = 0
+    for _ in range(40):
+        t = env.frame(t, hot, env.rng.randrange(8, 30), latencies=(4, 5, 6, 8),
+                      key_gaps=(1, 3))
+    host = cocotb.start_soon(host_traffic(env, hot, 120, spacing=(0, 8)))
+    await env.drive()
+    await host
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    await read_back(env, hot)
+    env.finish(rf_max=2, wb_max=2, host_write_in_frame=5)

@@ -11,7 +11,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from tb.runner import ROOT, RTL, run  # noqa: E402
 
-TESTS = ["sweep_and_latency", "frames_random", "frames_dense", "long_waits", "host_races"]
+TESTS = ["sweep_and_latency", "frames_random", "frames_dense", "long_waits", "host_races", "bursts"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
