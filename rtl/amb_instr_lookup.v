@@ -153,12 +153,12 @@ module amb_instr_lookup #(
   wire [AMB_KEY_WAY_AW-1:0] lk_host_way = ta_index[AMB_KEY_WAY_AW-1:0];
   wire [BKT_W-1:0] lk_host_bucket = ta_index[INSTR_AW-1:AMB_KEY_WAY_AW];
   wire lk_host_go = ta_lk_req && lk_init_done && !fx_key_valid && !lk_ta_ack;
-  wire [SLOT_W-1:0] lk_host_slot;
+  wire [SLOT_W-1:0] lk_host_entry;
 
-  assign lk_host_slot[SLOT_VALID] = ta_wdata[AMB_KEYE_VALID];
-  assign lk_host_slot[SLOT_SPACE_LSB+:AMB_KEYSPACE_W] = ta_wdata[AMB_KEYE_SPACE_LSB+:AMB_KEYSPACE_W];
-  assign lk_host_slot[SLOT_VALUE_LSB+:AMB_KEY_W] = ta_wdata[AMB_KEYE_VALUE_LSB+:AMB_KEY_W];
-  assign lk_host_slot[SLOT_INDEX_LSB+:INSTR_AW] = ta_wdata[AMB_KEYE_INDEX_LSB+:INSTR_AW];
+  assign lk_host_entry[SLOT_VALID] = ta_wdata[AMB_KEYE_VALID];
+  assign lk_host_entry[SLOT_SPACE_LSB+:AMB_KEYSPACE_W] = ta_wdata[AMB_KEYE_SPACE_LSB+:AMB_KEYSPACE_W];
+  assign lk_host_entry[SLOT_VALUE_LSB+:AMB_KEY_W] = ta_wdata[AMB_KEYE_VALUE_LSB+:AMB_KEY_W];
+  assign lk_host_entry[SLOT_INDEX_LSB+:INSTR_AW] = ta_wdata[AMB_KEYE_INDEX_LSB+:INSTR_AW];
 
   reg [SLOTS-1:0] lk_host_sel_s2;
 
@@ -190,7 +190,7 @@ module amb_instr_lookup #(
         ram_en = 1'b0;
         ram_we = 1'b0;
         ram_addr = key_bucket;
-        ram_wdata = lk_host_slot;
+        ram_wdata = lk_host_entry;
         if (!lk_init_done) begin
           ram_en = 1'b1;
           ram_we = 1'b1;
@@ -225,26 +225,26 @@ module amb_instr_lookup #(
   endgenerate
 
   // Host read data
-  reg [SLOT_W-1:0] lk_host_rslot_s2;
+  reg [SLOT_W-1:0] lk_host_read_s2;
   integer slot_h;
 
   always @* begin
-    lk_host_rslot_s2 = {SLOT_W{1'b0}};
+    lk_host_read_s2 = {SLOT_W{1'b0}};
     for (slot_h = 0; slot_h < SLOTS; slot_h = slot_h + 1) begin
       if (lk_host_sel_s2[slot_h]) begin
-        lk_host_rslot_s2 = lk_slot_s2[slot_h*SLOT_W+:SLOT_W];
+        lk_host_read_s2 = lk_slot_s2[slot_h*SLOT_W+:SLOT_W];
       end
     end
   end
 
   assign lk_ta_rdata = {
     {(AMB_TBL_DATA_W - AMB_KEYE_ENTRY_W) {1'b0}},
-    lk_host_rslot_s2[SLOT_VALID],
+    lk_host_read_s2[SLOT_VALID],
     {(AMB_KEYE_VALID - AMB_KEYE_INDEX_LSB - INSTR_AW) {1'b0}},
-    lk_host_rslot_s2[SLOT_INDEX_LSB+:INSTR_AW],
+    lk_host_read_s2[SLOT_INDEX_LSB+:INSTR_AW],
     {(AMB_KEYE_INDEX_LSB - AMB_KEYE_SPACE_LSB - AMB_KEYSPACE_W) {1'b0}},
-    lk_host_rslot_s2[SLOT_SPACE_LSB+:AMB_KEYSPACE_W],
-    lk_host_rslot_s2[SLOT_VALUE_LSB+:AMB_KEY_W]
+    lk_host_read_s2[SLOT_SPACE_LSB+:AMB_KEYSPACE_W],
+    lk_host_read_s2[SLOT_VALUE_LSB+:AMB_KEY_W]
   };
 
   // Compare cycle

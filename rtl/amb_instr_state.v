@@ -68,10 +68,10 @@ module amb_instr_state #(
   localparam integer ROWS = 1 << INSTR_AW;
 
   // Queue sizes
-  localparam integer RF_DEPTH = 4;
-  localparam integer RF_AW = 2;
-  localparam integer OQ_DEPTH = 4;
-  localparam integer OQ_AW = 2;
+  localparam integer WAIT_DEPTH = 4;
+  localparam integer WAIT_AW = 2;
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_AW = 2;
   localparam integer WB_DEPTH = 4;
   localparam integer WB_AW = 2;
 
@@ -144,9 +144,9 @@ module amb_instr_state #(
   reg [ROWS-1:0] st_dirty;
 
   // Merge write register, the youngest write of all
-  reg st_mw_valid_s7;
-  reg [INSTR_AW-1:0] st_mw_idx_s7;
-  reg [ROW_W-1:0] st_mw_row_s7;
+  reg st_last_valid_s7;
+  reg [INSTR_AW-1:0] st_last_idx_s7;
+  reg [ROW_W-1:0] st_last_row_s7;
 
   // Write buffer
   reg [ROW_W-1:0] st_wb_row[0:WB_DEPTH-1];
@@ -156,29 +156,29 @@ module amb_instr_state #(
   reg [WB_AW:0] st_wb_count;
 
   // Row FIFO
-  reg [ROW_W-1:0] st_rf_row[0:RF_DEPTH-1];
-  reg [INSTR_AW-1:0] st_rf_idx[0:RF_DEPTH-1];
+  reg [ROW_W-1:0] st_wait_row[0:WAIT_DEPTH-1];
+  reg [INSTR_AW-1:0] st_wait_idx[0:WAIT_DEPTH-1];
   // Message numbers of waiting rows are only compared with records by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [AMB_MSGNUM_W-1:0] st_rf_msg[0:RF_DEPTH-1];
+  reg [AMB_MSGNUM_W-1:0] st_wait_msg[0:WAIT_DEPTH-1];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [RF_DEPTH-1:0] st_rf_hit;
-  reg [RF_AW-1:0] st_rf_rd_ptr;
-  reg [RF_AW-1:0] st_rf_wr_ptr;
-  reg [RF_AW:0] st_rf_count;
+  reg [WAIT_DEPTH-1:0] st_wait_hit;
+  reg [WAIT_AW-1:0] st_wait_rd_ptr;
+  reg [WAIT_AW-1:0] st_wait_wr_ptr;
+  reg [WAIT_AW:0] st_wait_count;
 
   // Operation queue of records and verdicts
-  reg [REC_W-1:0] st_oq_rec[0:OQ_DEPTH-1];
-  reg [OQ_DEPTH-1:0] st_oq_verdict;
-  reg [OQ_DEPTH-1:0] st_oq_pass;
-  reg [OQ_DEPTH-1:0] st_oq_bank;
-  reg [OQ_AW-1:0] st_oq_rd_ptr;
-  reg [OQ_AW-1:0] st_oq_wr_ptr;
-  reg [OQ_AW:0] st_oq_count;
+  reg [REC_W-1:0] st_queue_rec[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] st_queue_verdict;
+  reg [QUEUE_DEPTH-1:0] st_queue_pass;
+  reg [QUEUE_DEPTH-1:0] st_queue_bank;
+  reg [QUEUE_AW-1:0] st_queue_rd_ptr;
+  reg [QUEUE_AW-1:0] st_queue_wr_ptr;
+  reg [QUEUE_AW:0] st_queue_count;
 
   // Host request state
   reg st_host_busy;
-  reg st_hrd_s3;
+  reg st_host_rd_s3;
 
   // Initialization sweep
   reg [INSTR_AW-1:0] st_sweep_addr;
@@ -199,11 +199,11 @@ module amb_instr_state #(
   // Every lookup takes the port, miss or hit, so that lk_hit stays off the port control.
   wire [INSTR_AW-1:0] st_host_idx = ta_index[INSTR_AW-1:0];
   wire st_wb_empty = (st_wb_count == {(WB_AW + 1) {1'b0}});
-  wire st_hrd_go_s2 = ta_st_req && !ta_we && st_init_done && !st_host_busy && !lk_valid &&
+  wire st_host_rd_go_s2 = ta_st_req && !ta_we && st_init_done && !st_host_busy && !lk_valid &&
       st_wb_empty;
-  wire st_port_free_s2 = st_init_done && !lk_valid && !st_hrd_go_s2;
+  wire st_port_free_s2 = st_init_done && !lk_valid && !st_host_rd_go_s2;
   wire st_drain_buf = st_port_free_s2 && !st_wb_empty;
-  wire st_drain_mw = st_port_free_s2 && st_wb_empty && st_mw_valid_s7;
+  wire st_drain_mw = st_port_free_s2 && st_wb_empty && st_last_valid_s7;
 
   reg st_ram_en;
   reg st_ram_we;
@@ -223,7 +223,7 @@ module amb_instr_state #(
       st_ram_wdata = {ROW_W{1'b0}};
     end else if (lk_valid) begin
       st_ram_en = 1'b1;
-    end else if (st_hrd_go_s2) begin
+    end else if (st_host_rd_go_s2) begin
       st_ram_en   = 1'b1;
       st_ram_addr = st_host_idx;
     end else if (st_drain_buf) begin
@@ -233,8 +233,8 @@ module amb_instr_state #(
     end else if (st_drain_mw) begin
       st_ram_en = 1'b1;
       st_ram_we = 1'b1;
-      st_ram_addr = st_mw_idx_s7;
-      st_ram_wdata = st_mw_row_s7;
+      st_ram_addr = st_last_idx_s7;
+      st_ram_wdata = st_last_row_s7;
     end
   end
 
@@ -260,10 +260,10 @@ module amb_instr_state #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_lk_valid_s3 <= 1'b0;
-      st_hrd_s3 <= 1'b0;
+      st_host_rd_s3  <= 1'b0;
     end else begin
       st_lk_valid_s3 <= lk_valid;
-      st_hrd_s3 <= st_hrd_go_s2;
+      st_host_rd_s3  <= st_host_rd_go_s2;
     end
   end
 
@@ -274,20 +274,20 @@ module amb_instr_state #(
   end
 
   // The RAM is older than the write buffer, which is older than the merge write
-  reg [ROW_W-1:0] st_arr_row_s3;
+  reg [ROW_W-1:0] st_arrive_row_s3;
   reg [WB_AW-1:0] st_wb_pos;
   integer wb_age;
 
   always @* begin
-    st_arr_row_s3 = st_ram_rdata_s3;
+    st_arrive_row_s3 = st_ram_rdata_s3;
     for (wb_age = 0; wb_age < WB_DEPTH; wb_age = wb_age + 1) begin
       st_wb_pos = st_wb_rd_ptr + wb_age[WB_AW-1:0];
       if ((wb_age < st_wb_count) && (st_wb_idx[st_wb_pos] == st_rd_idx_s3)) begin
-        st_arr_row_s3 = st_wb_row[st_wb_pos];
+        st_arrive_row_s3 = st_wb_row[st_wb_pos];
       end
     end
-    if (st_mw_valid_s7 && (st_mw_idx_s7 == st_rd_idx_s3)) begin
-      st_arr_row_s3 = st_mw_row_s7;
+    if (st_last_valid_s7 && (st_last_idx_s7 == st_rd_idx_s3)) begin
+      st_arrive_row_s3 = st_last_row_s7;
     end
   end
 
@@ -311,47 +311,47 @@ module amb_instr_state #(
     ps_rec_policy,
     ps_rec_ts
   };
-  wire st_oq_empty = (st_oq_count == {(OQ_AW + 1) {1'b0}});
-  wire st_rf_empty = (st_rf_count == {(RF_AW + 1) {1'b0}});
+  wire st_queue_empty = (st_queue_count == {(QUEUE_AW + 1) {1'b0}});
+  wire st_wait_empty = (st_wait_count == {(WAIT_AW + 1) {1'b0}});
 
-  wire st_cand_valid_s6 = !st_oq_empty || st_in_item;
-  wire st_cand_verdict_s6 = st_oq_empty ? ps_verdict_valid : st_oq_verdict[st_oq_rd_ptr];
-  wire st_cand_pass_s6 = st_oq_empty ? ps_verdict_pass : st_oq_pass[st_oq_rd_ptr];
-  wire st_cand_bank_s6 = st_oq_empty ? ps_verdict_bank : st_oq_bank[st_oq_rd_ptr];
-  wire [REC_W-1:0] st_cand_rec_s6 = st_oq_empty ? st_in_fields : st_oq_rec[st_oq_rd_ptr];
+  wire st_cand_valid_s6 = !st_queue_empty || st_in_item;
+  wire st_cand_verdict_s6 = st_queue_empty ? ps_verdict_valid : st_queue_verdict[st_queue_rd_ptr];
+  wire st_cand_pass_s6 = st_queue_empty ? ps_verdict_pass : st_queue_pass[st_queue_rd_ptr];
+  wire st_cand_bank_s6 = st_queue_empty ? ps_verdict_bank : st_queue_bank[st_queue_rd_ptr];
+  wire [REC_W-1:0] st_rec_fields_s6 = st_queue_empty ? st_in_fields : st_queue_rec[st_queue_rd_ptr];
 
-  wire [AMB_MSGNUM_W-1:0] st_c_msg;
-  wire [1:0] st_c_kind;
-  wire st_c_eval;
-  wire [AMB_PRES_W-1:0] st_c_present;
-  wire [AMB_PX_W-1:0] st_c_bid_px;
-  wire [AMB_QTY_W-1:0] st_c_bid_qty;
-  wire [AMB_PX_W-1:0] st_c_ask_px;
-  wire [AMB_QTY_W-1:0] st_c_ask_qty;
-  wire [AMB_PX_W-1:0] st_c_trade_px;
-  wire [AMB_QTY_W-1:0] st_c_trade_qty;
-  wire [FEED_AW-1:0] st_c_feed;
-  wire st_c_bank;
-  wire st_c_policy;
-  wire [AMB_TS_W-1:0] st_c_ts;
+  wire [AMB_MSGNUM_W-1:0] st_rec_msg_s6;
+  wire [1:0] st_rec_kind_s6;
+  wire st_rec_eval_s6;
+  wire [AMB_PRES_W-1:0] st_rec_present_s6;
+  wire [AMB_PX_W-1:0] st_rec_bid_px_s6;
+  wire [AMB_QTY_W-1:0] st_rec_bid_qty_s6;
+  wire [AMB_PX_W-1:0] st_rec_ask_px_s6;
+  wire [AMB_QTY_W-1:0] st_rec_ask_qty_s6;
+  wire [AMB_PX_W-1:0] st_rec_trade_px_s6;
+  wire [AMB_QTY_W-1:0] st_rec_trade_qty_s6;
+  wire [FEED_AW-1:0] st_rec_feed_s6;
+  wire st_rec_bank_s6;
+  wire st_rec_policy_s6;
+  wire [AMB_TS_W-1:0] st_rec_ts_s6;
 
-  assign {st_c_msg, st_c_kind, st_c_eval, st_c_present, st_c_bid_px, st_c_bid_qty, st_c_ask_px,
-          st_c_ask_qty, st_c_trade_px, st_c_trade_qty, st_c_feed, st_c_bank, st_c_policy,
-          st_c_ts} = st_cand_rec_s6;
+  assign {st_rec_msg_s6, st_rec_kind_s6, st_rec_eval_s6, st_rec_present_s6, st_rec_bid_px_s6, st_rec_bid_qty_s6, st_rec_ask_px_s6,
+          st_rec_ask_qty_s6, st_rec_trade_px_s6, st_rec_trade_qty_s6, st_rec_feed_s6, st_rec_bank_s6, st_rec_policy_s6,
+          st_rec_ts_s6} = st_rec_fields_s6;
 
   // Merge stage operations, one per cycle
-  wire st_rec_go_s6 = st_cand_valid_s6 && !st_cand_verdict_s6 && !st_rf_empty;
-  wire st_vd_go_s6 = st_cand_valid_s6 && st_cand_verdict_s6;
-  wire st_hwr_go_s6 = ta_st_req && ta_we && st_init_done && !st_host_busy && !st_rec_go_s6 &&
-      !st_vd_go_s6 && (st_wb_count <= WB_HOST_MAX);
+  wire st_rec_go_s6 = st_cand_valid_s6 && !st_cand_verdict_s6 && !st_wait_empty;
+  wire st_verdict_go_s6 = st_cand_valid_s6 && st_cand_verdict_s6;
+  wire st_host_wr_go_s6 = ta_st_req && ta_we && st_init_done && !st_host_busy && !st_rec_go_s6 &&
+      !st_verdict_go_s6 && (st_wb_count <= WB_HOST_MAX);
 
   // Merge
-  wire [ROW_W-1:0] st_head_row_s6 = st_rf_row[st_rf_rd_ptr];
-  wire [INSTR_AW-1:0] st_head_idx_s6 = st_rf_idx[st_rf_rd_ptr];
-  wire st_head_hit_s6 = st_rf_hit[st_rf_rd_ptr];
-  wire st_apply_s6 = st_head_hit_s6 && (st_c_kind == AMB_REC_NORMAL);
-  wire st_mw_fwd_s6 = st_mw_valid_s7 && (st_mw_idx_s7 == st_head_idx_s6);
-  wire [ROW_W-1:0] st_src_row_s6 = st_mw_fwd_s6 ? st_mw_row_s7 : st_head_row_s6;
+  wire [ROW_W-1:0] st_head_row_s6 = st_wait_row[st_wait_rd_ptr];
+  wire [INSTR_AW-1:0] st_head_idx_s6 = st_wait_idx[st_wait_rd_ptr];
+  wire st_head_hit_s6 = st_wait_hit[st_wait_rd_ptr];
+  wire st_apply_s6 = st_head_hit_s6 && (st_rec_kind_s6 == AMB_REC_NORMAL);
+  wire st_last_fwd_s6 = st_last_valid_s7 && (st_last_idx_s7 == st_head_idx_s6);
+  wire [ROW_W-1:0] st_src_row_s6 = st_last_fwd_s6 ? st_last_row_s7 : st_head_row_s6;
   wire st_cmt_s6 = st_committed[st_head_idx_s6];
   wire st_dirty_s6 = st_dirty[st_head_idx_s6];
   wire [COPY_W-1:0] st_src_copy0_s6 = st_src_row_s6[0+:COPY_W];
@@ -359,31 +359,31 @@ module amb_instr_state #(
   wire [COPY_W-1:0] st_cmt_copy_s6 = st_cmt_s6 ? st_src_copy1_s6 : st_src_copy0_s6;
   wire [COPY_W-1:0] st_spec_copy_s6 = st_cmt_s6 ? st_src_copy0_s6 : st_src_copy1_s6;
   wire [COPY_W-1:0] st_base_s6 = st_dirty_s6 ? st_spec_copy_s6 : st_cmt_copy_s6;
-  wire [AMB_PRES_W-1:0] st_pres_s6 = st_apply_s6 ? st_c_present : {AMB_PRES_W{1'b0}};
+  wire [AMB_PRES_W-1:0] st_pres_s6 = st_apply_s6 ? st_rec_present_s6 : {AMB_PRES_W{1'b0}};
   reg [COPY_W-1:0] st_new_s6;
 
   always @* begin
     st_new_s6 = st_base_s6;
     if (st_pres_s6[AMB_PRES_BID_PX]) begin
-      st_new_s6[AMB_STE_BID_PX_LSB+:AMB_PX_W] = st_c_bid_px;
+      st_new_s6[AMB_STE_BID_PX_LSB+:AMB_PX_W] = st_rec_bid_px_s6;
       st_new_s6[AMB_STE_BID_VALID] = 1'b1;
     end
     if (st_pres_s6[AMB_PRES_BID_QTY]) begin
-      st_new_s6[AMB_STE_BID_QTY_LSB+:AMB_QTY_W] = st_c_bid_qty;
+      st_new_s6[AMB_STE_BID_QTY_LSB+:AMB_QTY_W] = st_rec_bid_qty_s6;
     end
     if (st_pres_s6[AMB_PRES_ASK_PX]) begin
-      st_new_s6[AMB_STE_ASK_PX_LSB+:AMB_PX_W] = st_c_ask_px;
+      st_new_s6[AMB_STE_ASK_PX_LSB+:AMB_PX_W] = st_rec_ask_px_s6;
       st_new_s6[AMB_STE_ASK_VALID] = 1'b1;
     end
     if (st_pres_s6[AMB_PRES_ASK_QTY]) begin
-      st_new_s6[AMB_STE_ASK_QTY_LSB+:AMB_QTY_W] = st_c_ask_qty;
+      st_new_s6[AMB_STE_ASK_QTY_LSB+:AMB_QTY_W] = st_rec_ask_qty_s6;
     end
     if (st_pres_s6[AMB_PRES_TRADE_PX]) begin
-      st_new_s6[AMB_STE_TRADE_PX_LSB+:AMB_PX_W] = st_c_trade_px;
+      st_new_s6[AMB_STE_TRADE_PX_LSB+:AMB_PX_W] = st_rec_trade_px_s6;
       st_new_s6[AMB_STE_TRADE_VALID] = 1'b1;
     end
     if (st_pres_s6[AMB_PRES_TRADE_QTY]) begin
-      st_new_s6[AMB_STE_TRADE_QTY_LSB+:AMB_QTY_W] = st_c_trade_qty;
+      st_new_s6[AMB_STE_TRADE_QTY_LSB+:AMB_QTY_W] = st_rec_trade_qty_s6;
     end
   end
 
@@ -395,19 +395,19 @@ module amb_instr_state #(
   // Merge write
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_mw_valid_s7 <= 1'b0;
+      st_last_valid_s7 <= 1'b0;
     end else begin
-      st_mw_valid_s7 <= (st_rec_go_s6 && st_apply_s6) || st_hwr_go_s6;
+      st_last_valid_s7 <= (st_rec_go_s6 && st_apply_s6) || st_host_wr_go_s6;
     end
   end
 
   always @(posedge clk) begin
-    if (st_hwr_go_s6) begin
-      st_mw_idx_s7 <= st_host_idx;
-      st_mw_row_s7 <= {st_host_copy, st_host_copy};
+    if (st_host_wr_go_s6) begin
+      st_last_idx_s7 <= st_host_idx;
+      st_last_row_s7 <= {st_host_copy, st_host_copy};
     end else begin
-      st_mw_idx_s7 <= st_head_idx_s6;
-      st_mw_row_s7 <= st_merged_row_s6;
+      st_last_idx_s7 <= st_head_idx_s6;
+      st_last_row_s7 <= st_merged_row_s6;
     end
   end
 
@@ -416,7 +416,7 @@ module amb_instr_state #(
     if (!rst_n) begin
       st_committed <= {ROWS{1'b0}};
       st_dirty <= {ROWS{1'b0}};
-    end else if (st_vd_go_s6) begin
+    end else if (st_verdict_go_s6) begin
       if (st_cand_pass_s6) begin
         st_committed <= st_committed ^ st_dirty;
       end
@@ -433,14 +433,14 @@ module amb_instr_state #(
       st_verdict_valid <= 1'b0;
     end else begin
       st_valid <= st_rec_go_s6;
-      st_verdict_valid <= st_vd_go_s6;
+      st_verdict_valid <= st_verdict_go_s6;
     end
   end
 
   always @(posedge clk) begin
-    st_msg <= st_c_msg;
+    st_msg <= st_rec_msg_s6;
     st_hit <= st_head_hit_s6;
-    st_eval <= st_apply_s6 && st_c_eval;
+    st_eval <= st_apply_s6 && st_rec_eval_s6;
     st_index <= st_head_idx_s6;
     st_bid_px <= st_new_s6[AMB_STE_BID_PX_LSB+:AMB_PX_W];
     st_bid_qty <= st_new_s6[AMB_STE_BID_QTY_LSB+:AMB_QTY_W];
@@ -448,81 +448,81 @@ module amb_instr_state #(
     st_ask_px <= st_new_s6[AMB_STE_ASK_PX_LSB+:AMB_PX_W];
     st_ask_qty <= st_new_s6[AMB_STE_ASK_QTY_LSB+:AMB_QTY_W];
     st_ask_valid <= st_new_s6[AMB_STE_ASK_VALID];
-    st_feed <= st_c_feed;
-    st_bank <= st_c_bank;
-    st_policy <= st_c_policy;
-    st_ts <= st_c_ts;
+    st_feed <= st_rec_feed_s6;
+    st_bank <= st_rec_bank_s6;
+    st_policy <= st_rec_policy_s6;
+    st_ts <= st_rec_ts_s6;
     st_verdict_pass <= st_cand_pass_s6;
     st_verdict_bank <= st_cand_bank_s6;
   end
 
   // Operation queue
-  wire st_oq_pop = !st_oq_empty && (st_rec_go_s6 || st_vd_go_s6);
-  wire st_oq_push = st_in_item && !(st_oq_empty && (st_rec_go_s6 || st_vd_go_s6));
+  wire st_queue_pop = !st_queue_empty && (st_rec_go_s6 || st_verdict_go_s6);
+  wire st_queue_push = st_in_item && !(st_queue_empty && (st_rec_go_s6 || st_verdict_go_s6));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_oq_rd_ptr <= {OQ_AW{1'b0}};
-      st_oq_wr_ptr <= {OQ_AW{1'b0}};
-      st_oq_count  <= {(OQ_AW + 1) {1'b0}};
+      st_queue_rd_ptr <= {QUEUE_AW{1'b0}};
+      st_queue_wr_ptr <= {QUEUE_AW{1'b0}};
+      st_queue_count  <= {(QUEUE_AW + 1) {1'b0}};
     end else begin
-      if (st_oq_pop) begin
-        st_oq_rd_ptr <= st_oq_rd_ptr + 1'b1;
+      if (st_queue_pop) begin
+        st_queue_rd_ptr <= st_queue_rd_ptr + 1'b1;
       end
-      if (st_oq_push) begin
-        st_oq_wr_ptr <= st_oq_wr_ptr + 1'b1;
+      if (st_queue_push) begin
+        st_queue_wr_ptr <= st_queue_wr_ptr + 1'b1;
       end
-      st_oq_count <= st_oq_count + {{OQ_AW{1'b0}}, st_oq_push} - {{OQ_AW{1'b0}}, st_oq_pop};
+      st_queue_count <= st_queue_count + {{QUEUE_AW{1'b0}}, st_queue_push} - {{QUEUE_AW{1'b0}}, st_queue_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (st_oq_push) begin
-      st_oq_rec[st_oq_wr_ptr] <= st_in_fields;
-      st_oq_verdict[st_oq_wr_ptr] <= ps_verdict_valid;
-      st_oq_pass[st_oq_wr_ptr] <= ps_verdict_pass;
-      st_oq_bank[st_oq_wr_ptr] <= ps_verdict_bank;
+    if (st_queue_push) begin
+      st_queue_rec[st_queue_wr_ptr] <= st_in_fields;
+      st_queue_verdict[st_queue_wr_ptr] <= ps_verdict_valid;
+      st_queue_pass[st_queue_wr_ptr] <= ps_verdict_pass;
+      st_queue_bank[st_queue_wr_ptr] <= ps_verdict_bank;
     end
   end
 
   // Row FIFO
   // Every waiting row takes the merge write of its instrument, however long it waits.
-  wire st_rf_push = st_lk_valid_s3;
-  wire st_rf_pop = st_rec_go_s6;
-  integer rf_i;
+  wire st_wait_push = st_lk_valid_s3;
+  wire st_wait_pop = st_rec_go_s6;
+  integer entry;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      st_rf_rd_ptr <= {RF_AW{1'b0}};
-      st_rf_wr_ptr <= {RF_AW{1'b0}};
-      st_rf_count  <= {(RF_AW + 1) {1'b0}};
+      st_wait_rd_ptr <= {WAIT_AW{1'b0}};
+      st_wait_wr_ptr <= {WAIT_AW{1'b0}};
+      st_wait_count  <= {(WAIT_AW + 1) {1'b0}};
     end else begin
-      if (st_rf_pop) begin
-        st_rf_rd_ptr <= st_rf_rd_ptr + 1'b1;
+      if (st_wait_pop) begin
+        st_wait_rd_ptr <= st_wait_rd_ptr + 1'b1;
       end
-      if (st_rf_push) begin
-        st_rf_wr_ptr <= st_rf_wr_ptr + 1'b1;
+      if (st_wait_push) begin
+        st_wait_wr_ptr <= st_wait_wr_ptr + 1'b1;
       end
-      st_rf_count <= st_rf_count + {{RF_AW{1'b0}}, st_rf_push} - {{RF_AW{1'b0}}, st_rf_pop};
+      st_wait_count <= st_wait_count + {{WAIT_AW{1'b0}}, st_wait_push} - {{WAIT_AW{1'b0}}, st_wait_pop};
     end
   end
 
   always @(posedge clk) begin
-    for (rf_i = 0; rf_i < RF_DEPTH; rf_i = rf_i + 1) begin
-      if (st_mw_valid_s7 && (st_rf_idx[rf_i] == st_mw_idx_s7)) begin
-        st_rf_row[rf_i] <= st_mw_row_s7;
+    for (entry = 0; entry < WAIT_DEPTH; entry = entry + 1) begin
+      if (st_last_valid_s7 && (st_wait_idx[entry] == st_last_idx_s7)) begin
+        st_wait_row[entry] <= st_last_row_s7;
       end
     end
-    if (st_rf_push) begin
-      st_rf_row[st_rf_wr_ptr] <= st_arr_row_s3;
-      st_rf_idx[st_rf_wr_ptr] <= st_rd_idx_s3;
-      st_rf_msg[st_rf_wr_ptr] <= st_lk_msg_s3;
-      st_rf_hit[st_rf_wr_ptr] <= st_lk_hit_s3;
+    if (st_wait_push) begin
+      st_wait_row[st_wait_wr_ptr] <= st_arrive_row_s3;
+      st_wait_idx[st_wait_wr_ptr] <= st_rd_idx_s3;
+      st_wait_msg[st_wait_wr_ptr] <= st_lk_msg_s3;
+      st_wait_hit[st_wait_wr_ptr] <= st_lk_hit_s3;
     end
   end
 
   // Write buffer
-  wire st_wb_push = st_mw_valid_s7 && !st_drain_mw;
+  wire st_wb_push = st_last_valid_s7 && !st_drain_mw;
   wire st_wb_pop = st_drain_buf;
 
   always @(posedge clk or negedge rst_n) begin
@@ -543,34 +543,34 @@ module amb_instr_state #(
 
   always @(posedge clk) begin
     if (st_wb_push) begin
-      st_wb_row[st_wb_wr_ptr] <= st_mw_row_s7;
-      st_wb_idx[st_wb_wr_ptr] <= st_mw_idx_s7;
+      st_wb_row[st_wb_wr_ptr] <= st_last_row_s7;
+      st_wb_idx[st_wb_wr_ptr] <= st_last_idx_s7;
     end
   end
 
   // Host requests
   // A read returns the committed copy of the arriving row, which at that point holds every
   // write up to the cycle before, so it needs no merge slot of its own.
-  wire [COPY_W-1:0] st_hrd_copy_s3 = st_committed[st_rd_idx_s3] ?
-      st_arr_row_s3[COPY_W+:COPY_W] : st_arr_row_s3[0+:COPY_W];
+  wire [COPY_W-1:0] st_host_rd_copy_s3 = st_committed[st_rd_idx_s3] ?
+      st_arrive_row_s3[COPY_W+:COPY_W] : st_arrive_row_s3[0+:COPY_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       st_host_busy <= 1'b0;
       st_ta_ack <= 1'b0;
     end else begin
-      if (st_hrd_go_s2 || st_hwr_go_s6) begin
+      if (st_host_rd_go_s2 || st_host_wr_go_s6) begin
         st_host_busy <= 1'b1;
       end else if (st_ta_ack) begin
         st_host_busy <= 1'b0;
       end
-      st_ta_ack <= st_hrd_s3 || st_hwr_go_s6;
+      st_ta_ack <= st_host_rd_s3 || st_host_wr_go_s6;
     end
   end
 
   always @(posedge clk) begin
-    if (st_hrd_s3) begin
-      st_ta_rdata <= {{(AMB_TBL_DATA_W - COPY_W) {1'b0}}, st_hrd_copy_s3};
+    if (st_host_rd_s3) begin
+      st_ta_rdata <= {{(AMB_TBL_DATA_W - COPY_W) {1'b0}}, st_host_rd_copy_s3};
     end
   end
 

@@ -1,7 +1,7 @@
 // Checker for amb_instr_state
 module amb_instr_state_chk #(
-    parameter int RF_DEPTH = 4,
-    parameter int OQ_DEPTH = 4,
+    parameter int WAIT_DEPTH = 4,
+    parameter int QUEUE_DEPTH = 4,
     parameter int WB_DEPTH = 4
 ) (
     input logic clk,
@@ -10,13 +10,13 @@ module amb_instr_state_chk #(
     input logic st_init_done,
     input logic ps_rec_valid,
     input logic ps_verdict_valid,
-    input logic rf_push,
-    input logic rf_pop,
-    input logic [$clog2(RF_DEPTH):0] rf_count,
-    input logic rf_arriving,
-    input logic oq_push,
-    input logic oq_pop,
-    input logic [$clog2(OQ_DEPTH):0] oq_count,
+    input logic wait_push,
+    input logic wait_pop,
+    input logic [$clog2(WAIT_DEPTH):0] wait_count,
+    input logic wait_arriving,
+    input logic queue_push,
+    input logic queue_pop,
+    input logic [$clog2(QUEUE_DEPTH):0] queue_count,
     input logic wb_push,
     input logic wb_pop,
     input logic [$clog2(WB_DEPTH):0] wb_count,
@@ -38,17 +38,17 @@ module amb_instr_state_chk #(
   // The join is empty when a verdict is applied
   a_join_empty :
   assert property (@(posedge clk) disable iff (checks_off)
-      verdict_go |-> (rf_count == 0) && !rf_arriving);
+      verdict_go |-> (wait_count == 0) && !wait_arriving);
 
   // Queue bounds
-  a_rf_overflow :
-  assert property (@(posedge clk) disable iff (checks_off) rf_push |-> (int'(rf_count) < RF_DEPTH) || rf_pop);
-  a_rf_underflow :
-  assert property (@(posedge clk) disable iff (checks_off) rf_pop |-> rf_count != 0);
-  a_oq_overflow :
-  assert property (@(posedge clk) disable iff (checks_off) oq_push |-> (int'(oq_count) < OQ_DEPTH) || oq_pop);
-  a_oq_underflow :
-  assert property (@(posedge clk) disable iff (checks_off) oq_pop |-> oq_count != 0);
+  a_wait_overflow :
+  assert property (@(posedge clk) disable iff (checks_off) wait_push |-> (int'(wait_count) < WAIT_DEPTH) || wait_pop);
+  a_wait_underflow :
+  assert property (@(posedge clk) disable iff (checks_off) wait_pop |-> wait_count != 0);
+  a_queue_overflow :
+  assert property (@(posedge clk) disable iff (checks_off) queue_push |-> (int'(queue_count) < QUEUE_DEPTH) || queue_pop);
+  a_queue_underflow :
+  assert property (@(posedge clk) disable iff (checks_off) queue_pop |-> queue_count != 0);
   a_wb_overflow :
   assert property (@(posedge clk) disable iff (checks_off) wb_push |-> (int'(wb_count) < WB_DEPTH) || wb_pop);
   a_wb_underflow :
@@ -77,8 +77,8 @@ module amb_instr_state_chk #(
 endmodule
 
 bind amb_instr_state amb_instr_state_chk #(
-    .RF_DEPTH(RF_DEPTH),
-    .OQ_DEPTH(OQ_DEPTH),
+    .WAIT_DEPTH(WAIT_DEPTH),
+    .QUEUE_DEPTH(QUEUE_DEPTH),
     .WB_DEPTH(WB_DEPTH)
 ) u_amb_instr_state_chk (
     .clk(clk),
@@ -87,20 +87,20 @@ bind amb_instr_state amb_instr_state_chk #(
     .st_init_done(st_init_done),
     .ps_rec_valid(ps_rec_valid),
     .ps_verdict_valid(ps_verdict_valid),
-    .rf_push(st_rf_push),
-    .rf_pop(st_rf_pop),
-    .rf_count(st_rf_count),
-    .rf_arriving(st_lk_valid_s3),
-    .oq_push(st_oq_push),
-    .oq_pop(st_oq_pop),
-    .oq_count(st_oq_count),
+    .wait_push(st_wait_push),
+    .wait_pop(st_wait_pop),
+    .wait_count(st_wait_count),
+    .wait_arriving(st_lk_valid_s3),
+    .queue_push(st_queue_push),
+    .queue_pop(st_queue_pop),
+    .queue_count(st_queue_count),
     .wb_push(st_wb_push),
     .wb_pop(st_wb_pop),
     .wb_count(st_wb_count),
     .rec_go(st_rec_go_s6),
-    .verdict_go(st_vd_go_s6),
-    .rec_msg(st_c_msg),
-    .row_msg(st_rf_msg[st_rf_rd_ptr]),
+    .verdict_go(st_verdict_go_s6),
+    .rec_msg(st_rec_msg_s6),
+    .row_msg(st_wait_msg[st_wait_rd_ptr]),
     .st_valid(st_valid),
     .st_verdict_valid(st_verdict_valid),
     .ta_st_req(ta_st_req),

@@ -96,7 +96,7 @@ class Env:
         self.verdict_count = 0
         self.latencies = []
         self.errors = []
-        self.cover = {"record_waits": 0, "merge_bypass": 0, "wb_max": 0, "rf_max": 0,
+        self.cover = {"record_waits": 0, "merge_bypass": 0, "wb_max": 0, "wait_max": 0,
                       "host_write_in_frame": 0}
 
     async def start(self):
@@ -225,11 +225,11 @@ class Env:
     def sample_cover(self):
         dut = self.dut
         c = self.cover
-        c["record_waits"] += int(dut.st_oq_push.value)
-        c["merge_bypass"] += int(dut.st_rec_go_s6.value) & int(dut.st_mw_fwd_s6.value)
+        c["record_waits"] += int(dut.st_queue_push.value)
+        c["merge_bypass"] += int(dut.st_rec_go_s6.value) & int(dut.st_last_fwd_s6.value)
         c["wb_max"] = max(c["wb_max"], int(dut.st_wb_count.value))
-        c["rf_max"] = max(c["rf_max"], int(dut.st_rf_count.value))
-        c["host_write_in_frame"] += int(dut.st_hwr_go_s6.value) & (int(dut.st_dirty.value) != 0)
+        c["wait_max"] = max(c["wait_max"], int(dut.st_wait_count.value))
+        c["host_write_in_frame"] += int(dut.st_host_wr_go_s6.value) & (int(dut.st_dirty.value) != 0)
 
     def check_st(self, rec):
         dut = self.dut
@@ -373,7 +373,7 @@ async def frames_dense(dut):
     for _ in range(10):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
-    env.finish(rf_max=2)
+    env.finish(wait_max=2)
 
 
 @cocotb.test()
@@ -428,4 +428,4 @@ async def bursts(dut):
     for _ in range(10):
         await RisingEdge(dut.clk)
     await read_back(env, hot)
-    env.finish(rf_max=2, wb_max=2, host_write_in_frame=5)
+    env.finish(wait_max=2, wb_max=2, host_write_in_frame=5)
