@@ -6,6 +6,7 @@ export PATH := $(abspath $(VENV))/bin:$(PATH)
 export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
+JOBS ?= $(shell nproc)
 
 .PHONY: all setup lint test elab mutants model synth pnr clean
 
@@ -25,7 +26,7 @@ elab:
 	sh scripts/elab.sh $(RTL_TOP)
 
 test: setup
-	$(PY) -m pytest -q -p no:cacheprovider -rxX --junitxml=build/test-results.xml dv/tests
+	$(PY) -m pytest -q -p no:cacheprovider -rxX -n $(JOBS) --junitxml=build/test-results.xml dv/tests
 	$(PY) scripts/summary.py build/test-results.xml
 
 mutants: setup

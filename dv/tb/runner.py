@@ -1,5 +1,6 @@
 """Build and run cocotb tests on Verilator with random initial state and assertions on."""
 
+import fcntl
 import os
 from pathlib import Path
 
@@ -39,16 +40,21 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
     runner = get_runner("verilator")
     build_dir = BUILD / name
     srcs = [str(s) for s in sources] + [str(SVA / c) for c in checkers]
-    runner.build(
-        sources=srcs,
-        hdl_toplevel=toplevel,
-        build_dir=str(build_dir),
-        includes=[str(RTL / "include"), str(SVA)],
-        parameters=parameters or {},
-        build_args=VERILATOR_BUILD_ARGS + list(build_args),
-        always=False,
-        waves=False,
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+
+    # Parallel pytest workers share build folders, so one builds while the rest wait
+    with open(build_dir.parent / f"{name}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=srcs,
+            hdl_toplevel=toplevel,
+            build_dir=str(build_dir),
+            includes=[str(RTL / "include"), str(SVA)],
+            parameters=parameters or {},
+            build_args=VERILATOR_BUILD_ARGS + list(build_args),
+            always=False,
+            waves=False,
+        )
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
