@@ -7,6 +7,7 @@ import random
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 from cocotbext.eth import XgmiiSink
 
 from model.amb_model import AmbModel
@@ -14,6 +15,7 @@ from model import amb_layout as L
 from tb import frames as F
 from tb import tables as T
 from tb.apb import ApbMaster
+from tb import xgmii
 from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver, XgmiiMonitor, cycle_now
 
 # Registers
@@ -204,21 +206,27 @@ class Env:
     # Clock, reset and watchdog
     async def start(self):
         dut = self.dut
-        dut.rst_n.value = 0
         dut.kill.value = 0
-        cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps").start())
         self.apb = ApbMaster(dut)
         self.driver = XgmiiDriver(dut.clk, dut.xgmii_rxd, dut.xgmii_rxc)
         self.monitor = XgmiiMonitor(dut.clk, dut.xgmii_txd, dut.xgmii_txc)
         self.monitor.enabled = False
         self.monitor.callbacks.append(self.scoreboard.on_frame)
-        self.eth_sink = XgmiiSink(dut.xgmii_txd, dut.xgmii_txc, dut.clk, dut.rst_n,
-                                  reset_active_level=False)
         cocotb.start_soon(self._watchdog())
 
+        # Power on with rst_n high and the clock running, then give rst_n a falling edge
+        # so the reset synchronizer and the assertion arming both see it
+        dut.rst_n.value = 1
+        xgmii.clock_origin_ps = get_sim_time("ps")
+        cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps").start())
+        await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        self.eth_sink = XgmiiSink(dut.xgmii_txd, dut.xgmii_txc, dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+
     async def _watchdog(self):
-        for _ in range(self.watchdog_cycles):
-            await RisingEdge(self.dut.clk)
+        await Timer(self.watchdog_cycles * CLK_PERIOD_PS, unit="ps")
         raise AssertionError("watchdog: test ran past %d cycles" % self.watchdog_cycles)
 
     async def cycles(self, n):
@@ -332,6 +340,15 @@ class Env:
             self.staging[w] = word
             entry |= word << (32 * w)
         return err, entry
+
+    async def raw_table_cmd(self, cmd):
+        """Issue a command the model is not told about and return its ERR."""
+        assert not await self.apb.write(REG_TBL_CMD, cmd)
+        for _ in range(20000):
+            status, _ = await self.apb.read(REG_TBL_STATUS)
+            if not status & 1:
+                return (status >> 1) & 3
+        raise AssertionError("table command stayed busy")
 
     async def raw_table_read(self, table, index):
         """Read an entry without telling the model, for races the model resolves later."""
@@ -470,12 +487,8 @@ class Env:
             seen = frame if abort_at is None else frame[:abort_at]
             outcome = self.model.rx_frame(bytes(seen), aborted=abort_at is not None,
                                           **model_kwargs)
-            policy = None
-            if outcome.feed is not None and outcome.feed in self.feeds:
-                policy = self.feeds[outcome.feed].policy
             for order in outcome.orders:
-                pol = order.fire.policy if policy is None else policy
-                self.scoreboard.expect(order, pol, capped=capped)
+                self.scoreboard.expect(order, order.fire.policy, capped=capped)
         rx.outcome = outcome
         self.driver.send(rx)
         self.frames_sent.append(rx)

@@ -14,11 +14,12 @@ ERROR = 0xFE
 PREAMBLE = bytes([0x55] * 6 + [0xD5])
 
 CLK_PERIOD_PS = 3200
+clock_origin_ps = 0
 
 
 def cycle_now():
     """Index of the clock cycle now on the pins, the same for every coroutine."""
-    return int(round(get_sim_time("ps") / CLK_PERIOD_PS))
+    return (get_sim_time("ps") - clock_origin_ps) // CLK_PERIOD_PS
 
 
 class RxFrame:

@@ -174,16 +174,16 @@ async def review_failed_read(dut):
     frame = fa.frame(messages, bad_fcs=True)
     await env._index(x.index)
     rx = env.send(frame)
-    last_byte = F.payload_offset() + 8 + 41 * 8 - 1
     await rx.started.wait()
+    term = rx.byte_cycle(len(frame))
     reads = []
-    for when in (rx.byte_cycle(last_byte) + 2, rx.byte_cycle(last_byte) + 4):
-        await _until(env, when - 1)
+    for when in (term - 2, term + 1, term + 4):
+        await _until(env, when - 2)
         entry = await env.raw_table_read(T.STATE, x.index)
         reads.append(T.state_fields(entry)["bid_px"])
         env.model.reg_write(REG_TBL_CMD, T.STATE)
     await env.wait_verdict(rx)
-    assert reads == [100, 100], "reads around the failed frame returned %s" % reads
+    assert reads == [100, 100, 100], "reads around the failed frame returned %s" % reads
     await env.check_state([x.index])
     await env.finish()
 
@@ -202,6 +202,15 @@ async def review_seq_gap(dut):
     err, entry = await env.table_read(T.SEQ, fa.index)
     assert T.seq_fields(entry) == {"expected": 103, "valid": 1}, T.seq_fields(entry)
     await env.finish()
+
+
+# IPv4 total lengths of the long and short order templates
+LONG_IP_LEN = 60
+SHORT_IP_LEN = 44
+
+
+def _ip_length(frame):
+    return int.from_bytes(frame.data[16:18], "big")
 
 
 @cocotb.test()
@@ -232,20 +241,22 @@ async def bank_swap_race(dut):
     status, _ = await env.apb.read(REG_STATUS)
     assert status & STATUS_SWAP_PENDING, "no swap pending with a frame in flight"
     await env.reg_write(REG_BANK_SWAP, 1, model=False, expect_err=1)
-    await env.table_write(T.RULE, x.index, long_rule, bank=old_bank, expect_err=3)
+    await env._stage(long_rule, T.ENTRY_WORDS[T.RULE])
+    err = await env.raw_table_cmd(T.RULE | (1 << 8) | (old_bank << 9))
+    assert err == 3, "write to the old bank during a swap gave ERR %d" % err
     await env.wait_verdict(rx)
     await env.wait_tx_idle()
-    lengths = {len(f.data) for f in env.monitor.frames}
-    assert lengths == {74}, "orders of the old bank have lengths %s" % lengths
+    lengths = {_ip_length(f) for f in env.monitor.frames}
+    assert lengths == {LONG_IP_LEN}, "orders of the old bank have IPv4 lengths %s" % lengths
     await env.wait_swap_done()
     count = len(env.monitor.frames)
     await send_checked(env, fa.frame([F.quote(x.value_a, 1, 5, 2, 5)]))
     await env.wait_tx_idle()
-    assert len(env.monitor.frames[count].data) == 60, "new bank not used"
+    assert _ip_length(env.monitor.frames[count]) == SHORT_IP_LEN, "new bank not used"
 
     # A frame whose /S/ is in the swap's access cycle keeps the old bank, the next one not.
     # The active bank now holds the short template and the inactive one the long.
-    for offset, inactive_rule, want_len in ((0, long_rule, 60), (1, short_rule, 60)):
+    for offset, inactive_rule in ((0, long_rule), (1, short_rule)):
         await env.wait_swap_done()
         await stage_inactive(inactive_rule)
         bank_before = (await env.reg_read(REG_STATUS) >> 1) & 1
@@ -267,9 +278,9 @@ async def bank_swap_race(dut):
         want_bank = bank_before if offset == 0 else 1 - bank_before
         assert rx.outcome.orders[0].fire.bank == want_bank, "model used the other bank"
         await env.wait_tx_idle()
-        used = len(env.monitor.frames[-1].data)
-        assert used == want_len, "offset %d: order of %d bytes, bank %s expected" % (
-            offset, used, "old" if offset == 0 else "new")
+        used = _ip_length(env.monitor.frames[-1])
+        assert used == SHORT_IP_LEN, "offset %d: order from the %s bank" % (
+            offset, "new" if offset == 0 else "old")
     await env.finish()
 
 

@@ -120,7 +120,8 @@ async def throughput_max_frames(dut):
                            feeds=(FEED_A, FEED_C))
     for n in range(6):
         feed = feeds[n % 2]
-        messages = [F.bid8(rng.choice(instruments).small, rng.randint(100, 8999))
+        top = 8999 // feed.multiplier
+        messages = [F.bid8(rng.choice(instruments).small, rng.randint(100, top))
                     for _ in range(182)]
         messages.append(F.bid8(instruments[n].small, 9999))
         vlan = 7 if feed.index == 5 else None
