@@ -54,6 +54,7 @@ async def random_traffic(dut):
     centers = {0: (3000, 300), 1: (30, 3), 5: (1000, 100)}
     hot = instruments[:8]
     fires = 0
+    sides = set()
     for n in range(70):
         feed = rng.choice(feeds)
         center, spread = centers[feed.index]
@@ -74,9 +75,10 @@ async def random_traffic(dut):
         frame = F.with_fcs(packet, bad=0.05 <= roll < 0.12)
         rx = await send_checked(env, frame, gap_words=rng.randint(1, 3))
         fires += len(rx.outcome.fires)
+        sides.update(f.side for f in rx.outcome.fires)
         await env.wait_tx_idle(quiet=40)
     dut._log.info("random traffic: %d fires, %d orders seen", fires, len(env.monitor.frames))
-    assert fires > 20, "too few fires to mean anything"
+    assert fires > 20 and len(sides) == 2, "too few fires to mean anything"
     await env.finish()
 
 
@@ -97,10 +99,15 @@ async def failed_frames(dut):
     # Abort after the order has started, by /E/, by idle and by /S/
     filler = [F.heartbeat() for _ in range(45)]
     for char in (ERROR, IDLE):
+        count = len(env.monitor.frames)
         frame = fa.frame([F.quote(x.value_a, 30, 5, 40, 6)] + filler)
         rx = await send_checked(env, frame, abort_at=320, abort_char=char)
         assert all(o.fate == "poisoned" for o in rx.outcome.orders) and rx.outcome.orders
         await env.wait_tx_idle()
+        sent = env.monitor.frames[count:]
+        assert len(sent) == 1 and sent[0].fcs_state() == "inverted", (
+            "an order started before the abort must end with an inverted FCS")
+        assert sent[0].start_cycle < rx.byte_cycle(320), "order started after the abort"
     frame = fa.frame([F.quote(x.value_a, 50, 5, 60, 6)] + filler)
     rx = env.send(frame, abort_at=320, abort_char=START)
     rx2 = env.send(fa.frame([F.quote(y.value_a, 70, 5, 80, 6)]))
