@@ -750,3 +750,33 @@ async def cut_inside_word(dut):
                                   empty_cut_word=False))
     await env.idle(40)
     env.check()
+
+
+@cocotb.test()
+async def two_byte_codes_one_bit_apart(dut):
+    """Type 0x0000 and the sixteen codes with one bit set, each with its own descriptor.
+    Any 8-bit map of the 16 type bits would merge several of them."""
+    env = Env(dut, seed=14, watchdog_cycles=200000)
+    await env.start()
+    rng = env.rng
+    feed = Feed(7, rng, type_off=2, type_w2=True, hdr_len=8)
+    codes = [0x0000] + [1 << bit for bit in range(16)]
+    mask = 0
+    for d, code in enumerate(codes):
+        feed.codes[d] = code
+        # each type puts a quantity of its own width at its own offset
+        fields = [
+            L.desc_field(8, 8, L.ROLE_INSTR),
+            L.desc_field(16 + (d % 8), 1 + (d % 4), L.ROLE_BID_QTY),
+            L.desc_field(28, 1 + (d // 4), L.ROLE_ASK_QTY),
+        ]
+        feed.set_desc(d, L.pack_desc(fields, evaluate=True))
+        mask |= 1 << d
+    feed.set_type_valid(mask)
+    await env.program(feed)
+    for _ in range(12):
+        picks = [rng.randrange(len(codes)) for _ in range(rng.randrange(1, 6))]
+        payload = feed.header() + b"".join(feed.message(d=d, size=40) for d in picks)
+        await env.send(Packet(feed, payload, lane=rng.choice([0, 1, 2, 3])))
+    await env.idle(40)
+    env.check()
