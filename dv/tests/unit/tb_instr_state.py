@@ -1,5 +1,6 @@
 """Unit testbench of amb_instr_state against a model of committed and speculative state."""
 
+import collections
 import random
 
 import cocotb
@@ -15,14 +16,18 @@ ZERO = (0, 0, 0, 0, 0, 0, 0, 0, 0)
 STATE_FIELDS = ("bid_px", "bid_qty", "ask_px", "ask_qty", "trade_px", "trade_qty")
 ST_STATE = ("bid_px", "bid_qty", "ask_px", "ask_qty", "bid_valid", "ask_valid")
 REC_FIELDS = ("msg", "kind", "eval", "present") + STATE_FIELDS + ("feed", "bank", "policy", "ts")
-FEED_MASK = 0x3F
 
-# Host op windows in output cycles. An st_* output in cycle c is a merge in cycle c - 1. A
+# Host request windows in output cycles. An st_* output in cycle c is a merge in cycle c - 1. A
 # write acked in cycle A took the merge stage in A - 1, and a read acked in A was read in
 # A - 2, so it sees outputs up to A - 2 and none from A on. Each window is one cycle wider
 # on both sides, where the order is the design's choice.
 WRITE_WINDOW = (-1, 1)
 READ_WINDOW = (-2, 0)
+
+ALL_CASES = ("merge right after a merge", "waiting row overtaken by a merge",
+             "long wait overtaken by a merge", "row read just after a merge",
+             "host write while a row waits", "host write during a long wait",
+             "host read just after a merge", "host read just after a failed frame")
 
 
 def now():
@@ -222,6 +227,7 @@ class Env:
         self.host_op = None
         self.errors = []
         self.base = None
+        self.coverage = collections.Counter()
 
     async def start(self):
         dut = self.dut
@@ -413,7 +419,44 @@ class Env:
                               % (out["cycle"], rec["msg"], rec["idx"], rec["kind"], name,
                                  out[name], value))
 
+        self.tally(stim, host)
         return self.replay(order, outs, host, base_state or State())
+
+    def tally(self, stim, host):
+        """Count the forwarding cases that the run produced on one instrument."""
+        hits = sorted((rec["rec_at"], rec["key_at"], rec["idx"]) for _, rec, *_ in
+                      [o for o in stim.expected_order() if o[0] == "st"] if rec["hit"])
+        fails = [c for c, slot in stim.cycles.items() if "verdict" in slot
+                 and not slot["verdict"][0]]
+        writes = [(op["ack"] - 1 - self.base, op["idx"]) for op in host
+                  if op["we"] and "ack" in op]
+        reads = [(op["ack"] - 2 - self.base, op["idx"]) for op in host
+                 if not op["we"] and "ack" in op]
+        bins = self.coverage
+        for i, (rec_b, key_b, idx) in enumerate(hits):
+            for rec_a, key_a, other in hits[max(0, i - 8):i]:
+                if other != idx:
+                    continue
+                if rec_b - rec_a <= 2:
+                    bins["merge right after a merge"] += 1
+                if key_b < rec_a:
+                    bins["waiting row overtaken by a merge"] += 1
+                    if rec_b - key_b >= 100:
+                        bins["long wait overtaken by a merge"] += 1
+                if 0 <= key_b - rec_a <= 4:
+                    bins["row read just after a merge"] += 1
+            for cycle, other in writes:
+                if other == idx and key_b <= cycle < rec_b:
+                    bins["host write while a row waits"] += 1
+                    if rec_b - key_b >= 100:
+                        bins["host write during a long wait"] += 1
+            for cycle, other in reads:
+                if other == idx and 0 <= cycle - rec_b <= 4:
+                    bins["host read just after a merge"] += 1
+        for cycle, idx in reads:
+            if any(0 <= cycle - f <= 6 for f in fails) and any(
+                    other == idx and 0 <= cycle - rec <= 12 for rec, _, other in hits):
+                bins["host read just after a failed frame"] += 1
 
     def replay(self, order, outs, host, state):
         cycles = [out["cycle"] for _, out in outs]
@@ -499,7 +542,11 @@ class Env:
                                    windows, p)
         return out
 
-    def finish(self):
+    def finish(self, needs=()):
+        self.dut._log.info("cases: %s", dict(self.coverage))
+        for name in needs:
+            if not self.coverage[name]:
+                self.fail("the run never made the case: %s" % name)
         assert not self.errors, "%d errors, first: %s" % (len(self.errors), self.errors[0])
 
 
@@ -554,18 +601,27 @@ async def init_sweep(dut):
 @cocotb.test()
 async def random_streams(dut):
     """Random messages, verdicts and host requests on a few instruments."""
-    env = Env(dut, 202, 400000)
+    env = Env(dut, 202, 600000)
     await env.start()
     state = State()
-    for phase in range(6):
+    phases = [
+        # hot count, frames, long rate, spacing, lats
+        (1, 80, 0.0, (1, 2, 2, 2, 3, 4, 6), (2, 2, 3, 3, 4, 4, 5, 6, 8)),
+        (2, 80, 0.05, (1, 2, 2, 2, 3, 4, 6), (2, 2, 3, 3, 4, 4, 5, 6, 8)),
+        (2, 100, 0.0, (1, 2, 2), (2, 3)),
+        (3, 80, 0.05, (1, 2, 2, 2, 3), (2, 3, 4, 6)),
+        (4, 80, 0.1, (1, 2, 2, 3), (2, 2, 3, 8)),
+        (6, 80, 0.0, (1, 2, 2, 2, 3, 4, 6), (2, 2, 3, 3, 4, 4, 5, 6, 8)),
+        (1, 100, 0.02, (1, 2), (2, 3, 4)),
+    ]
+    for count, frames, long_rate, spacing, lats in phases:
         stim = Stim(env.rng, 4096)
-        hot = env.rng.sample([3, 4, 5, 6, 1000, 4095], [1, 2, 2, 3, 4, 6][phase])
+        hot = env.rng.sample([3, 4, 5, 6, 1000, 4095], count)
         t = 0
-        for _ in range(60):
-            t = stim.random_frame(t, hot, env.rng.randrange(0, 10),
-                                  long_rate=0.05 if phase % 2 else 0.0,
-                                  spacing=(1, 2, 2, 2, 3) if phase >= 3 else (1, 2, 2, 2, 3, 4, 6))
-        for _ in range(150):
+        for _ in range(frames):
+            t = stim.random_frame(t, hot, env.rng.randrange(0, 12), long_rate=long_rate,
+                                  spacing=spacing, lats=lats)
+        for _ in range(2 * frames):
             at = env.rng.randrange(t)
             if env.rng.random() < 0.5:
                 stim.host_write(at, env.rng.choice(hot))
@@ -576,6 +632,40 @@ async def random_streams(dut):
         state = await run_and_check(env, stim, state)
         if state is None:
             break
+    env.finish(ALL_CASES)
+
+
+@cocotb.test()
+async def full_rate(dut):
+    """Long frames of back-to-back 8-byte messages, one lookup and one record every two
+    cycles, with host requests waiting for the frame gaps."""
+    env = Env(dut, 210, 200000)
+    await env.start()
+    rng = env.rng
+    stim = Stim(rng, 4096)
+    hot = [12, 13, 14]
+    t = 0
+    for n in range(20):
+        key = t
+        last = key
+        lat = rng.choice([2, 3, 4, 5])
+        for _ in range(rng.randrange(60, 180)):
+            last = key + lat
+            stim.message(key, last, rng.choice(hot), rng.choice([NORMAL] * 15 + [ABANDON]),
+                         int(rng.random() < 0.95))
+            key += 2
+        verdict_at = last + 1
+        stim.verdict(verdict_at, n % 3 != 2)
+        for _ in range(3):
+            at = rng.randrange(t, verdict_at)
+            if rng.getrandbits(1):
+                stim.host_write(at, rng.choice(hot))
+            else:
+                stim.host_read(at, rng.choice(hot))
+        t = verdict_at + rng.choice([8, 10, 16])
+    for i, idx in enumerate(hot):
+        stim.host_read(t + 40 + i, idx)
+    await run_and_check(env, stim)
     env.finish()
 
 
@@ -607,7 +697,8 @@ async def back_to_back(dut):
     stim.host_read(t + 10, 7)
     stim.host_read(t + 12, 8)
     await run_and_check(env, stim)
-    env.finish()
+    env.finish(["merge right after a merge", "row read just after a merge",
+                "waiting row overtaken by a merge"])
 
 
 @cocotb.test()
@@ -645,7 +736,7 @@ async def long_wait(dut):
             t += 10
     stim.host_read(t + 20, x)
     await run_and_check(env, stim)
-    env.finish()
+    env.finish(["long wait overtaken by a merge", "host write during a long wait"])
 
 
 @cocotb.test()
@@ -674,7 +765,8 @@ async def host_in_window(dut):
                 stim.host_read(verdict_at + 12, x)
                 t = verdict_at + 24
     await run_and_check(env, stim)
-    env.finish()
+    env.finish(["host write while a row waits", "host write during a long wait",
+                "host read just after a merge"])
 
 
 @cocotb.test()
@@ -702,7 +794,7 @@ async def read_after_fail(dut):
                     stim.host_write(t, x)
                     t += 6
     await run_and_check(env, stim)
-    env.finish()
+    env.finish(["host read just after a failed frame"])
 
 
 @cocotb.test()

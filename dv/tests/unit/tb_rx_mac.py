@@ -531,7 +531,9 @@ async def init_drops(dut):
     # Short frames during init, with good and bad preambles
     for n in range(12):
         pre = [(PRE, 0)] * 6 + [(SFD, 0)]
-        if n % 3 == 2:
+        if n % 3 == 1:
+            pre[1] = (0x57, 0)
+        elif n % 3 == 2:
             pre[6] = (0x5D, 0)
         line.frame(line.body(rng.randrange(64, 120)), "init_drop", preamble=pre,
                    gap=rng.choice([1, 3]))

@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
 TESTS = ["init_sweep", "random_streams", "back_to_back", "long_wait", "host_in_window",
-         "read_after_fail", "abandons", "join_rule", "early_records"]
+         "read_after_fail", "abandons", "join_rule", "early_records", "full_rate"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)

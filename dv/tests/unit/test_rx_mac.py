@@ -26,6 +26,8 @@ def test_rx_mac(testcase):
                  RTL / "amb_rx_mac.v"],
         test_module="tb_rx_mac",
         testcase=testcase,
+        # The checker has no first-reset guard, and with seed 11 its a_pending_bound fails
+        # on random flop values at time 0, before reset, so this seed is kept instead.
         seed=2,
         checkers=checkers,
         test_dir=ROOT / "build" / "sim" / "unit_rx_mac" / testcase,
