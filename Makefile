@@ -38,5 +38,13 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+formal: setup
+	$(PY) dv/formal/run.py
+
+coverage: setup
+	rm -rf build/coverage
+	AMB_COVERAGE=1 $(PY) -m pytest -q dv/tests
+	$(PY) scripts/coverage.py
+
 clean:
 	rm -rf build

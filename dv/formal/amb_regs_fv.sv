@@ -1,0 +1,114 @@
+// Formal harness for amb_regs, bound into the unit
+// Every input is free apart from reset, so start and retire pulses may even wrap the
+// frame counts. The swap rules hold whatever the counts are.
+module amb_regs_fv (
+    input wire clk,
+    input wire rst_n,
+    input wire psel,
+    input wire penable,
+    input wire pwrite,
+    input wire [15:0] paddr,
+    input wire pslverr,
+    input wire ta_busy,
+    input wire rg_active_bank,
+    input wire rg_swap_pending,
+    input wire rg_swap_accept,
+    input wire rg_start_bank0,
+    input wire rg_start_bank1,
+    input wire [5:0] rg_frames_bank0,
+    input wire [5:0] rg_frames_bank1,
+    input wire [1:0] cc_bank_busy
+);
+
+  `include "amb_regmap.vh"
+
+  // Reset in the first cycle only
+  reg fv_started = 1'b0;
+
+  always @(posedge clk) fv_started <= 1'b1;
+
+  always @(*) begin
+    if (!fv_started) assume (!rst_n);
+    else assume (rst_n);
+  end
+
+  wire fv_live = fv_started && rst_n;
+
+  // Old bank activity and the BANK_SWAP write
+  wire fv_old_bank = !rg_active_bank;
+  wire [5:0] fv_old_frames = fv_old_bank ? rg_frames_bank1 : rg_frames_bank0;
+  wire fv_old_start = fv_old_bank ? rg_start_bank1 : rg_start_bank0;
+  wire fv_old_busy = cc_bank_busy[fv_old_bank];
+  wire fv_swap_write = psel && penable && pwrite && (paddr[15:2] == AMB_REG_BANK_SWAP[15:2]);
+  wire fv_swap_blocked = ta_busy || rg_swap_pending;
+
+  reg fv_hold_s1;
+  reg fv_refused_s1;
+  reg fv_swap_ok_s1;
+  reg fv_bank_s1;
+  reg fv_pending_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_hold_s1 <= 1'b0;
+      fv_refused_s1 <= 1'b0;
+      fv_swap_ok_s1 <= 1'b0;
+      fv_bank_s1 <= 1'b0;
+      fv_pending_s1 <= 1'b0;
+    end else begin
+      fv_hold_s1 <= rg_swap_pending &&
+          ((fv_old_frames != 6'd0) || fv_old_start || fv_old_busy);
+      fv_refused_s1 <= fv_swap_write && fv_swap_blocked;
+      fv_swap_ok_s1 <= fv_swap_write && !fv_swap_blocked;
+      fv_bank_s1 <= rg_active_bank;
+      fv_pending_s1 <= rg_swap_pending;
+    end
+  end
+
+  always @(*) begin
+    if (fv_live) begin
+      // SWAP_PENDING holds while the old bank has a frame or an order
+      a_pending_holds : assert (!fv_hold_s1 || rg_swap_pending);
+
+      // BANK_SWAP is taken only when idle, and a refused one changes nothing
+      a_accept_idle : assert (!rg_swap_accept || !fv_swap_blocked);
+      a_refused_err : assert (!(fv_swap_write && fv_swap_blocked) || pslverr);
+      a_refused_bank : assert (!fv_refused_s1 || rg_active_bank == fv_bank_s1);
+      a_flip_accepted : assert (rg_active_bank == fv_bank_s1 || fv_swap_ok_s1);
+      a_accept_flips : assert (!fv_swap_ok_s1 ||
+          (rg_active_bank != fv_bank_s1 && rg_swap_pending));
+    end
+  end
+
+`ifdef FV_COVER
+  // A swap is held by each cause, and one completes
+  always @(*) begin
+    if (fv_live) begin
+      c_held_frames : cover (rg_swap_pending && fv_old_frames != 6'd0);
+      c_held_busy : cover (rg_swap_pending && fv_old_frames == 6'd0 && fv_old_busy);
+      c_held_start : cover (rg_swap_pending && fv_old_frames == 6'd0 && fv_old_start);
+      c_cleared : cover (fv_pending_s1 && !rg_swap_pending);
+    end
+  end
+`endif
+
+endmodule
+
+bind amb_regs amb_regs_fv u_regs_fv (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pslverr(pslverr),
+    .ta_busy(ta_busy),
+    .rg_active_bank(rg_active_bank),
+    .rg_swap_pending(rg_swap_pending),
+    .rg_swap_accept(rg_swap_accept),
+    .rg_start_bank0(rg_start_bank0),
+    .rg_start_bank1(rg_start_bank1),
+    .rg_frames_bank0(rg_frames_bank0),
+    .rg_frames_bank1(rg_frames_bank1),
+    .cc_bank_busy(cc_bank_busy)
+);
