@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+"""Merge Verilator coverage runs and report line and branch coverage of rtl/."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+COVERAGE = ROOT / "build" / "coverage"
+WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
+FILELIST = ROOT / "rtl" / "amb_t2t.f"
+THRESHOLD = 90.0
+
+
+def shipped_files():
+    files = []
+    for line in FILELIST.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith(("+", "-")):
+            files.append(line)
+    return files
+
+
+def read_waivers():
+    """Waived lines per file, from lines of the form 'rtl/file.v:LINE[-LINE] reason'."""
+    waived = defaultdict(dict)
+    errors = []
+    if not WAIVERS.exists():
+        return waived, [f"{WAIVERS.relative_to(ROOT)} is missing"]
+    for number, raw in enumerate(WAIVERS.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", line)
+        if not match:
+            errors.append(f"waivers line {number} not understood: {raw}")
+            continue
+        path, first, last, reason = match.groups()
+        for line_no in range(int(first), int(last or first) + 1):
+            waived[path][line_no] = reason
+    return waived, errors
+
+
+def run(cmd):
+    proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
+    if proc.returncode != 0:
+        sys.stdout.write(proc.stdout + proc.stderr)
+        raise SystemExit(f"coverage: {' '.join(cmd[:2])} failed with rc {proc.returncode}")
+    return proc
+
+
+def parse_info(info):
+    """Hit counts per line and per branch, summed over instances, keyed by repo path."""
+    lines = defaultdict(lambda: defaultdict(int))
+    branches = defaultdict(lambda: defaultdict(int))
+    current = None
+    for raw in info.read_text().splitlines():
+        key, _, value = raw.partition(":")
+        if key == "SF":
+            path = Path(value)
+            try:
+                current = str(path.resolve().relative_to(ROOT))
+            except ValueError:
+                current = str(path)
+        elif key == "DA":
+            line_no, count = value.split(",")[:2]
+            lines[current][int(line_no)] += int(count)
+        elif key == "BRDA":
+            line_no, block, branch, count = value.split(",", 3)
+            hits = 0 if count == "-" else int(count)
+            branches[current][(int(line_no), block, branch)] += hits
+        elif key in ("TN", "end_of_record", "LF", "LH", "BRF", "BRH", "FNF", "FNH", ""):
+            continue
+        else:
+            raise SystemExit(f"coverage: unexpected line in {info.name}: {raw}")
+    return lines, branches
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--partial", action="store_true",
+                        help="report only RTL files that have data, for a subset of tests")
+    args = parser.parse_args()
+
+    if shutil.which("verilator_coverage") is None:
+        print("coverage: verilator_coverage not found")
+        return 1
+    runs = sorted(p for p in COVERAGE.glob("*.dat") if p.name != "merged.dat")
+    if not runs:
+        print(f"coverage: no runs in {COVERAGE.relative_to(ROOT)}, set AMB_COVERAGE=1 for the tests")
+        return 1
+
+    # Merge, annotate and convert
+    merged = COVERAGE / "merged.dat"
+    info = COVERAGE / "merged.info"
+    annotated = COVERAGE / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in runs])
+    run(["verilator_coverage", "--annotate", str(annotated), "--annotate-all", "--annotate-min", "1",
+         str(merged)])
+    run(["verilator_coverage", "--write-info", str(info), str(merged)])
+    lines, branches = parse_info(info)
+
+    waived, errors = read_waivers()
+    for error in errors:
+        print("coverage: " + error)
+
+    files = sorted(f for f in lines if f.startswith("rtl/"))
+    missing = [] if args.partial else [f for f in shipped_files() if f not in lines]
+
+    # Per file and total
+    report = []
+    uncovered = []
+    totals = [0, 0, 0, 0]
+    header = f"{'file':36s} {'lines':>15s} {'branches':>15s}"
+    report.append(header)
+    for path in files:
+        line_hits = lines[path]
+        branch_hits = branches.get(path, {})
+        line_hit = sum(1 for c in line_hits.values() if c > 0)
+        branch_hit = sum(1 for c in branch_hits.values() if c > 0)
+        totals[0] += line_hit
+        totals[1] += len(line_hits)
+        totals[2] += branch_hit
+        totals[3] += len(branch_hits)
+        report.append(f"{path:36s} {line_hit:5d}/{len(line_hits):<5d}{percent(line_hit, len(line_hits)):5.1f}% "
+                      f"{branch_hit:5d}/{len(branch_hits):<5d}{percent(branch_hit, len(branch_hits)):5.1f}%")
+        cold = {n for n, c in line_hits.items() if c == 0}
+        cold |= {key[0] for key, c in branch_hits.items() if c == 0}
+        for line_no in sorted(cold):
+            uncovered.append((path, line_no, waived.get(path, {}).get(line_no)))
+    for path in missing:
+        report.append(f"{path:36s} {'no data':>15s} {'no data':>15s}")
+    line_pct = percent(totals[0], totals[1])
+    branch_pct = percent(totals[2], totals[3])
+    report.append(f"{'total rtl/':36s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:5.1f}% "
+                  f"{totals[2]:5d}/{totals[3]:<5d}{branch_pct:5.1f}%")
+    report.append(f"{len(runs)} runs merged, annotated sources in "
+                  f"{annotated.relative_to(ROOT)}")
+
+    open_lines = [(p, n) for p, n, reason in uncovered if reason is None]
+    listing = [f"{p}:{n} {reason or 'NOT WAIVED'}" for p, n, reason in uncovered]
+    (COVERAGE / "uncovered.txt").write_text("\n".join(listing) + ("\n" if listing else ""))
+    (COVERAGE / "summary.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report))
+
+    # Verdict
+    below = line_pct < THRESHOLD or branch_pct < THRESHOLD
+    if not files:
+        print("coverage: FAIL, no rtl/ file has coverage data")
+        return 1
+    if missing:
+        print(f"coverage: FAIL, {len(missing)} shipped RTL files have no coverage data")
+        return 1
+    if errors:
+        print("coverage: FAIL, the waiver file has lines that are not understood")
+        return 1
+    if below and open_lines:
+        print(f"coverage: FAIL, below {THRESHOLD:.0f}% with {len(open_lines)} uncovered lines "
+              f"not waived (all listed in {(COVERAGE / 'uncovered.txt').relative_to(ROOT)})")
+        for path, line_no in open_lines[:40]:
+            print(f"  {path}:{line_no}")
+        if len(open_lines) > 40:
+            print(f"  ... and {len(open_lines) - 40} more")
+        return 1
+    if below:
+        print(f"coverage: PASS, below {THRESHOLD:.0f}% but every uncovered line is waived")
+    else:
+        print(f"coverage: PASS, line and branch coverage at or above {THRESHOLD:.0f}%")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
