@@ -71,7 +71,10 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
         data = COVERAGE / f"{label}-{os.getpid()}-{time.monotonic_ns()}.dat"
         test_args.append(f"+verilator+coverage+file+{data}")
 
-    srcs = [str(s) for s in sources] + [str(SVA / c) for c in with_formal_twins(checkers)]
+    checkers = with_formal_twins(checkers)
+    if "amb_assert_arm.sv" not in checkers:
+        checkers.append("amb_assert_arm.sv")
+    srcs = [str(s) for s in sources] + [str(SVA / c) for c in checkers]
     build_dir.mkdir(parents=True, exist_ok=True)
 
     # Parallel pytest workers share build folders, so one builds while the rest wait
