@@ -4,12 +4,21 @@ module amb_assert_arm (
     input wire rst_n
 );
 
-  // Flops start random in simulation, so checks before the first reset see junk.
-  initial $assertoff;
+  reg reset_seen;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Flops start random in simulation, so checks before the first reset see junk. They
+  // turn on one edge after a clock edge that saw reset, when every flop holds its reset value.
+  initial begin
+    $assertoff;
+    reset_seen = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (reset_seen) begin
       $asserton;
+    end
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
     end
   end
 
