@@ -1,6 +1,6 @@
 # Commit control order queue with TMPL_AW 2
 # queue and fields are 1-induction proofs, progress is an abc pdr proof, and the cover tasks
-# reach every exit of the tracked order and the progress bound within 16 and 12 cycles.
+# reach every exit of the tracked order and the progress bound within 20 and 12 cycles.
 [tasks]
 queue
 fields
@@ -15,7 +15,7 @@ fields: mode prove
 fields: depth 1
 progress: mode prove
 queue_cover: mode cover
-queue_cover: depth 16
+queue_cover: depth 20
 progress_cover: mode cover
 progress_cover: depth 12
 

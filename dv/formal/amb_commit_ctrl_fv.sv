@@ -202,6 +202,15 @@ module amb_commit_ctrl_fv #(
     end
   end
 
+  // Cycles in a row with kill active, saturating
+  reg [3:0] fv_kill_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_kill_run <= 4'd0;
+    else if (!rg_kill) fv_kill_run <= 4'd0;
+    else if (fv_kill_run != 4'hF) fv_kill_run <= fv_kill_run + 4'd1;
+  end
+
   wire [2:0] fv_exits = {cc_discard, cc_drop_failed, cc_handover};
 
   always @(*) begin
@@ -240,8 +249,10 @@ module amb_commit_ctrl_fv #(
       a_oid_behind : assert (!(fv_handed && cc_q_valid[0]) || fv_last_oid < cc_q_oid[0]);
       a_oid_next : assert (!fv_handed || fv_last_oid < cc_next_oid);
 
-      // A head that may leave does leave
+      // A head that may leave does leave, and kill empties the queue in 8 cycles
       a_kill_drains : assert (!(rg_kill && cc_q_valid[0]) || cc_pop);
+      a_kill_empty : assert (fv_kill_run < 4'd8 || cc_q_count == 4'd0);
+      a_kill_rate : assert (fv_kill_run >= 4'd8 || {1'b0, cc_q_count} + {1'b0, fv_kill_run} <= 5'd8);
       a_ready_takes : assert (!(cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) &&
           ob_ord_ready && !cc_inflight) || cc_pop);
     end
@@ -252,6 +263,7 @@ module amb_commit_ctrl_fv #(
   always @(*) begin
     if (fv_live) begin
       c_queue_full : cover (cc_q_count == 4'd8 && re_fire_valid && !rg_kill);
+      c_kill_full : cover (fv_kill_run == 4'd7 && cc_q_count == 4'd1);
       c_target_last : cover (fv_seen && fv_hits[DEPTH-1]);
       c_target_handed : cover (fv_exit_target && cc_handover && fv_handed);
       c_target_killed : cover (fv_exit_target && cc_discard);

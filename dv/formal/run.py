@@ -17,6 +17,40 @@ BUILD = ROOT / "build" / "formal"
 # A task that has not finished in this time counts as failed
 TASK_TIMEOUT = 3600
 
+# Induction tasks check their mutants by BMC to this depth, so a catch is a real trace
+MUTANT_BMC_DEPTH = 12
+
+# Mutants of the RTL, each of which a named task must catch: job, task, file, old, new
+MUTANTS = [
+    ("amb_commit_ctrl", "queue", "rtl/amb_commit_ctrl.v",
+     "cc_push_slot = cc_q_count - {{(COUNT_W - 1) {1'b0}}, cc_pop};",
+     "cc_push_slot = cc_q_count;"),
+    ("amb_commit_ctrl", "queue", "rtl/amb_commit_ctrl.v",
+     "cc_next_oid <= cc_push_oid + 1'b1;",
+     "cc_next_oid <= cc_push_oid;"),
+    ("amb_commit_ctrl", "queue", "rtl/amb_commit_ctrl.v",
+     "cc_ev_check_failed <= cc_drop_failed && (cc_q_policy[0] == AMB_POL_WAIT);",
+     "cc_ev_check_failed <= cc_drop_failed && (cc_q_policy[0] == AMB_POL_POISON);"),
+    ("amb_commit_ctrl", "fields", "rtl/amb_commit_ctrl.v",
+     "cc_q_price[entry] <= cc_q_price[entry+1];",
+     "cc_q_price[entry] <= cc_q_price[entry];"),
+    ("amb_commit_ctrl", "progress", "rtl/amb_commit_ctrl.v",
+     "wire cc_head_cleared = (cc_q_policy[0] == AMB_POL_POISON) || cc_q_known[0];",
+     "wire cc_head_cleared = cc_q_known[0];"),
+    ("amb_regs", "prove", "rtl/amb_regs.v",
+     "& ~rg_old_start &\n      ~cc_bank_busy[rg_old_bank];",
+     "& ~rg_old_start;"),
+    ("amb_regs", "prove", "rtl/amb_regs.v",
+     "wire rg_swap_refuse = ta_busy | rg_swap_pending_q;",
+     "wire rg_swap_refuse = rg_swap_pending_q;"),
+    ("amb_table_access", "prove", "rtl/amb_table_access.v",
+     "wire ta_wr_ok = ta_wr & ~ta_busy;",
+     "wire ta_wr_ok = ta_wr;"),
+    ("amb_table_access", "prove", "rtl/amb_table_access.v",
+     "end else if (init_done) begin",
+     "end else if (1'b0) begin"),
+]
+
 
 def tasks_of(sby):
     out = subprocess.run(["sby", "--dumptasks", str(sby)], cwd=ROOT, capture_output=True,
@@ -53,9 +87,9 @@ def describe(mode, depth):
     return f"mode {mode}"
 
 
-def run_task(sby, task):
-    name = sby.stem + (f"_{task}" if task else "")
-    workdir = BUILD / name
+def run_task(sby, task, workdir=None, name=None):
+    name = name or sby.stem + (f"_{task}" if task else "")
+    workdir = workdir or BUILD / name
     cmd = ["sby", "-f", "-d", str(workdir.relative_to(ROOT)), str(sby.relative_to(ROOT))]
     if task:
         cmd.append(task)
@@ -91,9 +125,41 @@ def run_task(sby, task):
     return name, ok, detail, seconds
 
 
+def run_mutant(number, job, task, path, old, new):
+    """Run one task on a mutated copy of one RTL file, and pass only if the task fails."""
+    name = f"mutant{number}_{job}_{task}"
+    mutdir = BUILD / "mutants" / name
+    shutil.rmtree(mutdir, ignore_errors=True)
+    mutdir.mkdir(parents=True)
+    text = (ROOT / path).read_text()
+    if text.count(old) != 1:
+        return name, False, f"mutation does not apply once to {path}", 0.0
+    mutated = mutdir / Path(path).name
+    mutated.write_text(text.replace(old, new))
+
+    sby_text = (FORMAL / f"{job}.sby").read_text()
+    pattern = re.compile(rf"^({re.escape(path)})\s+{re.escape(path)}\s*$", re.M)
+    if not pattern.search(sby_text):
+        return name, False, f"{job}.sby does not list {path}", 0.0
+    sby_text = pattern.sub(rf"\1 {mutated.relative_to(ROOT)}", sby_text)
+    if re.search(rf"^{task}: depth \d+$", sby_text, re.M):
+        sby_text = re.sub(rf"^{task}: mode prove$", f"{task}: mode bmc", sby_text, flags=re.M)
+        sby_text = re.sub(rf"^{task}: depth \d+$", f"{task}: depth {MUTANT_BMC_DEPTH}",
+                          sby_text, flags=re.M)
+    sby = mutdir / f"{job}.sby"
+    sby.write_text(sby_text)
+
+    _, _, detail, seconds = run_task(sby, task, mutdir / "sby", f"{name}")
+    status = detail.split()[0]
+    ok = status == "FAIL"
+    return name, ok, ("caught, " if ok else "NOT caught, ") + detail, seconds
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("jobs", nargs="*", help="sby file stems to run, default all")
+    parser.add_argument("--no-mutants", action="store_true",
+                        help="skip the mutants that show each job can fail")
     args = parser.parse_args()
 
     if shutil.which("sby") is None:
@@ -114,6 +180,14 @@ def main():
     for sby in files:
         for task in tasks_of(sby):
             name, ok, detail, seconds = run_task(sby, task)
+            print(f"{'PASS' if ok else 'FAIL'}  {name:34s} {detail}  {seconds:.0f} s", flush=True)
+            results.append(ok)
+
+    if not args.no_mutants:
+        for number, (job, task, path, old, new) in enumerate(MUTANTS, 1):
+            if args.jobs and job not in args.jobs:
+                continue
+            name, ok, detail, seconds = run_mutant(number, job, task, path, old, new)
             print(f"{'PASS' if ok else 'FAIL'}  {name:34s} {detail}  {seconds:.0f} s", flush=True)
             results.append(ok)
 

@@ -157,9 +157,11 @@ module amb_commit_ctrl_formal_chk #(
       cc_ord_valid && ob_ord_ready && handed && handed_run == shadow_run[shadow_rd] |->
           cc_ord_oid > handed_oid);
 
-  // A head that may leave does leave
+  // A head that may leave does leave, and kill empties the queue in 8 cycles
   ap_kill_drains :
   assert property (@(posedge clk) disable iff (!rst_n) rg_kill && cc_q_valid[0] |-> cc_pop);
+  ap_kill_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_kill [* 8] |=> cc_q_count == 4'd0);
   ap_ready_takes :
   assert property (@(posedge clk) disable iff (!rst_n)
       cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) && ob_ord_ready && !cc_inflight |->
