@@ -164,7 +164,7 @@ def run_one(row, timeout):
     dest = WORK / row["id"]
     if not apply_mutant(row, dest):
         return row["id"], "line-gone", ""
-    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", row["test"]]
+    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"] + row["test"].split()
     try:
         proc = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -183,6 +183,16 @@ def run(args):
         rows = [r for r in rows if r["id"] in args.only]
     if not rows:
         print("mutants: no rows selected")
+        return 1
+    # Each test must pass on the unchanged design, or a kill means nothing
+    baseline = {}
+    for test in sorted({r["test"] for r in rows}):
+        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-n",
+               str(args.jobs)] + test.split()
+        baseline[test] = subprocess.run(cmd, cwd=ROOT, capture_output=True).returncode == 0
+        print(f"baseline {'pass' if baseline[test] else 'FAIL'}: {test}", flush=True)
+    if not all(baseline.values()):
+        print("mutants: a named test fails on the unchanged design")
         return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

@@ -4,18 +4,29 @@ module amb_assert_arm (
     input wire rst_n
 );
 
+  localparam integer HISTORY_EDGES = 4;
+
   reg reset_seen;
+  integer edges_after_reset;
 
   // Flops start random in simulation, so checks before the first reset see junk. They
-  // turn on one edge after a clock edge that saw reset, when every flop holds its reset value.
+  // turn on a few edges after the first clock edge that saw reset, so that no $past
+  // reaches back before it. A unit's synchronized reset can start low at random, which
+  // resets the unit at that edge but leaves earlier history random.
   initial begin
     $assertoff;
     reset_seen = 1'b0;
+    edges_after_reset = 0;
   end
 
   always @(posedge clk) begin
     if (reset_seen) begin
-      $asserton;
+      if (edges_after_reset == HISTORY_EDGES) begin
+        $asserton;
+      end
+      if (edges_after_reset <= HISTORY_EDGES) begin
+        edges_after_reset <= edges_after_reset + 1;
+      end
     end
     if (!rst_n) begin
       reset_seen <= 1'b1;
