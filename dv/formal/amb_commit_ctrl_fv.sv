@@ -55,6 +55,7 @@ module amb_commit_ctrl_fv #(
   localparam integer DEPTH = 8;
   localparam [63:0] OID_MAX = {64{1'b1}};
   localparam [7:0] DEPTH_CODE = 8'd8;
+  localparam integer FIELDS_W = TMPL_AW + 2 + 64 + 32 + 64;
 
   // Cycles from handover to tx_ord_done that the progress task allows
   localparam integer DONE_MAX = 4;
@@ -64,10 +65,7 @@ module amb_commit_ctrl_fv #(
 
   always @(posedge clk) fv_started <= 1'b1;
 
-  always @(*) begin
-    if (!fv_started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  always @(*) assume (fv_started ? rst_n : !rst_n);
 
   wire fv_live = fv_started && rst_n;
 
@@ -87,7 +85,7 @@ module amb_commit_ctrl_fv #(
   // Queue slots move every field of an entry together and never look at the values, so we
   // give each fire fields that are a fixed function of the ID it takes. A slot or handover
   // whose fields do not match its ID then shows a field that was mixed up or lost.
-  function automatic [TMPL_AW+1+1+64+32+64-1:0] fv_fields(input [63:0] oid);
+  function automatic [FIELDS_W-1:0] fv_fields(input [63:0] oid);
     fv_fields = {oid[TMPL_AW-1:0], oid[5], ^oid[15:8], ~oid, oid[47:16], {oid[31:0], oid[63:32]}};
   endfunction
 
@@ -98,6 +96,9 @@ module amb_commit_ctrl_fv #(
     end
   end
 
+  wire [FIELDS_W-1:0] fv_ord_fields = {
+    cc_ord_tmpl, cc_ord_bank, cc_q_policy[0], cc_ord_price, cc_ord_qty, cc_ord_ts
+  };
   reg [DEPTH-1:0] fv_slot_ok;
   integer slot;
 
@@ -112,9 +113,7 @@ module amb_commit_ctrl_fv #(
   always @(*) begin
     if (fv_live) begin
       a_slot_fields : assert (&fv_slot_ok);
-      a_handover_fields : assert (!cc_ord_valid ||
-          {cc_ord_tmpl, cc_ord_bank, cc_q_policy[0], cc_ord_price, cc_ord_qty, cc_ord_ts} ==
-          fv_fields(cc_ord_oid));
+      a_handover_fields : assert (!cc_ord_valid || fv_ord_fields == fv_fields(cc_ord_oid));
     end
   end
 
@@ -135,8 +134,8 @@ module amb_commit_ctrl_fv #(
 
   always @(posedge clk) fv_target <= fv_target;
 
-  reg fv_seen;
-  reg fv_gone;
+  reg  fv_seen;
+  reg  fv_gone;
 
   wire fv_push_target = cc_push && (cc_push_oid == fv_target);
   wire fv_head_target = cc_q_valid[0] && (cc_q_oid[0] == fv_target);
@@ -174,10 +173,10 @@ module amb_commit_ctrl_fv #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_handed <= 1'b0;
+      fv_handed   <= 1'b0;
       fv_last_oid <= 64'd0;
     end else if (cc_ord_valid && ob_ord_ready) begin
-      fv_handed <= 1'b1;
+      fv_handed   <= 1'b1;
       fv_last_oid <= cc_ord_oid;
     end
   end
@@ -228,8 +227,8 @@ module amb_commit_ctrl_fv #(
       a_id_fresh : assert (!(fv_push_target && fv_seen));
       a_absent_before : assert (fv_seen || fv_hits == 8'd0);
       a_absent_after : assert (!fv_gone || fv_hits == 8'd0);
-      a_held_once : assert (!fv_seen || fv_gone ||
-          (fv_hits != 8'd0 && (fv_hits & (fv_hits - 8'd1)) == 8'd0));
+      a_held_once :
+      assert (!fv_seen || fv_gone || (fv_hits != 8'd0 && (fv_hits & (fv_hits - 8'd1)) == 8'd0));
       a_exit_once : assert (!(fv_exit_target && fv_gone));
       a_gone_seen : assert (!fv_gone || fv_seen);
       a_seen_below : assert (!fv_seen || fv_target < cc_next_oid);
@@ -237,14 +236,15 @@ module amb_commit_ctrl_fv #(
 
       // Drops are counted in the next cycle
       a_discard_counted : assert (!fv_discard_s1 || cc_ev_killed != 2'd0);
-      a_drop_counted : assert (!fv_drop_s1 ||
+      a_drop_counted :
+      assert (!fv_drop_s1 ||
           (fv_drop_wait_s1 ? cc_ev_check_failed && !cc_ev_poisoned :
                              cc_ev_poisoned && !cc_ev_check_failed));
       a_push_counted : assert (fv_push_s1 == cc_ev_queued);
 
       // Handed over IDs strictly increase
-      a_oid_order : assert (!(cc_ord_valid && ob_ord_ready && fv_handed) ||
-          cc_ord_oid > fv_last_oid);
+      a_oid_order :
+      assert (!(cc_ord_valid && ob_ord_ready && fv_handed) || cc_ord_oid > fv_last_oid);
       a_oid_sorted : assert (&fv_sorted);
       a_oid_behind : assert (!(fv_handed && cc_q_valid[0]) || fv_last_oid < cc_q_oid[0]);
       a_oid_next : assert (!fv_handed || fv_last_oid < cc_next_oid);
@@ -252,8 +252,10 @@ module amb_commit_ctrl_fv #(
       // A head that may leave does leave, and kill empties the queue in 8 cycles
       a_kill_drains : assert (!(rg_kill && cc_q_valid[0]) || cc_pop);
       a_kill_empty : assert (fv_kill_run < 4'd8 || cc_q_count == 4'd0);
-      a_kill_rate : assert (fv_kill_run >= 4'd8 || {1'b0, cc_q_count} + {1'b0, fv_kill_run} <= 5'd8);
-      a_ready_takes : assert (!(cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) &&
+      a_kill_rate :
+      assert (fv_kill_run >= 4'd8 || {1'b0, cc_q_count} + {1'b0, fv_kill_run} <= 5'd8);
+      a_ready_takes :
+      assert (!(cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) &&
           ob_ord_ready && !cc_inflight) || cc_pop);
     end
   end

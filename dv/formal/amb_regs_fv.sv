@@ -27,10 +27,7 @@ module amb_regs_fv (
 
   always @(posedge clk) fv_started <= 1'b1;
 
-  always @(*) begin
-    if (!fv_started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  always @(*) assume (fv_started ? rst_n : !rst_n);
 
   wire fv_live = fv_started && rst_n;
 
@@ -56,8 +53,7 @@ module amb_regs_fv (
       fv_bank_s1 <= 1'b0;
       fv_pending_s1 <= 1'b0;
     end else begin
-      fv_hold_s1 <= rg_swap_pending &&
-          ((fv_old_frames != 6'd0) || fv_old_start || fv_old_busy);
+      fv_hold_s1 <= rg_swap_pending && ((fv_old_frames != 6'd0) || fv_old_start || fv_old_busy);
       fv_refused_s1 <= fv_swap_write && fv_swap_blocked;
       fv_swap_ok_s1 <= fv_swap_write && !fv_swap_blocked;
       fv_bank_s1 <= rg_active_bank;
@@ -75,8 +71,7 @@ module amb_regs_fv (
       a_refused_err : assert (!(fv_swap_write && fv_swap_blocked) || pslverr);
       a_refused_bank : assert (!fv_refused_s1 || rg_active_bank == fv_bank_s1);
       a_flip_accepted : assert (rg_active_bank == fv_bank_s1 || fv_swap_ok_s1);
-      a_accept_flips : assert (!fv_swap_ok_s1 ||
-          (rg_active_bank != fv_bank_s1 && rg_swap_pending));
+      a_accept_flips : assert (!fv_swap_ok_s1 || (rg_active_bank != fv_bank_s1 && rg_swap_pending));
     end
   end
 

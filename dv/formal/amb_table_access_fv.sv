@@ -5,7 +5,6 @@ module amb_table_access_fv (
     input wire init_done,
     input wire rg_tbl_sel,
     input wire rg_tbl_write,
-    input wire [7:0] rg_tbl_addr,
     input wire ta_tbl_err,
     input wire ta_busy,
     input wire ta_we,
@@ -28,10 +27,7 @@ module amb_table_access_fv (
 
   always @(posedge clk) fv_started <= 1'b1;
 
-  always @(*) begin
-    if (!fv_started) assume (!rst_n);
-    else assume (rst_n);
-  end
+  always @(*) assume (fv_started ? rst_n : !rst_n);
 
   wire fv_live = fv_started && rst_n;
 
@@ -43,7 +39,7 @@ module amb_table_access_fv (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_req_age <= 3'd0;
+      fv_req_age   <= 3'd0;
       fv_init_seen <= 1'b0;
     end else begin
       if (ta_reqs == 7'd0 || (ta_reqs & ta_acks) != 7'd0) fv_req_age <= 3'd0;
@@ -154,7 +150,6 @@ bind amb_table_access amb_table_access_fv u_table_access_fv (
     .init_done(init_done),
     .rg_tbl_sel(rg_tbl_sel),
     .rg_tbl_write(rg_tbl_write),
-    .rg_tbl_addr(rg_tbl_addr),
     .ta_tbl_err(ta_tbl_err),
     .ta_busy(ta_busy),
     .ta_we(ta_we),

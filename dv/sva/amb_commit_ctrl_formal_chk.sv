@@ -119,8 +119,9 @@ module amb_commit_ctrl_formal_chk #(
 
   // One exit at a time
   ap_exit_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({cc_discard, cc_drop_failed, cc_handover}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {cc_discard, cc_drop_failed, cc_handover}
+  ));
   ap_pop_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
       cc_pop == (cc_discard || cc_drop_failed || cc_handover));

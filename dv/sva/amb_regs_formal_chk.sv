@@ -38,14 +38,20 @@ module amb_regs_formal_chk (
   ap_refused_err :
   assert property (@(posedge clk) disable iff (!rst_n) swap_write && swap_blocked |-> pslverr);
   ap_refused_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      swap_write && swap_blocked |=> $stable(rg_active_bank));
+  assert property (@(posedge clk) disable iff (!rst_n) swap_write && swap_blocked |=> $stable(
+      rg_active_bank
+  ));
   ap_flip_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 rg_active_bank != $past(rg_active_bank) |-> $past(swap_write && !swap_blocked));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 rg_active_bank != $past(
+      rg_active_bank
+  ) |-> $past(
+      swap_write && !swap_blocked
+  ));
   ap_accept_flips :
   assert property (@(posedge clk) disable iff (!rst_n)
-      swap_write && !swap_blocked |=> rg_active_bank != $past(rg_active_bank) && rg_swap_pending);
+      swap_write && !swap_blocked |=> rg_active_bank != $past(
+      rg_active_bank
+  ) && rg_swap_pending);
 
 endmodule
 

@@ -28,17 +28,31 @@ module amb_table_access_formal_chk (
 
   // A request holds with its command until its ack, then drops
   ap_req_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ta_reqs != 7'd0 && !acked |=> $stable(ta_reqs) && $stable(ta_we) && $stable(ta_table) &&
-          $stable(ta_bank) && $stable(ta_index));
+  assert property (@(posedge clk) disable iff (!rst_n) ta_reqs != 7'd0 && !acked |=> $stable(
+      ta_reqs
+  ) && $stable(
+      ta_we
+  ) && $stable(
+      ta_table
+  ) && $stable(
+      ta_bank
+  ) && $stable(
+      ta_index
+  ));
   ap_req_drop :
   assert property (@(posedge clk) disable iff (!rst_n) acked |=> ta_reqs == 7'd0 && !ta_busy);
 
   // Command and staging words never change while busy
   ap_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ta_busy ##1 ta_busy |-> $stable(ta_we) && $stable(ta_table) && $stable(ta_bank) &&
-          $stable(ta_index));
+  assert property (@(posedge clk) disable iff (!rst_n) ta_busy ##1 ta_busy |-> $stable(
+      ta_we
+  ) && $stable(
+      ta_table
+  ) && $stable(
+      ta_bank
+  ) && $stable(
+      ta_index
+  ));
   ap_stage_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 ta_busy |-> $stable(ta_wdata));
   ap_write_refused :
