@@ -31,7 +31,7 @@ OPERATORS = [
     ("1'b1", "1'b0"),
     ("1'b0", "1'b1"),
     ("~", ""),
-    ("!", ""),
+    ("!(", "("),
     (" & ", " | "),
     (" | ", " & "),
     (" ^ ", " | "),
@@ -40,6 +40,8 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\bif\b|\bcase\b|valid|ready|state|_req\b|_ack\b|busy|pending|start|done|"
     r"full|empty|kill|verdict|pass|hit|_en\b|_we\b")
+
+RESET_IF = re.compile(r"if\s*\(\s*!\s*rst_n\s*\)")
 
 SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam|wire|reg|"
                   r"integer|genvar|end|begin|else\s*$)")
@@ -57,10 +59,18 @@ def unit_files():
 
 
 def candidates(path):
-    """Lines of logic with at least one operator from the list."""
+    """Lines of logic with at least one operator from the list, outside reset branches."""
     rows = []
+    in_reset = False
     for number, text in enumerate(path.read_text().splitlines(), start=1):
         code = text.split("//")[0]
+        if RESET_IF.search(code):
+            in_reset = True
+            continue
+        if in_reset:
+            if re.search(r"\bend\s+else\b", code):
+                in_reset = False
+            continue
         if not code.strip() or SKIP.match(code):
             continue
         if "<=" not in code and "assign" not in code and "if" not in code and "?" not in code:
