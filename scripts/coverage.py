@@ -16,6 +16,13 @@ FILELIST = ROOT / "rtl" / "amb_t2t.f"
 THRESHOLD = 90.0
 
 
+def show(path):
+    try:
+        return str(path.relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
 def shipped_files():
     files = []
     for line in FILELIST.read_text().splitlines():
@@ -25,13 +32,13 @@ def shipped_files():
     return files
 
 
-def read_waivers():
+def read_waivers(waivers):
     """Waived lines per file, from lines of the form 'rtl/file.v:LINE[-LINE] reason'."""
     waived = defaultdict(dict)
     errors = []
-    if not WAIVERS.exists():
-        return waived, [f"{WAIVERS.relative_to(ROOT)} is missing"]
-    for number, raw in enumerate(WAIVERS.read_text().splitlines(), 1):
+    if not waivers.exists():
+        return waived, [f"{show(waivers)} is missing"]
+    for number, raw in enumerate(waivers.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
             continue
@@ -88,20 +95,28 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--partial", action="store_true",
                         help="report only RTL files that have data, for a subset of tests")
+    parser.add_argument("--dir", type=Path, default=COVERAGE,
+                        help="folder with the runs, default build/coverage")
+    parser.add_argument("--waivers", type=Path, default=WAIVERS,
+                        help="waiver file, default dv/coverage_waivers.txt")
+    parser.add_argument("--threshold", type=float, default=THRESHOLD,
+                        help="percent of lines and of branches that must be covered")
     args = parser.parse_args()
+    coverage = args.dir.resolve()
+    threshold = args.threshold
 
     if shutil.which("verilator_coverage") is None:
         print("coverage: verilator_coverage not found")
         return 1
-    runs = sorted(p for p in COVERAGE.glob("*.dat") if p.name != "merged.dat")
+    runs = sorted(p for p in coverage.glob("*.dat") if p.name != "merged.dat")
     if not runs:
-        print(f"coverage: no runs in {COVERAGE.relative_to(ROOT)}, set AMB_COVERAGE=1 for the tests")
+        print(f"coverage: no runs in {show(coverage)}, set AMB_COVERAGE=1 for the tests")
         return 1
 
     # Merge, annotate and convert
-    merged = COVERAGE / "merged.dat"
-    info = COVERAGE / "merged.info"
-    annotated = COVERAGE / "annotated"
+    merged = coverage / "merged.dat"
+    info = coverage / "merged.info"
+    annotated = coverage / "annotated"
     shutil.rmtree(annotated, ignore_errors=True)
     run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in runs])
     run(["verilator_coverage", "--annotate", str(annotated), "--annotate-all", "--annotate-min", "1",
@@ -109,7 +124,7 @@ def main():
     run(["verilator_coverage", "--write-info", str(info), str(merged)])
     lines, branches = parse_info(info)
 
-    waived, errors = read_waivers()
+    waived, errors = read_waivers(args.waivers)
     for error in errors:
         print("coverage: " + error)
 
@@ -144,16 +159,16 @@ def main():
     report.append(f"{'total rtl/':36s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:5.1f}% "
                   f"{totals[2]:5d}/{totals[3]:<5d}{branch_pct:5.1f}%")
     report.append(f"{len(runs)} runs merged, annotated sources in "
-                  f"{annotated.relative_to(ROOT)}")
+                  f"{show(annotated)}")
 
     open_lines = [(p, n) for p, n, reason in uncovered if reason is None]
     listing = [f"{p}:{n} {reason or 'NOT WAIVED'}" for p, n, reason in uncovered]
-    (COVERAGE / "uncovered.txt").write_text("\n".join(listing) + ("\n" if listing else ""))
-    (COVERAGE / "summary.txt").write_text("\n".join(report) + "\n")
+    (coverage / "uncovered.txt").write_text("\n".join(listing) + ("\n" if listing else ""))
+    (coverage / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
 
     # Verdict
-    below = line_pct < THRESHOLD or branch_pct < THRESHOLD
+    below = line_pct < threshold or branch_pct < threshold
     if not files:
         print("coverage: FAIL, no rtl/ file has coverage data")
         return 1
@@ -164,17 +179,17 @@ def main():
         print("coverage: FAIL, the waiver file has lines that are not understood")
         return 1
     if below and open_lines:
-        print(f"coverage: FAIL, below {THRESHOLD:.0f}% with {len(open_lines)} uncovered lines "
-              f"not waived (all listed in {(COVERAGE / 'uncovered.txt').relative_to(ROOT)})")
+        print(f"coverage: FAIL, below {threshold:g}% with {len(open_lines)} uncovered lines "
+              f"not waived (all listed in {show(coverage / 'uncovered.txt')})")
         for path, line_no in open_lines[:40]:
             print(f"  {path}:{line_no}")
         if len(open_lines) > 40:
             print(f"  ... and {len(open_lines) - 40} more")
         return 1
     if below:
-        print(f"coverage: PASS, below {THRESHOLD:.0f}% but every uncovered line is waived")
+        print(f"coverage: PASS, below {threshold:g}% but every uncovered line is waived")
     else:
-        print(f"coverage: PASS, line and branch coverage at or above {THRESHOLD:.0f}%")
+        print(f"coverage: PASS, line and branch coverage at or above {threshold:g}%")
     return 0
 
 
