@@ -4,7 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and
 the plan. They worked concrete cases through it and recomputed its budgets. A second
 review of the plan followed. Each fault below has its failing case, its severity, the fix
-now in the design, and the test or run that covers it.
+now in the design, and the test or run that covers it. Test names are the pytest cases
+of ``dv/tests/top/test_top.py`` (top) and ``dv/tests/unit/test_<unit>.py`` (unit), all
+run by ``make test``.
 
 First review
 ------------
@@ -27,7 +29,7 @@ First review
      - Keys and records carry a message number, every key is followed by exactly one
        record (an abandon record when the message is cut short), and an assertion checks
        that no lookup result waits when a verdict is applied.
-     - not yet covered
+     - top ``cut_messages``; unit ``field_extract`` ``cut_packets`` and ``cut_inside_word``, ``instr_state`` ``abandons`` and ``join_rule``; the join assertion in the state checker
    * - DR-2
      - A host write to instrument X lands in a free RAM cycle between a message's read of
        X and its merge. The message writes back its stale row and the host write is lost.
@@ -36,7 +38,7 @@ First review
      - Host state reads and writes travel the state pipeline as pseudo-messages,
        forwarding is applied at the merge, and a host write sets both copies and leaves
        ``dirty`` alone.
-     - not yet covered
+     - top ``host_state_race``; unit ``instr_state`` ``host_in_window`` and ``random_streams``
    * - DR-3
      - Two back-to-back 8-byte messages on X in one frame. The second reads its row in the
        first one's merge cycle, before ``dirty`` is set, merges into the committed copy and
@@ -45,7 +47,7 @@ First review
      - High
      - ``dirty`` is set in the merge cycle, the merge takes the previous merge's row, and
        the verdict is applied in the merge stage behind the frame's last merge.
-     - not yet covered
+     - top ``same_instrument``; unit ``instr_state`` ``back_to_back`` and ``full_rate``
    * - DR-4
      - A message in lane 1 with the instrument at offsets 0 and 1, the type byte at 7 and
        the deciding field at 9 and 10. Both fields come from history two cycles late and
@@ -54,7 +56,7 @@ First review
      - The type match is made in the parser stage, the hash is computed in the capture
        cycle, the key compare drives the state and rule RAM addresses directly, and the
        spread test is one three-operand compare. The worst case is 13 cycles.
-     - not yet covered
+     - top ``latency`` (worst case 13 cycles over 192 cases); timing in ``make synth`` is listed under known issues until it has run
    * - DR-5
      - The host writes a rule into the inactive bank and the write waits for a RAM cycle.
        BANK_SWAP is written meanwhile and the write lands in the now active bank under
@@ -64,27 +66,27 @@ First review
      - BANK_SWAP is refused with ``pslverr`` while a table command is busy or a swap is
        pending, and per-bank counts of frames and orders in flight clear
        ``SWAP_PENDING``.
-     - not yet covered
+     - top ``bank_swap_race`` and ``busy_refusals``; unit ``regs_ta`` ``test_bank_swap``; ``make formal`` bank swap proof
    * - DR-6
      - The bid saturates to -2^63, the ask is 100, the buy limit 200 and the maximum spread
        50. In 64 bits, ask minus bid wraps negative and a buy fires that should not.
      - Medium
      - The spread test is exact in 66 bits.
-     - not yet covered
+     - unit ``rule_engine`` ``directed_compares``; model self-tests
    * - DR-7
      - A feed quotes in 0.01 units with a multiplier of 100, and the gateway reads the
        order price in a different unit, so the order is off by a factor of 100.
      - High
      - The common scale is defined as the order gateway's price unit, and each feed's
        multiplier converts its price unit into it.
-     - not yet covered
+     - top ``multipliers``
    * - DR-8
      - With ``MAX_FRAME`` above about 1,560, a padded send-and-poison order grows past
        1,518 bytes while it waits for its verdict.
      - Medium
      - An order that reaches 1,518 bytes with its verdict pending ends with an inverted
        FCS.
-     - not yet covered
+     - top ``max_frame_cap``; unit ``order_tx`` ``test_order_cap``
 
 The first review also recomputed these and found them sound: the state RAM port load for
 back-to-back 8-byte messages, a frame's verdict reaching commit control before any fire of
@@ -112,7 +114,7 @@ Second review
      - High
      - Every row that waits for its record is compared with every merge write and host
        write and replaced on a match.
-     - not yet covered
+     - top ``review_forwarding``; unit ``instr_state`` ``long_wait``
    * - SR-2
      - A feed with the two-byte types 0x0000 and the sixteen codes with one bit set. Any
        8 of 16 type bits map several of them to one type map entry, and all but one are
@@ -120,14 +122,14 @@ Second review
      - High
      - The type map is replaced by a parallel compare with the feed's 32 type codes, read
        once per frame.
-     - not yet covered
+     - unit ``field_extract`` ``two_byte_codes_one_bit_apart``
    * - SR-3
      - A table command waits for a RAM port (for example during the init sweep) while the
        host stages the next rule. The waiting command writes a mix of the two rules.
      - High
      - Writes to the staging words, index and command are refused with ``pslverr`` while
        ``TBL_STATUS.BUSY`` is set.
-     - not yet covered
+     - top ``busy_refusals``; unit ``regs_ta`` ``test_busy_refusals``
    * - SR-4
      - A failed frame's last update of X is still in the write buffer when the host reads
        X. The forwarded row carries its speculative copy selector, so the read returns the
@@ -135,11 +137,11 @@ Second review
      - Medium
      - The copy is selected at the merge with the current ``committed`` and ``dirty``
        bits, never with a selection carried by a forwarded row.
-     - not yet covered
+     - top ``review_failed_read``; unit ``instr_state`` ``read_after_fail``
    * - SR-5
      - Packets 100, 101 and 102 arrive and 101 has a bad FCS. If the sequence state is
        updated at extraction, 102 looks consecutive and the lost packet is not reported.
      - Medium
      - The sequence number is held until the frame's verdict and the sequence state is
        updated and checked only on a pass.
-     - not yet covered
+     - top ``review_seq_gap``; unit ``hdr_parser`` ``sequence_numbers``
