@@ -152,7 +152,9 @@ The MAC registers the pins and decides everything in the cycle after, so a data 
 leaves two cycles after it was on ``xgmii_rxd``. A frame that reaches /T/ gets its verdict
 three cycles after the /T/ word was on the pins. A bad preamble, an abort or an
 over-length gives its fail verdict two cycles after the word that shows it, and the data
-of that word is not forwarded. A frame whose /S/ arrived before ``init_done`` is dropped
+of that word is not forwarded. The one exception is a bad byte in the lanes of a /S/ that
+also aborts the frame before it. The aborted frame's verdict takes that cycle, so the new
+frame fails a cycle later, with its preamble word. A frame whose /S/ arrived before ``init_done`` is dropped
 as an init drop whatever its preamble, and gets its fail verdict with no data when its
 preamble word has passed.
 

@@ -211,7 +211,10 @@ module amb_rx_mac (
   wire pre_drop = pre_check && !rxm_fr_init;
   wire pre_bad = pre_check && rxm_fr_init && (rxm_start_s1 || !rxm_lane_ok || !pre_word_ok);
   wire pre_good = pre_check && rxm_fr_init && !rxm_start_s1 && rxm_lane_ok && pre_word_ok;
-  wire early_fail = start_abort || data_abort || data_over || pre_drop || pre_bad;
+  // A bad byte in the /S/ word fails the frame at once, unless that /S/ also aborts a
+  // frame, whose verdict takes this cycle. The preamble check then catches it a word later.
+  wire start_bad = rxm_start_s1 && rxm_init_s1 && (|pre_lane_bad) && !start_abort;
+  wire early_fail = start_abort || data_abort || data_over || pre_drop || pre_bad || start_bad;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,7 +225,7 @@ module amb_rx_mac (
       rxm_count   <= {AMB_FOFF_W{1'b0}};
     end else begin
       if (rxm_start_s1) begin
-        rxm_state   <= ST_PRE;
+        rxm_state   <= start_bad ? ST_IDLE : ST_PRE;
         rxm_lane_ok <= ~|pre_lane_bad;
         rxm_fr_init <= rxm_init_s1;
         rxm_fr_bank <= rxm_bank_s1;
@@ -309,10 +312,10 @@ module amb_rx_mac (
     end else begin
       rxm_verdict_valid <= early_fail || rxm_end_s2;
       rxm_verdict_pass <= rxm_end_s2 && !rxm_runt_s2 && fcs_ok;
-      rxm_verdict_bank <= rxm_end_s2 ? rxm_end_bank_s2 : rxm_fr_bank;
+      rxm_verdict_bank <= rxm_end_s2 ? rxm_end_bank_s2 : (start_bad ? rxm_bank_s1 : rxm_fr_bank);
       rxm_ev_frame <= pre_good;
       rxm_ev_ok <= rxm_end_s2 && !rxm_runt_s2 && fcs_ok;
-      rxm_ev_preamble_err <= pre_bad;
+      rxm_ev_preamble_err <= pre_bad || start_bad;
       rxm_ev_abort <= start_abort || data_abort;
       rxm_ev_runt <= rxm_end_s2 && rxm_runt_s2;
       rxm_ev_oversize <= data_over;
