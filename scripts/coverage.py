@@ -131,6 +131,10 @@ def main():
     files = sorted(f for f in lines if f.startswith("rtl/"))
     missing = [] if args.partial else [f for f in shipped_files() if f not in lines]
 
+    # Verilator counts only procedural code, so a purely structural file has no points
+    structural = [f for f in missing if not re.search(r"\balways\b", (ROOT / f).read_text())]
+    missing = [f for f in missing if f not in structural]
+
     # Per file and total
     report = []
     uncovered = []
@@ -152,6 +156,8 @@ def main():
         cold |= {key[0] for key, c in branch_hits.items() if c == 0}
         for line_no in sorted(cold):
             uncovered.append((path, line_no, waived.get(path, {}).get(line_no)))
+    for path in structural:
+        report.append(f"{path:36s} {'structural, no points':>31s}")
     for path in missing:
         report.append(f"{path:36s} {'no data':>15s} {'no data':>15s}")
     line_pct = percent(totals[0], totals[1])
