@@ -7,8 +7,9 @@ export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
 JOBS ?= $(shell nproc)
+MUTANT_ARGS ?= run
 
-.PHONY: all setup lint test elab mutants model synth pnr clean
+.PHONY: all setup lint test elab mutants formal coverage synth pnr clean
 
 all: lint elab test
 
@@ -30,7 +31,7 @@ test: setup
 	$(PY) scripts/summary.py build/test-results.xml
 
 mutants: setup
-	$(PY) scripts/mutants.py run $(MUTANT_ARGS)
+	$(PY) scripts/mutants.py $(MUTANT_ARGS)
 
 synth:
 	$(MAKE) -C syn synth
