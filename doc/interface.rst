@@ -273,7 +273,8 @@ Notes on individual registers:
 - ``BANK_SWAP`` is refused with ``pslverr`` while ``TBL_STATUS.BUSY`` or
   ``STATUS.SWAP_PENDING`` is set.
 - A write of ``HOST_TX_CTRL`` with ``SEND`` set is refused with ``pslverr`` while
-  ``STATUS.HOST_TX_BUSY`` is set, or when ``LEN`` is 0 or above 2,048. A refused write
+  ``STATUS.HOST_TX_BUSY`` or ``TBL_STATUS.BUSY`` is set, or when ``LEN`` is 0 or above
+  2,048. The second keeps a ``HOST_TX`` write that waits for its RAM port out of the frame. A refused write
   leaves ``LEN`` unchanged.
 - While ``TBL_STATUS.BUSY`` is set, writes to ``TBL_CMD``, ``TBL_INDEX`` and every
   ``TBL_DATA`` word are refused with ``pslverr`` and leave the register unchanged.
@@ -970,6 +971,8 @@ Where two requests meet on one resource, the outcome is as follows.
      - refused with ``pslverr``, nothing changes
    * - ``BANK_SWAP`` while a command is busy or a swap is pending
      - refused with ``pslverr``
+   * - Host frame ``SEND`` while a table command is busy
+     - refused with ``pslverr``, so a waiting ``HOST_TX`` write never lands under the frame
    * - Table write and a datapath read of the same entry
      - the datapath sees the old or the new entry whole, never a mix
    * - Feed entry write and a frame in flight

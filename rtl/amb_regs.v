@@ -175,8 +175,9 @@ module amb_regs (
   wire rg_htx_busy = tx_htx_busy | rg_htx_send;
   wire [AMB_HTX_LEN_W-1:0] rg_htx_wr_len = pwdata[AMB_HTX_LEN_W-1:0];
   wire rg_htx_wr_send = pwdata[AMB_HTX_CTRL_SEND];
-  wire rg_htx_refuse = rg_htx_wr_send &
-      (rg_htx_busy | (rg_htx_wr_len == {AMB_HTX_LEN_W{1'b0}}) | (rg_htx_wr_len > HTX_LEN_MAX));
+  // A HOST_TX table write still waiting for its RAM port would land under the frame
+  wire rg_htx_refuse = rg_htx_wr_send & (rg_htx_busy | ta_busy |
+      (rg_htx_wr_len == {AMB_HTX_LEN_W{1'b0}}) | (rg_htx_wr_len > HTX_LEN_MAX));
   wire rg_swap_refuse = ta_busy | rg_swap_pending_q;
 
   // Write strobes

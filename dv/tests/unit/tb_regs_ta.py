@@ -720,6 +720,7 @@ async def test_busy_refusals(dut):
         await bench.write(TBL_DATA0 + 4 * word, 0xDEADBEEF, err=1)
     await bench.write(TBL_STATUS, 0, err=1)
     await bench.write(BANK_SWAP, 1, err=1)
+    await bench.write(HOST_TX_CTRL, (1 << 31) | 64, err=1)
     assert await bench.read(TBL_CMD) == 5 | (1 << 8)
     assert await bench.read(TBL_INDEX) == 2
     assert await bench.staged() == value
