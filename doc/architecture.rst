@@ -154,9 +154,9 @@ three cycles after the /T/ word was on the pins. A bad preamble, an abort or an
 over-length gives its fail verdict two cycles after the word that shows it, and the data
 of that word is not forwarded. The one exception is a bad byte in the lanes of a /S/ that
 also aborts the frame before it. The aborted frame's verdict takes that cycle, so the new
-frame fails a cycle later, with its preamble word. A frame whose /S/ arrived before ``init_done`` is dropped
-as an init drop whatever its preamble, and gets its fail verdict with no data when its
-preamble word has passed.
+frame fails a cycle later, with its preamble word. A frame whose /S/ arrived before
+``init_done`` is dropped as an init drop whatever its preamble, and gets its fail verdict
+with no data when its preamble word has passed.
 
 Parser to extractor (``hp_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
