@@ -226,8 +226,9 @@ found in the same cycle.
 In a cut packet the extractor uses every byte that arrived. A message counts in
 ``MSG_COUNT`` once its length field has arrived, and its key goes out once its instrument
 field has arrived. If any role field is missing, the message ends with an ``ABANDON``
-record when its key went out and with nothing otherwise. Trailing bytes count as a bad size
-only when their first byte arrived.
+record when its key went out and with nothing otherwise. An ``ABANDON`` record carries no
+values, and its ``fx_rec_present`` is all zero, so no later unit can apply part of an
+abandoned message. Trailing bytes count as a bad size only when their first byte arrived.
 
 The scaler delays records and verdicts by exactly two cycles, replacing each price with
 its scaled value.

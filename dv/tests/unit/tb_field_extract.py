@@ -472,7 +472,9 @@ class Env:
                     "mult": ctx["mult"]}
             if ext.kind == L.REC_NORMAL:
                 want["eval"] = int(ext.evaluate)
-            if ext.kind != L.REC_ABANDON:
+            if ext.kind == L.REC_ABANDON:
+                want["present"] = 0
+            else:
                 want["present"] = ext.record["present"]
                 for name, bit in zip(VALUE_NAMES, PRESENT_BITS):
                     if ext.record["present"] & bit:
