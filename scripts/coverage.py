@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Merge Verilator coverage runs and report line and branch coverage of rtl/."""
+"""Merge Verilator coverage runs and report line and branch coverage of rtl/ and cover points."""
 
 import argparse
 import re
@@ -13,6 +13,7 @@ ROOT = Path(__file__).resolve().parents[1]
 COVERAGE = ROOT / "build" / "coverage"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 FILELIST = ROOT / "rtl" / "amb_t2t.f"
+COVERS = ROOT / "dv" / "sva" / "amb_cover.sv"
 THRESHOLD = 90.0
 
 
@@ -33,14 +34,22 @@ def shipped_files():
 
 
 def read_waivers(waivers):
-    """Waived lines per file, from lines of the form 'rtl/file.v:LINE[-LINE] reason'."""
+    """Waived lines per file and waived cover points, with their reasons.
+
+    A line is 'rtl/file.v:LINE[-LINE] reason' or 'cover:NAME reason'.
+    """
     waived = defaultdict(dict)
+    covers = {}
     errors = []
     if not waivers.exists():
-        return waived, [f"{show(waivers)} is missing"]
+        return waived, covers, [f"{show(waivers)} is missing"]
     for number, raw in enumerate(waivers.read_text().splitlines(), 1):
         line = raw.strip()
         if not line or line.startswith("#"):
+            continue
+        match = re.fullmatch(r"cover:(\w+)\s+(\S.*)", line)
+        if match:
+            covers[match.group(1)] = match.group(2)
             continue
         match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.*)", line)
         if not match:
@@ -49,7 +58,37 @@ def read_waivers(waivers):
         path, first, last, reason = match.groups()
         for line_no in range(int(first), int(last or first) + 1):
             waived[path][line_no] = reason
-    return waived, errors
+    return waived, covers, errors
+
+
+def cover_names():
+    """Cover point labels of amb_cover.sv, in file order."""
+    if not COVERS.exists():
+        raise SystemExit(f"coverage: {show(COVERS)} is missing")
+    names = re.findall(r"^\s*(\w+)\s*:\s*\n?\s*cover\s+property", COVERS.read_text(), re.M)
+    if not names:
+        raise SystemExit(f"coverage: no cover property found in {show(COVERS)}")
+    return names
+
+
+def parse_covers(merged):
+    """Hit counts of the amb_cover.sv points in the merged data, summed by name.
+
+    Each unit build holds only its own units, so the same point comes from many runs and
+    instance paths, and only its name ties them together.
+    """
+    hits = defaultdict(int)
+    for raw in merged.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        body, _, count = raw[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
+        if fields.get("t") != "user" or Path(fields.get("f", "")).name != COVERS.name:
+            continue
+        if "o" not in fields or not count.strip().isdigit():
+            raise SystemExit(f"coverage: unexpected cover record in {merged.name}: {raw!r}")
+        hits[fields["o"]] += int(count)
+    return hits
 
 
 def run(cmd):
@@ -123,8 +162,10 @@ def main():
          str(merged)])
     run(["verilator_coverage", "--write-info", str(info), str(merged)])
     lines, branches = parse_info(info)
+    names = cover_names()
+    cover_hits = parse_covers(merged)
 
-    waived, errors = read_waivers(args.waivers)
+    waived, cover_waived, errors = read_waivers(args.waivers)
     for error in errors:
         print("coverage: " + error)
 
@@ -167,6 +208,19 @@ def main():
     report.append(f"{len(runs)} runs merged, annotated sources in "
                   f"{show(annotated)}")
 
+    # Cover points, each with its total over every run
+    report.append("")
+    report.append(f"{'cover point':36s} {'hits':>10s}")
+    for name in names:
+        count = cover_hits.get(name, 0)
+        note = "" if count else "  " + (f"waived: {cover_waived[name]}" if name in cover_waived
+                                        else "NOT HIT")
+        report.append(f"{name:36s} {count:10d}{note}")
+    unhit = [n for n in names if not cover_hits.get(n) and n not in cover_waived]
+    stale = sorted(set(cover_hits) - set(names))
+    unknown_waivers = sorted(set(cover_waived) - set(names))
+    report.append(f"{sum(1 for n in names if cover_hits.get(n))}/{len(names)} cover points hit")
+
     open_lines = [(p, n) for p, n, reason in uncovered if reason is None]
     listing = [f"{p}:{n} {reason or 'NOT WAIVED'}" for p, n, reason in uncovered]
     (coverage / "uncovered.txt").write_text("\n".join(listing) + ("\n" if listing else ""))
@@ -184,6 +238,18 @@ def main():
     if errors:
         print("coverage: FAIL, the waiver file has lines that are not understood")
         return 1
+    if stale:
+        print(f"coverage: FAIL, the data has cover points that {show(COVERS)} lacks: "
+              + ", ".join(stale))
+        return 1
+    if unknown_waivers:
+        print("coverage: FAIL, waivers name cover points that do not exist: "
+              + ", ".join(unknown_waivers))
+        return 1
+    if unhit and not args.partial:
+        print(f"coverage: FAIL, {len(unhit)} cover points never hit and not waived: "
+              + ", ".join(unhit))
+        return 1
     if below and open_lines:
         print(f"coverage: FAIL, below {threshold:g}% with {len(open_lines)} uncovered lines "
               f"not waived (all listed in {show(coverage / 'uncovered.txt')})")
@@ -193,9 +259,11 @@ def main():
             print(f"  ... and {len(open_lines) - 40} more")
         return 1
     if below:
-        print(f"coverage: PASS, below {threshold:g}% but every uncovered line is waived")
+        print(f"coverage: PASS, below {threshold:g}% but every uncovered line is waived, "
+              "every cover point hit or waived")
     else:
-        print(f"coverage: PASS, line and branch coverage at or above {threshold:g}%")
+        print(f"coverage: PASS, line and branch coverage at or above {threshold:g}%, "
+              "every cover point hit or waived")
     return 0
 
 

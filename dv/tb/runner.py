@@ -74,6 +74,7 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
     checkers = with_formal_twins(checkers)
     if "amb_assert_arm.sv" not in checkers:
         checkers.append("amb_assert_arm.sv")
+    checkers = list(dict.fromkeys(checkers + ["amb_cover.sv"]))
     srcs = [str(s) for s in sources] + [str(SVA / c) for c in checkers]
     build_dir.mkdir(parents=True, exist_ok=True)
 
