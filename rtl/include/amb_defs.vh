@@ -7,6 +7,11 @@ localparam integer AMB_FOFF_W = 14;
 localparam integer AMB_TS_W = 64;
 localparam integer AMB_OID_W = 64;
 
+// Banks and host bus
+localparam integer AMB_BANKS = 2;
+localparam integer AMB_APB_AW = 16;
+localparam integer AMB_APB_DW = 32;
+
 // XGMII characters
 localparam [7:0] AMB_XGMII_IDLE = 8'h07;
 localparam [7:0] AMB_XGMII_START = 8'hFB;
@@ -38,6 +43,7 @@ localparam integer AMB_LEN_ADJ_W = 10;
 localparam integer AMB_TYPE_W = 16;
 localparam integer AMB_SIDE_CODE_W = 16;
 localparam integer AMB_MSGNUM_W = 4;
+localparam integer AMB_MSG_FIELD_OFF_W = 3;
 
 // Field roles
 localparam [3:0] AMB_ROLE_NONE = 4'd0;
@@ -53,6 +59,7 @@ localparam [3:0] AMB_ROLE_SIDE_QTY = 4'd9;
 localparam [3:0] AMB_ROLE_SIDE = 4'd10;
 
 // Message record kinds and presence bits
+localparam integer AMB_REC_KIND_W = 2;
 localparam [1:0] AMB_REC_NORMAL = 2'd0;
 localparam [1:0] AMB_REC_NOKEY = 2'd1;
 localparam [1:0] AMB_REC_ABANDON = 2'd2;
@@ -100,6 +107,7 @@ localparam integer AMB_TBL_ID_W = 4;
 localparam integer AMB_TBL_IDX_W = 13;
 localparam integer AMB_TBL_WORDS = 16;
 localparam integer AMB_TBL_DATA_W = 512;
+localparam integer AMB_TBL_REG_AW = 8;
 
 // RAM mapping limit for flops in synthesis
 localparam integer AMB_RAM_FLOP_MAX_BITS = 4096;
