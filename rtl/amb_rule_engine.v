@@ -8,67 +8,111 @@ module amb_rule_engine #(
     parameter integer INSTR_AW = 12,
     parameter integer TMPL_AW  = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire lk_valid,
-    input wire lk_hit,
-    input wire [INSTR_AW-1:0] lk_index,
-    input wire lk_bank,
-
-    input wire st_valid,
-    // Message number, feed and index are only checked by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [3:0] st_msg,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire st_hit,
-    input wire st_eval,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [INSTR_AW-1:0] st_index,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [63:0] st_bid_px,
-    input wire [31:0] st_bid_qty,
-    input wire st_bid_valid,
-    input wire [63:0] st_ask_px,
-    input wire [31:0] st_ask_qty,
-    input wire st_ask_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [FEED_AW-1:0] st_feed,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire st_bank,
-    input wire st_policy,
-    input wire [63:0] st_ts,
-    input wire st_verdict_valid,
-    input wire st_verdict_pass,
-    input wire st_verdict_bank,
-
-    output reg re_fire_valid,
-    output reg re_fire_sell,
-    output reg [TMPL_AW-1:0] re_fire_tmpl,
-    output reg re_fire_bank,
-    output reg [63:0] re_fire_price,
-    output reg [31:0] re_fire_qty,
-    output reg re_fire_policy,
-    output reg [63:0] re_fire_ts,
-    output reg re_verdict_valid,
-    output reg re_verdict_pass,
-    output reg re_verdict_bank,
-    output reg re_init_done,
-
-    input wire ta_re_req,
-    input wire ta_we,
-    input wire ta_bank,
-    // Only the low INSTR_AW index bits and the RULE fields of the staging vector are used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [12:0] ta_index,
-    input wire [511:0] ta_wdata,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output reg re_ta_ack,
-    output wire [511:0] re_ta_rdata
+    clk,
+    rst_n,
+    lk_valid,
+    lk_hit,
+    lk_index,
+    lk_bank,
+    st_valid,
+    st_msg,
+    st_hit,
+    st_eval,
+    st_index,
+    st_bid_px,
+    st_bid_qty,
+    st_bid_valid,
+    st_ask_px,
+    st_ask_qty,
+    st_ask_valid,
+    st_feed,
+    st_bank,
+    st_policy,
+    st_ts,
+    st_verdict_valid,
+    st_verdict_pass,
+    st_verdict_bank,
+    re_fire_valid,
+    re_fire_sell,
+    re_fire_tmpl,
+    re_fire_bank,
+    re_fire_price,
+    re_fire_qty,
+    re_fire_policy,
+    re_fire_ts,
+    re_verdict_valid,
+    re_verdict_pass,
+    re_verdict_bank,
+    re_init_done,
+    ta_re_req,
+    ta_we,
+    ta_bank,
+    ta_index,
+    ta_wdata,
+    re_ta_ack,
+    re_ta_rdata
 );
 
   `include "amb_defs.vh"
   `include "amb_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire lk_valid;
+  input wire lk_hit;
+  input wire [INSTR_AW-1:0] lk_index;
+  input wire lk_bank;
+
+  input wire st_valid;
+  // Message number, feed and index are only checked by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMB_MSGNUM_W-1:0] st_msg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire st_hit;
+  input wire st_eval;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [INSTR_AW-1:0] st_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [AMB_PX_W-1:0] st_bid_px;
+  input wire [AMB_QTY_W-1:0] st_bid_qty;
+  input wire st_bid_valid;
+  input wire [AMB_PX_W-1:0] st_ask_px;
+  input wire [AMB_QTY_W-1:0] st_ask_qty;
+  input wire st_ask_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [FEED_AW-1:0] st_feed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire st_bank;
+  input wire st_policy;
+  input wire [AMB_TS_W-1:0] st_ts;
+  input wire st_verdict_valid;
+  input wire st_verdict_pass;
+  input wire st_verdict_bank;
+
+  output reg re_fire_valid;
+  output reg re_fire_sell;
+  output reg [TMPL_AW-1:0] re_fire_tmpl;
+  output reg re_fire_bank;
+  output reg [AMB_PX_W-1:0] re_fire_price;
+  output reg [AMB_QTY_W-1:0] re_fire_qty;
+  output reg re_fire_policy;
+  output reg [AMB_TS_W-1:0] re_fire_ts;
+  output reg re_verdict_valid;
+  output reg re_verdict_pass;
+  output reg re_verdict_bank;
+  output reg re_init_done;
+
+  input wire ta_re_req;
+  input wire ta_we;
+  input wire ta_bank;
+  // Only the low INSTR_AW index bits and the RULE fields of the staging vector are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [AMB_TBL_IDX_W-1:0] ta_index;
+  input wire [AMB_TBL_DATA_W-1:0] ta_wdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output reg re_ta_ack;
+  output wire [AMB_TBL_DATA_W-1:0] re_ta_rdata;
 
   // Packed rule row
   localparam integer ROW_BUY_EN = 0;
@@ -86,6 +130,7 @@ module amb_rule_engine #(
   localparam integer FIFO_DEPTH = 8;
   localparam integer FIFO_AW = 3;
   localparam integer SPREAD_W = AMB_PX_W + 2;
+  localparam integer TMPL_FIELD_W = AMB_RULE_SELL_TMPL_LSB - AMB_RULE_BUY_TMPL_LSB;
   localparam [INSTR_AW-1:0] LAST_ROW = {INSTR_AW{1'b1}};
 
   // Reset sweep
@@ -125,11 +170,11 @@ module amb_rule_engine #(
   assign re_host_row[ROW_SELL_TMPL_LSB+:TMPL_AW] = ta_wdata[AMB_RULE_SELL_TMPL_LSB+:TMPL_AW];
 
   // Rule RAMs, one per bank
-  wire [ROW_W-1:0] re_ram_rdata[0:1];
+  wire [ROW_W-1:0] re_ram_rdata[0:AMB_BANKS-1];
 
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_bank
+    for (bank = 0; bank < AMB_BANKS; bank = bank + 1) begin : g_bank
       localparam BANK_ID = (bank == 1) ? 1'b1 : 1'b0;
       wire re_dp_sel = re_dp_read && (lk_bank == BANK_ID);
       wire re_host_sel = re_host_go && (ta_bank == BANK_ID);
@@ -190,8 +235,8 @@ module amb_rule_engine #(
   end
 
   wire [ROW_W-1:0] re_rd_row = re_ram_rdata[re_host_bank_s1];
-  wire [7:0] re_host_buy_tmpl = re_rd_row[ROW_BUY_TMPL_LSB+:TMPL_AW];
-  wire [7:0] re_host_sell_tmpl = re_rd_row[ROW_SELL_TMPL_LSB+:TMPL_AW];
+  wire [TMPL_FIELD_W-1:0] re_host_buy_tmpl = re_rd_row[ROW_BUY_TMPL_LSB+:TMPL_AW];
+  wire [TMPL_FIELD_W-1:0] re_host_sell_tmpl = re_rd_row[ROW_SELL_TMPL_LSB+:TMPL_AW];
 
   assign re_ta_rdata[AMB_RULE_BUY_EN] = re_rd_row[ROW_BUY_EN];
   assign re_ta_rdata[AMB_RULE_SELL_EN] = re_rd_row[ROW_SELL_EN];
@@ -202,9 +247,9 @@ module amb_rule_engine #(
   assign re_ta_rdata[AMB_RULE_MAX_SPREAD_LSB+:AMB_PX_W] = re_rd_row[ROW_MAX_SPREAD_LSB+:AMB_PX_W];
   assign re_ta_rdata[AMB_RULE_MIN_QTY_LSB+:AMB_QTY_W] = re_rd_row[ROW_MIN_QTY_LSB+:AMB_QTY_W];
   assign re_ta_rdata[AMB_RULE_ORDER_QTY_LSB+:AMB_QTY_W] = re_rd_row[ROW_ORDER_QTY_LSB+:AMB_QTY_W];
-  assign re_ta_rdata[AMB_RULE_BUY_TMPL_LSB+:8] = re_host_buy_tmpl;
-  assign re_ta_rdata[AMB_RULE_SELL_TMPL_LSB+:8] = re_host_sell_tmpl;
-  assign re_ta_rdata[511:AMB_RULE_SELL_TMPL_LSB+8] = 0;
+  assign re_ta_rdata[AMB_RULE_BUY_TMPL_LSB+:TMPL_FIELD_W] = re_host_buy_tmpl;
+  assign re_ta_rdata[AMB_RULE_SELL_TMPL_LSB+:TMPL_FIELD_W] = re_host_sell_tmpl;
+  assign re_ta_rdata[AMB_TBL_DATA_W-1:AMB_RULE_SELL_TMPL_LSB+TMPL_FIELD_W] = 0;
 
   // Rule FIFO, pushed the cycle the RAM data is out and popped by every hit record
   reg re_lk_read_s1;
@@ -258,9 +303,15 @@ module amb_rule_engine #(
   wire [AMB_PX_W-1:0] re_max_spread = re_rule[ROW_MAX_SPREAD_LSB+:AMB_PX_W];
   wire [AMB_QTY_W-1:0] re_min_qty = re_rule[ROW_MIN_QTY_LSB+:AMB_QTY_W];
 
-  wire signed [SPREAD_W-1:0] re_ask_wide = {{2{st_ask_px[AMB_PX_W-1]}}, st_ask_px};
-  wire signed [SPREAD_W-1:0] re_bid_wide = {{2{st_bid_px[AMB_PX_W-1]}}, st_bid_px};
-  wire signed [SPREAD_W-1:0] re_max_wide = {{2{re_max_spread[AMB_PX_W-1]}}, re_max_spread};
+  wire signed [SPREAD_W-1:0] re_ask_wide = {
+    {(SPREAD_W - AMB_PX_W) {st_ask_px[AMB_PX_W-1]}}, st_ask_px
+  };
+  wire signed [SPREAD_W-1:0] re_bid_wide = {
+    {(SPREAD_W - AMB_PX_W) {st_bid_px[AMB_PX_W-1]}}, st_bid_px
+  };
+  wire signed [SPREAD_W-1:0] re_max_wide = {
+    {(SPREAD_W - AMB_PX_W) {re_max_spread[AMB_PX_W-1]}}, re_max_spread
+  };
 
   // ask - bid - max <= 0 exactly when ask - bid - max - 1 is negative, so only the sign of
   // one 66-bit three-operand sum is needed
