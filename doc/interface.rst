@@ -274,8 +274,8 @@ Notes on individual registers:
   ``STATUS.SWAP_PENDING`` is set.
 - A write of ``HOST_TX_CTRL`` with ``SEND`` set is refused with ``pslverr`` while
   ``STATUS.HOST_TX_BUSY`` or ``TBL_STATUS.BUSY`` is set, or when ``LEN`` is 0 or above
-  2,048. The second keeps a ``HOST_TX`` write that waits for its RAM port out of the frame. A refused write
-  leaves ``LEN`` unchanged.
+  2,048. The busy table command case keeps a ``HOST_TX`` write that waits for its RAM
+  port out of the frame. A refused write leaves ``LEN`` unchanged.
 - While ``TBL_STATUS.BUSY`` is set, writes to ``TBL_CMD``, ``TBL_INDEX`` and every
   ``TBL_DATA`` word are refused with ``pslverr`` and leave the register unchanged.
 - Reads of write-only registers return zero without error.
