@@ -7,59 +7,101 @@
 module amb_commit_ctrl #(
     parameter integer TMPL_AW = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire re_fire_valid,
-    // The side is already folded into the template, price and quantity
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire re_fire_sell,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [TMPL_AW-1:0] re_fire_tmpl,
-    input wire re_fire_bank,
-    input wire [63:0] re_fire_price,
-    input wire [31:0] re_fire_qty,
-    input wire re_fire_policy,
-    input wire [63:0] re_fire_ts,
-    input wire re_verdict_valid,
-    input wire re_verdict_pass,
-    input wire re_verdict_bank,
-
-    input wire rg_kill,
-    input wire [15:0] rg_rate_refill,
-    input wire [15:0] rg_rate_burst,
-    input wire rg_rate_load,
-    input wire rg_oid_load,
-    input wire [63:0] rg_oid_value,
-    output reg [63:0] cc_next_oid,
-
-    output wire cc_ord_valid,
-    input wire ob_ord_ready,
-    output wire [TMPL_AW-1:0] cc_ord_tmpl,
-    output wire cc_ord_bank,
-    output wire [63:0] cc_ord_price,
-    output wire [31:0] cc_ord_qty,
-    output wire [63:0] cc_ord_oid,
-    output wire [63:0] cc_ord_ts,
-    output reg cc_inflight_known,
-    output reg cc_inflight_pass,
-    input wire tx_ord_done,
-
-    output reg cc_frame_retire,
-    output reg cc_frame_retire_bank,
-    output wire [1:0] cc_bank_busy,
-
-    output reg cc_ev_fire,
-    output reg cc_ev_queued,
-    output reg [1:0] cc_ev_killed,
-    output reg cc_ev_rate_limited,
-    output reg cc_ev_queue_full,
-    output reg cc_ev_check_failed,
-    output reg cc_ev_poisoned
+    clk,
+    rst_n,
+    re_fire_valid,
+    re_fire_sell,
+    re_fire_tmpl,
+    re_fire_bank,
+    re_fire_price,
+    re_fire_qty,
+    re_fire_policy,
+    re_fire_ts,
+    re_verdict_valid,
+    re_verdict_pass,
+    re_verdict_bank,
+    rg_kill,
+    rg_rate_refill,
+    rg_rate_burst,
+    rg_rate_load,
+    rg_oid_load,
+    rg_oid_value,
+    cc_next_oid,
+    cc_ord_valid,
+    ob_ord_ready,
+    cc_ord_tmpl,
+    cc_ord_bank,
+    cc_ord_price,
+    cc_ord_qty,
+    cc_ord_oid,
+    cc_ord_ts,
+    cc_inflight_known,
+    cc_inflight_pass,
+    tx_ord_done,
+    cc_frame_retire,
+    cc_frame_retire_bank,
+    cc_bank_busy,
+    cc_ev_fire,
+    cc_ev_queued,
+    cc_ev_killed,
+    cc_ev_rate_limited,
+    cc_ev_queue_full,
+    cc_ev_check_failed,
+    cc_ev_poisoned
 );
 
   `include "amb_defs.vh"
   `include "amb_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire re_fire_valid;
+  // The side is already folded into the template, price and quantity
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire re_fire_sell;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TMPL_AW-1:0] re_fire_tmpl;
+  input wire re_fire_bank;
+  input wire [AMB_PX_W-1:0] re_fire_price;
+  input wire [AMB_QTY_W-1:0] re_fire_qty;
+  input wire re_fire_policy;
+  input wire [AMB_TS_W-1:0] re_fire_ts;
+  input wire re_verdict_valid;
+  input wire re_verdict_pass;
+  input wire re_verdict_bank;
+
+  input wire rg_kill;
+  input wire [AMB_RATE_W-1:0] rg_rate_refill;
+  input wire [AMB_RATE_W-1:0] rg_rate_burst;
+  input wire rg_rate_load;
+  input wire rg_oid_load;
+  input wire [AMB_OID_W-1:0] rg_oid_value;
+  output reg [AMB_OID_W-1:0] cc_next_oid;
+
+  output wire cc_ord_valid;
+  input wire ob_ord_ready;
+  output wire [TMPL_AW-1:0] cc_ord_tmpl;
+  output wire cc_ord_bank;
+  output wire [AMB_PX_W-1:0] cc_ord_price;
+  output wire [AMB_QTY_W-1:0] cc_ord_qty;
+  output wire [AMB_OID_W-1:0] cc_ord_oid;
+  output wire [AMB_TS_W-1:0] cc_ord_ts;
+  output reg cc_inflight_known;
+  output reg cc_inflight_pass;
+  input wire tx_ord_done;
+
+  output reg cc_frame_retire;
+  output reg cc_frame_retire_bank;
+  output wire [AMB_BANKS-1:0] cc_bank_busy;
+
+  output reg cc_ev_fire;
+  output reg cc_ev_queued;
+  output reg [AMB_CNT_INC_W-1:0] cc_ev_killed;
+  output reg cc_ev_rate_limited;
+  output reg cc_ev_queue_full;
+  output reg cc_ev_check_failed;
+  output reg cc_ev_poisoned;
 
   localparam integer DEPTH = AMB_ORDQ_DEPTH;
   localparam integer COUNT_W = 4;
@@ -222,7 +264,7 @@ module amb_commit_ctrl #(
 
   genvar bank;
   generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_busy
+    for (bank = 0; bank < AMB_BANKS; bank = bank + 1) begin : g_busy
       localparam BANK_ID = (bank == 1) ? 1'b1 : 1'b0;
       wire [DEPTH-1:0] cc_bank_match = BANK_ID ? cc_q_bank : ~cc_q_bank;
       assign cc_bank_busy[bank] = |(cc_q_valid & cc_bank_match) ||
@@ -272,7 +314,7 @@ module amb_commit_ctrl #(
     if (!rst_n) begin
       cc_ev_fire <= 1'b0;
       cc_ev_queued <= 1'b0;
-      cc_ev_killed <= 2'd0;
+      cc_ev_killed <= {AMB_CNT_INC_W{1'b0}};
       cc_ev_rate_limited <= 1'b0;
       cc_ev_queue_full <= 1'b0;
       cc_ev_check_failed <= 1'b0;
