@@ -85,12 +85,23 @@ module amb_hdr_parser #(
   localparam [AMB_FOFF_W-1:0] ETYPE_OFFSET = 14'd12;
   localparam [15:0] UDP_HDR_BYTES = 16'd8;
   localparam integer FCS_BYTES = 4;
+  localparam [AMB_FOFF_W-1:0] IP_START_LANE = 14'd2;
 
   // Widths
   localparam integer CSUM_W = 21;
   localparam integer WORD_IDX_W = 5;
   localparam integer END_W = 17;
   localparam integer SEQ_W = 64;
+  localparam integer SEQ_OFF_W = 9;
+  localparam integer SEQ_WM1_W = 3;
+  localparam integer GROUP_W = 32;
+  localparam integer PORT_W = 16;
+
+  // IPv4 header words, counted from the word holding the version
+  localparam [WORD_IDX_W-1:0] IP_WORD_LENGTH = 5'd1;
+  localparam [WORD_IDX_W-1:0] IP_WORD_PROTOCOL = 5'd2;
+  localparam [WORD_IDX_W-1:0] IP_WORD_DST_HIGH = 5'd4;
+  localparam [WORD_IDX_W-1:0] IP_WORD_DST_LOW = 5'd5;
 
   // Packed feed context, the entry without group, port and valid
   localparam integer CX_POLICY = 0;
@@ -98,14 +109,14 @@ module amb_hdr_parser #(
   localparam integer CX_MULT = CX_KEYSPACE + AMB_KEYSPACE_W;
   localparam integer CX_HDR_LEN = CX_MULT + AMB_MULT_W;
   localparam integer CX_SEQ_OFF = CX_HDR_LEN + AMB_HDR_LEN_W;
-  localparam integer CX_SEQ_WM1 = CX_SEQ_OFF + 9;
-  localparam integer CX_SEQ_LE = CX_SEQ_WM1 + 3;
+  localparam integer CX_SEQ_WM1 = CX_SEQ_OFF + SEQ_OFF_W;
+  localparam integer CX_SEQ_LE = CX_SEQ_WM1 + SEQ_WM1_W;
   localparam integer CX_SEQ_EN = CX_SEQ_LE + 1;
   localparam integer CX_LEN_OFF = CX_SEQ_EN + 1;
-  localparam integer CX_LEN_W2 = CX_LEN_OFF + 3;
+  localparam integer CX_LEN_W2 = CX_LEN_OFF + AMB_MSG_FIELD_OFF_W;
   localparam integer CX_LEN_LE = CX_LEN_W2 + 1;
   localparam integer CX_TYPE_OFF = CX_LEN_LE + 1;
-  localparam integer CX_TYPE_W2 = CX_TYPE_OFF + 3;
+  localparam integer CX_TYPE_W2 = CX_TYPE_OFF + AMB_MSG_FIELD_OFF_W;
   localparam integer CX_TYPE_LE = CX_TYPE_W2 + 1;
   localparam integer CX_LEN_ADJ = CX_TYPE_LE + 1;
   localparam integer CX_TYPE_VALID = CX_LEN_ADJ + AMB_LEN_ADJ_W;
@@ -141,10 +152,10 @@ module amb_hdr_parser #(
   output reg [AMB_MULT_W-1:0] hp_ctx_mult;
   output reg [AMB_KEYSPACE_W-1:0] hp_ctx_keyspace;
   output reg [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
-  output reg [2:0] hp_ctx_len_off;
+  output reg [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_len_off;
   output reg hp_ctx_len_w2;
   output reg hp_ctx_len_le;
-  output reg [2:0] hp_ctx_type_off;
+  output reg [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_type_off;
   output reg hp_ctx_type_w2;
   output reg hp_ctx_type_le;
   output reg [AMB_LEN_ADJ_W-1:0] hp_ctx_len_adj;
@@ -172,8 +183,8 @@ module amb_hdr_parser #(
   // Feed table and sequence state
   reg [FEEDS-1:0] hp_feed_valid;
   // Flat vectors, so synthesis keeps the table in flops instead of inferring a memory
-  reg [FEEDS*32-1:0] hp_feed_group;
-  reg [FEEDS*16-1:0] hp_feed_port;
+  reg [FEEDS*GROUP_W-1:0] hp_feed_group;
+  reg [FEEDS*PORT_W-1:0] hp_feed_port;
   reg [FEEDS*CX_W-1:0] hp_feed_ctx;
   reg [FEEDS-1:0] hp_seq_valid;
   reg [FEEDS*SEQ_W-1:0] hp_seq_expected;
@@ -220,7 +231,7 @@ module amb_hdr_parser #(
   wire ip0_not_ipv4 = word_ip0 && (half_lo != ETYPE_IPV4);
   wire [3:0] ip0_ihl = rxm_data[19:16];
   wire [5:0] ip0_hdr_bytes = {ip0_ihl, 2'b00};
-  wire [AMB_FOFF_W-1:0] ip0_udp_off = rxm_offset + 14'd2 + {8'd0, ip0_hdr_bytes};
+  wire [AMB_FOFF_W-1:0] ip0_udp_off = rxm_offset + IP_START_LANE + {8'd0, ip0_hdr_bytes};
 
   // IPv4 checks at word 1 and word 2
   wire [5:0] hdr_bytes = {hp_ihl, 2'b00};
@@ -228,7 +239,7 @@ module amb_hdr_parser #(
   wire ip1_total_ok = {1'b0, half_lo} >= total_min;
   wire [15:0] ip1_rest = half_lo - {10'd0, hdr_bytes};
 
-  wire at_word2 = word_ip && (hp_word == 5'd2);
+  wire at_word2 = word_ip && (hp_word == IP_WORD_PROTOCOL);
   wire frag_bad = half_lo[13] || (half_lo[12:0] != 13'd0);
   wire early_not_udp = at_word2 && (ip_proto != IP_PROTO_UDP);
   wire early_ip_err = at_word2 && !early_not_udp &&
@@ -245,7 +256,7 @@ module amb_hdr_parser #(
   wire csum_ok = csum_fold2 == 16'hFFFF;
 
   // Decision word: UDP destination port and length
-  wire at_decide = word_ip && (hp_word == ({1'b0, hp_ihl} + 5'd1));
+  wire at_decide = word_ip && (hp_word == ({1'b0, hp_ihl} + 1'b1));
   wire [15:0] udp_port = half_lo;
   wire [15:0] udp_len = half_hi;
   wire udp_len_bad = (udp_len < UDP_HDR_BYTES) || (udp_len > hp_ip_rest);
@@ -265,7 +276,7 @@ module amb_hdr_parser #(
   always @* begin
     for (feed = 0; feed < FEEDS; feed = feed + 1) begin
       port_hit[feed] = hp_feed_valid[feed] && hp_group_hit[feed] &&
-          (hp_feed_port[feed*16+:16] == udp_port);
+          (hp_feed_port[feed*PORT_W+:PORT_W] == udp_port);
     end
     group_seen = 1'b0;
     for (group = 0; group < PRI_GROUPS; group = group + 1) begin
@@ -325,24 +336,24 @@ module amb_hdr_parser #(
   wire pay_last = {2'd0, word_bytes} >= hp_pay_end;
 
   // Sequence bytes in this word
-  reg [8:0] hp_seq_off;
-  reg [2:0] hp_seq_wm1;
+  reg [SEQ_OFF_W-1:0] hp_seq_off;
+  reg [SEQ_WM1_W-1:0] hp_seq_wm1;
   reg hp_seq_le;
   reg hp_seq_en;
-  wire [AMB_FOFF_W-1:0] seq_off = {5'd0, hp_seq_off};
+  wire [AMB_FOFF_W-1:0] seq_off = {{(AMB_FOFF_W - SEQ_OFF_W) {1'b0}}, hp_seq_off};
   reg [AMB_FOFF_W-1:0] seq_rel;
-  reg [2:0] seq_pos;
+  reg [SEQ_WM1_W-1:0] seq_pos;
   reg [SEQ_W-1:0] seq_capture;
 
   integer seq_lane;
   always @* begin
     seq_capture = hp_seq_value;
     seq_rel = {AMB_FOFF_W{1'b0}};
-    seq_pos = 3'd0;
+    seq_pos = {SEQ_WM1_W{1'b0}};
     for (seq_lane = 0; seq_lane < AMB_BE_W; seq_lane = seq_lane + 1) begin
       seq_rel = rxm_offset + seq_lane[AMB_FOFF_W-1:0] - hp_pay_start - seq_off;
       seq_pos = hp_seq_le ? seq_rel[2:0] : (hp_seq_wm1 - seq_rel[2:0]);
-      if (rxm_be[seq_lane] && (seq_rel <= {11'd0, hp_seq_wm1})) begin
+      if (rxm_be[seq_lane] && (seq_rel <= {{(AMB_FOFF_W - SEQ_WM1_W) {1'b0}}, hp_seq_wm1})) begin
         seq_capture[seq_pos*8+:8] = rxm_data[seq_lane*8+:8];
       end
     end
@@ -376,9 +387,9 @@ module amb_hdr_parser #(
           hp_state <= HS_TAG;
         end else if (word_ip0) begin
           hp_state <= ip0_not_ipv4 ? HS_SKIP : HS_IP;
-          hp_word  <= 5'd1;
+          hp_word  <= IP_WORD_LENGTH;
         end else if (word_ip) begin
-          hp_word <= hp_word + 5'd1;
+          hp_word <= hp_word + 1'b1;
           if (early_not_udp || early_ip_err || decide_ip_err || decide_csum_err ||
               decide_no_feed) begin
             hp_state <= HS_SKIP;
@@ -412,15 +423,15 @@ module amb_hdr_parser #(
       hp_ihl <= ip0_ihl;
       hp_csum <= {5'd0, half_hi};
       hp_udp_off <= ip0_udp_off;
-      hp_pay_start <= ip0_udp_off + 14'd8;
+      hp_pay_start <= ip0_udp_off + UDP_HDR_BYTES[AMB_FOFF_W-1:0];
     end else if (word_ip) begin
       hp_csum <= csum_next;
     end
-    if (word_ip && (hp_word == 5'd1)) begin
+    if (word_ip && (hp_word == IP_WORD_LENGTH)) begin
       hp_total_ok <= ip1_total_ok;
       hp_ip_rest  <= ip1_rest;
     end
-    if (word_ip && (hp_word == 5'd4)) begin
+    if (word_ip && (hp_word == IP_WORD_DST_HIGH)) begin
       hp_dst_hi <= half_hi;
     end
     if (at_decide) begin
@@ -433,9 +444,9 @@ module amb_hdr_parser #(
   // Destination address against every group
   integer entry;
   always @(posedge clk) begin
-    if (word_ip && (hp_word == 5'd5)) begin
+    if (word_ip && (hp_word == IP_WORD_DST_LOW)) begin
       for (entry = 0; entry < FEEDS; entry = entry + 1) begin
-        hp_group_hit[entry] <= hp_feed_group[entry*32+:32] == {hp_dst_hi, half_lo};
+        hp_group_hit[entry] <= hp_feed_group[entry*GROUP_W+:GROUP_W] == {hp_dst_hi, half_lo};
       end
     end
   end
@@ -458,24 +469,25 @@ module amb_hdr_parser #(
       hp_ctx_keyspace <= match_ctx[CX_KEYSPACE+:AMB_KEYSPACE_W];
       hp_ctx_mult <= match_ctx[CX_MULT+:AMB_MULT_W];
       hp_ctx_hdr_len <= match_ctx[CX_HDR_LEN+:AMB_HDR_LEN_W];
-      hp_ctx_len_off <= match_ctx[CX_LEN_OFF+:3];
+      hp_ctx_len_off <= match_ctx[CX_LEN_OFF+:AMB_MSG_FIELD_OFF_W];
       hp_ctx_len_w2 <= match_ctx[CX_LEN_W2];
       hp_ctx_len_le <= match_ctx[CX_LEN_LE];
-      hp_ctx_type_off <= match_ctx[CX_TYPE_OFF+:3];
+      hp_ctx_type_off <= match_ctx[CX_TYPE_OFF+:AMB_MSG_FIELD_OFF_W];
       hp_ctx_type_w2 <= match_ctx[CX_TYPE_W2];
       hp_ctx_type_le <= match_ctx[CX_TYPE_LE];
       hp_ctx_len_adj <= match_ctx[CX_LEN_ADJ+:AMB_LEN_ADJ_W];
       hp_ctx_type_valid <= match_ctx[CX_TYPE_VALID+:AMB_DESC_PER_FEED];
       hp_ctx_plen <= plen_sat;
-      hp_seq_off <= match_ctx[CX_SEQ_OFF+:9];
-      hp_seq_wm1 <= match_ctx[CX_SEQ_WM1+:3];
+      hp_seq_off <= match_ctx[CX_SEQ_OFF+:SEQ_OFF_W];
+      hp_seq_wm1 <= match_ctx[CX_SEQ_WM1+:SEQ_WM1_W];
       hp_seq_le <= match_ctx[CX_SEQ_LE];
       hp_seq_en <= match_ctx[CX_SEQ_EN];
     end
   end
 
   // Sequence field, checked only when the payload holds all of it
-  wire [AMB_FOFF_W:0] seq_end = {1'b0, seq_off} + {12'd0, hp_seq_wm1} + 15'd1;
+  wire [AMB_FOFF_W:0] seq_end = {1'b0, seq_off} + {{(AMB_FOFF_W + 1 - SEQ_WM1_W) {1'b0}}, hp_seq_wm1} +
+      1'b1;
 
   always @(posedge clk) begin
     if (hp_match) begin
@@ -610,14 +622,14 @@ module amb_hdr_parser #(
     ta_wdata[AMB_FEED_LEN_ADJ_LSB+:AMB_LEN_ADJ_W],
     ta_wdata[AMB_FEED_TYPE_LE],
     ta_wdata[AMB_FEED_TYPE_W2],
-    ta_wdata[AMB_FEED_TYPE_OFF_LSB+:3],
+    ta_wdata[AMB_FEED_TYPE_OFF_LSB+:AMB_MSG_FIELD_OFF_W],
     ta_wdata[AMB_FEED_LEN_LE],
     ta_wdata[AMB_FEED_LEN_W2],
-    ta_wdata[AMB_FEED_LEN_OFF_LSB+:3],
+    ta_wdata[AMB_FEED_LEN_OFF_LSB+:AMB_MSG_FIELD_OFF_W],
     ta_wdata[AMB_FEED_SEQ_EN],
     ta_wdata[AMB_FEED_SEQ_LE],
-    ta_wdata[AMB_FEED_SEQ_WM1_LSB+:3],
-    ta_wdata[AMB_FEED_SEQ_OFF_LSB+:9],
+    ta_wdata[AMB_FEED_SEQ_WM1_LSB+:SEQ_WM1_W],
+    ta_wdata[AMB_FEED_SEQ_OFF_LSB+:SEQ_OFF_W],
     ta_wdata[AMB_FEED_HDR_LEN_LSB+:AMB_HDR_LEN_W],
     ta_wdata[AMB_FEED_MULT_LSB+:AMB_MULT_W],
     ta_wdata[AMB_FEED_KEYSPACE_LSB+:AMB_KEYSPACE_W],
@@ -636,21 +648,23 @@ module amb_hdr_parser #(
         host_read[AMB_SEQE_VALID] = 1'b1;
       end
     end else begin
-      host_read[AMB_FEED_GROUP_LSB+:32] = hp_feed_group[host_feed*32+:32];
-      host_read[AMB_FEED_PORT_LSB+:16] = hp_feed_port[host_feed*16+:16];
+      host_read[AMB_FEED_GROUP_LSB+:GROUP_W] = hp_feed_group[host_feed*GROUP_W+:GROUP_W];
+      host_read[AMB_FEED_PORT_LSB+:PORT_W] = hp_feed_port[host_feed*PORT_W+:PORT_W];
       host_read[AMB_FEED_VALID] = hp_feed_valid[host_feed];
       host_read[AMB_FEED_POLICY] = read_ctx[CX_POLICY];
       host_read[AMB_FEED_KEYSPACE_LSB+:AMB_KEYSPACE_W] = read_ctx[CX_KEYSPACE+:AMB_KEYSPACE_W];
       host_read[AMB_FEED_MULT_LSB+:AMB_MULT_W] = read_ctx[CX_MULT+:AMB_MULT_W];
       host_read[AMB_FEED_HDR_LEN_LSB+:AMB_HDR_LEN_W] = read_ctx[CX_HDR_LEN+:AMB_HDR_LEN_W];
-      host_read[AMB_FEED_SEQ_OFF_LSB+:9] = read_ctx[CX_SEQ_OFF+:9];
-      host_read[AMB_FEED_SEQ_WM1_LSB+:3] = read_ctx[CX_SEQ_WM1+:3];
+      host_read[AMB_FEED_SEQ_OFF_LSB+:SEQ_OFF_W] = read_ctx[CX_SEQ_OFF+:SEQ_OFF_W];
+      host_read[AMB_FEED_SEQ_WM1_LSB+:SEQ_WM1_W] = read_ctx[CX_SEQ_WM1+:SEQ_WM1_W];
       host_read[AMB_FEED_SEQ_LE] = read_ctx[CX_SEQ_LE];
       host_read[AMB_FEED_SEQ_EN] = read_ctx[CX_SEQ_EN];
-      host_read[AMB_FEED_LEN_OFF_LSB+:3] = read_ctx[CX_LEN_OFF+:3];
+      host_read[AMB_FEED_LEN_OFF_LSB+:AMB_MSG_FIELD_OFF_W] =
+          read_ctx[CX_LEN_OFF+:AMB_MSG_FIELD_OFF_W];
       host_read[AMB_FEED_LEN_W2] = read_ctx[CX_LEN_W2];
       host_read[AMB_FEED_LEN_LE] = read_ctx[CX_LEN_LE];
-      host_read[AMB_FEED_TYPE_OFF_LSB+:3] = read_ctx[CX_TYPE_OFF+:3];
+      host_read[AMB_FEED_TYPE_OFF_LSB+:AMB_MSG_FIELD_OFF_W] =
+          read_ctx[CX_TYPE_OFF+:AMB_MSG_FIELD_OFF_W];
       host_read[AMB_FEED_TYPE_W2] = read_ctx[CX_TYPE_W2];
       host_read[AMB_FEED_TYPE_LE] = read_ctx[CX_TYPE_LE];
       host_read[AMB_FEED_LEN_ADJ_LSB+:AMB_LEN_ADJ_W] = read_ctx[CX_LEN_ADJ+:AMB_LEN_ADJ_W];
@@ -680,8 +694,8 @@ module amb_hdr_parser #(
       hp_ta_rdata <= host_read;
     end
     if (host_feed_write) begin
-      hp_feed_group[host_feed*32+:32] <= ta_wdata[AMB_FEED_GROUP_LSB+:32];
-      hp_feed_port[host_feed*16+:16] <= ta_wdata[AMB_FEED_PORT_LSB+:16];
+      hp_feed_group[host_feed*GROUP_W+:GROUP_W] <= ta_wdata[AMB_FEED_GROUP_LSB+:GROUP_W];
+      hp_feed_port[host_feed*PORT_W+:PORT_W] <= ta_wdata[AMB_FEED_PORT_LSB+:PORT_W];
       hp_feed_ctx[host_feed*CX_W+:CX_W] <= host_ctx;
     end
     if (hp_su_go_s2 && su_advance) begin
