@@ -54,8 +54,16 @@ module amb_regs (
 
   localparam integer FRAME_CNT_W = 6;
   localparam integer CNT_W = 32;
+  localparam integer CNT_INDEX_W = 6;
   localparam [AMB_HTX_LEN_W-1:0] HTX_LEN_MAX = AMB_HTX_BYTES[AMB_HTX_LEN_W-1:0];
-  localparam [5:0] CNT_COUNT = AMB_CNT_N[5:0];
+  localparam [CNT_INDEX_W-1:0] CNT_COUNT = AMB_CNT_N[CNT_INDEX_W-1:0];
+
+  // Address block sizes
+  localparam integer LOW_BLOCK_AW = 7;
+  localparam integer STAGE_BLOCK_AW = 6;
+  localparam integer CNT_BLOCK_AW = 8;
+  localparam integer WORD_AW = 2;
+  localparam integer HALF_W = AMB_APB_DW;
 
   input wire clk;
   input wire rst_n;
@@ -65,10 +73,10 @@ module amb_regs (
   input wire pwrite;
   // Byte lanes are ignored, so paddr[1:0] is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [15:0] paddr;
+  input wire [AMB_APB_AW-1:0] paddr;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [31:0] pwdata;
-  output reg [31:0] prdata;
+  input wire [AMB_APB_DW-1:0] pwdata;
+  output reg [AMB_APB_DW-1:0] prdata;
   output wire pready;
   output wire pslverr;
 
@@ -95,17 +103,17 @@ module amb_regs (
   input wire rxm_frame_bank;
   input wire cc_frame_retire;
   input wire cc_frame_retire_bank;
-  input wire [1:0] cc_bank_busy;
+  input wire [AMB_BANKS-1:0] cc_bank_busy;
   input wire tx_ts_valid;
   input wire [AMB_TS_W-1:0] tx_ts_rx;
   input wire [AMB_CNT_N*AMB_CNT_INC_W-1:0] cnt_inc;
 
   output wire rg_tbl_sel;
   output wire rg_tbl_write;
-  output wire [7:0] rg_tbl_addr;
-  output wire [31:0] rg_tbl_wdata;
+  output wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
+  output wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   output wire rg_swap_pending;
-  input wire [31:0] ta_tbl_rdata;
+  input wire [AMB_APB_DW-1:0] ta_tbl_rdata;
   input wire ta_tbl_err;
   input wire ta_busy;
 
@@ -115,17 +123,17 @@ module amb_regs (
   reg [AMB_FOFF_W-1:0] rg_max_frame_q;
   reg [AMB_RATE_W-1:0] rg_rate_refill_q;
   reg [AMB_RATE_W-1:0] rg_rate_burst_q;
-  reg [31:0] rg_oid_lo_hold;
-  reg [31:0] rg_oid_hi_latch;
+  reg [HALF_W-1:0] rg_oid_lo_hold;
+  reg [HALF_W-1:0] rg_oid_hi_latch;
   reg [AMB_HASH_SEED_W-1:0] rg_hash_seed0_q;
   reg [AMB_HASH_SEED_W-1:0] rg_hash_seed1_q;
   reg [AMB_HTX_LEN_W-1:0] rg_htx_len_q;
   reg [AMB_TS_W-1:0] rg_cycle;
-  reg [31:0] rg_cycle_hi_latch;
+  reg [HALF_W-1:0] rg_cycle_hi_latch;
   reg [AMB_TS_W-1:0] rg_last_rx_ts;
   reg [AMB_TS_W-1:0] rg_last_tx_ts;
-  reg [31:0] rg_rx_ts_hi_latch;
-  reg [31:0] rg_tx_ts_hi_latch;
+  reg [HALF_W-1:0] rg_rx_ts_hi_latch;
+  reg [HALF_W-1:0] rg_tx_ts_hi_latch;
   reg rg_bank;
   reg rg_swap_pending_q;
   reg [FRAME_CNT_W-1:0] rg_frames_bank0;
@@ -139,16 +147,18 @@ module amb_regs (
   wire rg_access = psel & penable & rst_n;
   wire rg_wr = rg_access & pwrite;
   wire rg_rd = rg_access & ~pwrite;
-  wire [15:0] rg_addr = {paddr[15:2], 2'b00};
+  wire [AMB_APB_AW-1:0] rg_addr = {paddr[AMB_APB_AW-1:WORD_AW], {WORD_AW{1'b0}}};
 
-  wire rg_in_low = (paddr[15:7] == 9'd0);
+  wire rg_in_low = (paddr[AMB_APB_AW-1:LOW_BLOCK_AW] == {(AMB_APB_AW - LOW_BLOCK_AW) {1'b0}});
   wire rg_sel_tbl_cmd = (rg_addr == AMB_REG_TBL_CMD);
   wire rg_sel_tbl_index = (rg_addr == AMB_REG_TBL_INDEX);
   wire rg_sel_tbl_status = (rg_addr == AMB_REG_TBL_STATUS);
-  wire rg_sel_stage = (paddr[15:6] == AMB_REG_TBL_DATA0[15:6]);
+  wire rg_sel_stage = (paddr[AMB_APB_AW-1:STAGE_BLOCK_AW] ==
+      AMB_REG_TBL_DATA0[AMB_APB_AW-1:STAGE_BLOCK_AW]);
   wire rg_sel_tbl = rg_sel_tbl_cmd | rg_sel_tbl_index | rg_sel_tbl_status | rg_sel_stage;
-  wire [5:0] rg_cnt_index = paddr[7:2];
-  wire rg_sel_cnt = (paddr[15:8] == AMB_REG_CNT_BASE[15:8]) && (rg_cnt_index < CNT_COUNT);
+  wire [CNT_INDEX_W-1:0] rg_cnt_index = paddr[CNT_BLOCK_AW-1:WORD_AW];
+  wire rg_sel_cnt = (paddr[AMB_APB_AW-1:CNT_BLOCK_AW] ==
+      AMB_REG_CNT_BASE[AMB_APB_AW-1:CNT_BLOCK_AW]) && (rg_cnt_index < CNT_COUNT);
 
   wire rg_sel_ctrl = (rg_addr == AMB_REG_CTRL);
   wire rg_sel_bank_swap = (rg_addr == AMB_REG_BANK_SWAP);
@@ -168,7 +178,7 @@ module amb_regs (
   // Table registers
   assign rg_tbl_sel   = rg_access & rg_sel_tbl;
   assign rg_tbl_write = pwrite;
-  assign rg_tbl_addr  = rg_addr[7:0];
+  assign rg_tbl_addr  = rg_addr[AMB_TBL_REG_AW-1:0];
   assign rg_tbl_wdata = pwdata;
 
   // Refused writes
@@ -189,7 +199,7 @@ module amb_regs (
   wire rg_wr_rate = rg_wr & (rg_sel_rate_refill | rg_sel_rate_burst);
 
   // Read mux
-  reg [31:0] rg_rdata;
+  reg [AMB_APB_DW-1:0] rg_rdata;
   reg rg_mapped;
   reg rg_read_only;
   reg [CNT_W-1:0] rg_cnt_rdata;
@@ -205,7 +215,7 @@ module amb_regs (
   end
 
   always @(*) begin
-    rg_rdata = 32'd0;
+    rg_rdata = {AMB_APB_DW{1'b0}};
     rg_mapped = 1'b1;
     rg_read_only = 1'b0;
     if (rg_sel_tbl) begin
@@ -235,18 +245,18 @@ module amb_regs (
           rg_rdata[AMB_STATUS_HOST_TX_BUSY] = rg_htx_busy;
           rg_read_only = 1'b1;
         end
-        AMB_REG_BANK_SWAP: rg_rdata = 32'd0;
-        AMB_REG_KILL_CLEAR: rg_rdata = 32'd0;
+        AMB_REG_BANK_SWAP: rg_rdata = {AMB_APB_DW{1'b0}};
+        AMB_REG_KILL_CLEAR: rg_rdata = {AMB_APB_DW{1'b0}};
         AMB_REG_MAX_FRAME: rg_rdata[AMB_FOFF_W-1:0] = rg_max_frame_q;
         AMB_REG_RATE_REFILL: rg_rdata[AMB_RATE_W-1:0] = rg_rate_refill_q;
         AMB_REG_RATE_BURST: rg_rdata[AMB_RATE_W-1:0] = rg_rate_burst_q;
-        AMB_REG_ORDER_ID_LO: rg_rdata = cc_next_oid[31:0];
+        AMB_REG_ORDER_ID_LO: rg_rdata = cc_next_oid[HALF_W-1:0];
         AMB_REG_ORDER_ID_HI: rg_rdata = rg_oid_hi_latch;
         AMB_REG_HASH_SEED0: rg_rdata = rg_hash_seed0_q;
         AMB_REG_HASH_SEED1: rg_rdata = rg_hash_seed1_q;
         AMB_REG_HOST_TX_CTRL: rg_rdata[AMB_HTX_LEN_W-1:0] = rg_htx_len_q;
         AMB_REG_CYCLE_LO: begin
-          rg_rdata = rg_cycle[31:0];
+          rg_rdata = rg_cycle[HALF_W-1:0];
           rg_read_only = 1'b1;
         end
         AMB_REG_CYCLE_HI: begin
@@ -254,7 +264,7 @@ module amb_regs (
           rg_read_only = 1'b1;
         end
         AMB_REG_LAST_RX_TS_LO: begin
-          rg_rdata = rg_last_rx_ts[31:0];
+          rg_rdata = rg_last_rx_ts[HALF_W-1:0];
           rg_read_only = 1'b1;
         end
         AMB_REG_LAST_RX_TS_HI: begin
@@ -262,7 +272,7 @@ module amb_regs (
           rg_read_only = 1'b1;
         end
         AMB_REG_LAST_TX_TS_LO: begin
-          rg_rdata = rg_last_tx_ts[31:0];
+          rg_rdata = rg_last_tx_ts[HALF_W-1:0];
           rg_read_only = 1'b1;
         end
         AMB_REG_LAST_TX_TS_HI: begin
@@ -281,7 +291,7 @@ module amb_regs (
   assign pslverr = rg_access & (~rg_mapped | (pwrite & (rg_read_only | rg_refuse)));
 
   always @(*) begin
-    prdata = 32'd0;
+    prdata = {AMB_APB_DW{1'b0}};
     if (rg_rd && rg_mapped) begin
       prdata = rg_rdata;
     end
@@ -342,8 +352,8 @@ module amb_regs (
   // Order ID load and readback
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rg_oid_lo_hold <= 32'd0;
-      rg_oid_hi_latch <= 32'd0;
+      rg_oid_lo_hold <= {HALF_W{1'b0}};
+      rg_oid_hi_latch <= {HALF_W{1'b0}};
       rg_oid_load <= 1'b0;
       rg_oid_value <= {AMB_OID_W{1'b0}};
     end else begin
@@ -351,7 +361,7 @@ module amb_regs (
         rg_oid_lo_hold <= pwdata;
       end
       if (rg_rd & rg_sel_oid_lo) begin
-        rg_oid_hi_latch <= cc_next_oid[63:32];
+        rg_oid_hi_latch <= cc_next_oid[AMB_OID_W-1:HALF_W];
       end
       rg_oid_load <= rg_wr & rg_sel_oid_hi;
       if (rg_wr & rg_sel_oid_hi) begin
@@ -364,11 +374,11 @@ module amb_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_cycle <= {AMB_TS_W{1'b0}};
-      rg_cycle_hi_latch <= 32'd0;
+      rg_cycle_hi_latch <= {HALF_W{1'b0}};
       rg_last_rx_ts <= {AMB_TS_W{1'b0}};
       rg_last_tx_ts <= {AMB_TS_W{1'b0}};
-      rg_rx_ts_hi_latch <= 32'd0;
-      rg_tx_ts_hi_latch <= 32'd0;
+      rg_rx_ts_hi_latch <= {HALF_W{1'b0}};
+      rg_tx_ts_hi_latch <= {HALF_W{1'b0}};
     end else begin
       rg_cycle <= rg_cycle + 1'b1;
       if (tx_ts_valid) begin
@@ -376,13 +386,13 @@ module amb_regs (
         rg_last_tx_ts <= rg_cycle;
       end
       if (rg_rd & rg_sel_cycle_lo) begin
-        rg_cycle_hi_latch <= rg_cycle[63:32];
+        rg_cycle_hi_latch <= rg_cycle[AMB_TS_W-1:HALF_W];
       end
       if (rg_rd & rg_sel_rx_ts_lo) begin
-        rg_rx_ts_hi_latch <= rg_last_rx_ts[63:32];
+        rg_rx_ts_hi_latch <= rg_last_rx_ts[AMB_TS_W-1:HALF_W];
       end
       if (rg_rd & rg_sel_tx_ts_lo) begin
-        rg_tx_ts_hi_latch <= rg_last_tx_ts[63:32];
+        rg_tx_ts_hi_latch <= rg_last_tx_ts[AMB_TS_W-1:HALF_W];
       end
     end
   end
