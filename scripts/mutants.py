@@ -15,7 +15,9 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci"]
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "result", "note"]
+SETTLED = ("equivalent", "waived")
 
 # Fixed operator list, tried in this order from a seeded start
 OPERATORS = [
@@ -99,7 +101,12 @@ def read_table():
         return []
     with TABLE.open() as handle:
         lines = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+    rows = list(csv.DictReader(lines, delimiter="\t"))
+    for row in rows:
+        for name in FIELDS:
+            if row.get(name) is None:
+                row[name] = ""
+    return rows
 
 
 def write_table(rows):
@@ -107,6 +114,8 @@ def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
         handle.write("# design and run against the test named in its row. Never applied to rtl/.\n")
+        handle.write("# A row ends killed, equivalent (note names the proof in dv/mutants/equiv)\n")
+        handle.write("# or waived (note gives the reason).\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -142,10 +151,31 @@ def draw(args):
                 "id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": number,
                 "kind": kind, "old": text.strip(), "new": mutated.strip(),
                 "test": tests.get(unit, tests.get("*", "")), "ci": "no",
+                "result": "", "note": "",
             })
             next_id += 1
     write_table(rows)
     print(f"table now has {len(rows)} rows")
+
+
+def find_line(lines, row):
+    """The row's line, or its text alone in the file if edits above it moved it."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].strip() == row["old"]:
+        return index
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def mutated_text(row):
+    """The row's file with the row applied, or None if the line is gone."""
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    index = find_line(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
 
 
 def apply_mutant(row, dest):
@@ -159,14 +189,10 @@ def apply_mutant(row, dest):
             shutil.copytree(src, dest / item, ignore=shutil.ignore_patterns("__pycache__"))
         else:
             shutil.copy2(src, dest / item)
-    target = dest / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    text = mutated_text(row)
+    if text is None:
         return False
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
+    (dest / row["file"]).write_text(text)
     return True
 
 
@@ -191,7 +217,11 @@ def run(args):
     rows = [r for r in read_table() if not args.ci or r["ci"] == "yes"]
     if args.only:
         rows = [r for r in rows if r["id"] in args.only]
-    if not rows:
+    settled = [r for r in rows if r["result"] in SETTLED]
+    rows = [r for r in rows if r["result"] not in SETTLED]
+    for row in settled:
+        print(f"{row['id']} {row['result']}, not run", flush=True)
+    if not rows and not settled:
         print("mutants: no rows selected")
         return 1
     # Each test must pass on the unchanged design, or a kill means nothing
@@ -213,10 +243,70 @@ def run(args):
             print(f"{ident} {outcome}", flush=True)
     killed = sum(1 for v in results.values() if v == "killed")
     bad = {k: v for k, v in results.items() if v != "killed"}
-    print(f"mutants: {killed} killed, {len(bad)} not killed")
+    counts = ", ".join(f"{sum(1 for r in settled if r['result'] == name)} {name}"
+                       for name in SETTLED)
+    print(f"mutants: {killed} killed, {len(bad)} not killed, {counts}")
     for ident, outcome in sorted(bad.items()):
         print(f"  {ident}: {outcome}")
     return 0 if not bad else 1
+
+
+def proof_file(row):
+    found = [path for path in (EQUIV / f"{row['id']}.eqy", EQUIV / f"{row['id']}.sby")
+             if path.exists()]
+    return found[0] if len(found) == 1 else None
+
+
+def prove_one(row, timeout):
+    """Rerun one equivalence proof with gold.v and gate.v beside it."""
+    proof = proof_file(row)
+    if proof is None:
+        return row["id"], "no proof file"
+    gate = mutated_text(row)
+    if gate is None:
+        return row["id"], "line-gone"
+    dest = WORK / f"{row['id']}_equiv"
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    shutil.copy2(ROOT / row["file"], dest / "gold.v")
+    (dest / "gate.v").write_text(gate)
+    for header in (ROOT / "rtl" / "include").glob("*.vh"):
+        shutil.copy2(header, dest / header.name)
+    shutil.copy2(proof, dest / proof.name)
+    tool = "eqy" if proof.suffix == ".eqy" else "sby"
+    env = dict(os.environ, TMPDIR=os.environ.get("TMPDIR", "/tmp"))
+    try:
+        proc = subprocess.run([tool, "-f", proof.name], cwd=dest, capture_output=True,
+                              text=True, timeout=timeout, env=env)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    (dest / "run.log").write_text(proc.stdout + proc.stderr)
+    # Both tools leave a file named after the outcome in their work folder
+    outcome = [name for name in ("PASS", "FAIL", "UNKNOWN", "TIMEOUT", "ERROR")
+               if (dest / proof.stem / name).exists()]
+    if proc.returncode == 0 and outcome == ["PASS"]:
+        return row["id"], "proved"
+    return row["id"], f"not proved ({' '.join(outcome) or 'rc ' + str(proc.returncode)})"
+
+
+def equiv(args):
+    rows = [r for r in read_table() if r["result"] == "equivalent"]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
+    if not rows:
+        print("mutants: no equivalent rows selected")
+        return 1
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(prove_one, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            ident, outcome = future.result()
+            results[ident] = outcome
+            print(f"{ident} {outcome}", flush=True)
+    proved = sum(1 for v in results.values() if v == "proved")
+    print(f"equivalence: {proved} proved, {len(results) - proved} not proved")
+    return 0 if proved == len(results) else 1
 
 
 def main():
@@ -232,10 +322,16 @@ def main():
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=900)
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("--only", nargs="*")
+    equiv_parser.add_argument("--jobs", type=int, default=3)
+    equiv_parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "equiv":
+        return equiv(args)
     return run(args)
 
 
