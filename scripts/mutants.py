@@ -224,6 +224,10 @@ def run(args):
     if not rows and not settled:
         print("mutants: no rows selected")
         return 1
+    waived = [r for r in read_table() if r["result"] == "waived"]
+    if len(waived) > 2 or any(not r["note"] for r in waived):
+        print("mutants: at most two rows may be waived, each with its reason in note")
+        return 1
     # Each test must pass on the unchanged design, or a kill means nothing
     baseline = {}
     for test in sorted({r["test"] for r in rows}):
