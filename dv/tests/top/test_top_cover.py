@@ -1,0 +1,25 @@
+"""Top-level corner cases and cover point cases on the shared top build."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(HERE))
+
+from tb.runner import read_filelist, run  # noqa: E402
+
+CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("max_inbound_poison", 121),
+    ("rate_limit", 122),
+])
+def test_cover(testcase, seed):
+    run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"),
+        test_module="tb_top_cover", testcase=testcase, seed=seed, checkers=CHECKERS,
+        build_args=["--timing"])
