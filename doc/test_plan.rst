@@ -97,6 +97,16 @@ Features
    * - Throughput with no loss
      - top ``throughput_min_frames``, ``throughput_max_frames``; ``instr_state``
        ``full_rate``
+   * - An order leaves if and only if the model fires on the same message
+     - the scoreboard in every top case: each transmitted frame must match the next order
+       the model queued, byte for byte, and every order the model expects to be sent must
+       have been seen when the case ends
+   * - Instrument state matches the model after every packet
+     - every top case that sends with ``send_checked`` reads the ``STATE`` rows its packet
+       touched, 32 or more cycles after the frame's /T/, and compares them with the model
+   * - No trigger yields two orders
+     - the scoreboard in every top case: a frame left over after its order was matched is
+       reported as unexpected, and the ``ORD_*`` counters must equal the model's
    * - A failed frame leaves no trace in instrument or sequence state
      - top ``failed_frames``, ``cut_messages``, ``review_failed_read``,
        ``review_seq_gap``; ``instr_state`` ``read_after_fail``
