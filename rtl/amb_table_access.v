@@ -70,6 +70,10 @@ module amb_table_access #(
 
   // Table sizes
   localparam integer KEY_BUCKET_AW = 10;
+  localparam integer ERR_W = 2;
+  localparam integer STAGE_WORD_AW = 4;
+  localparam integer STAGE_BLOCK_AW = 6;
+  localparam integer WORD_AW = 2;
   localparam integer ENTRIES_W = AMB_TBL_IDX_W + 1;
   localparam [ENTRIES_W-1:0] FEED_ENTRIES = 1 << FEED_AW;
   localparam [ENTRIES_W-1:0] DESC_ENTRIES = 1 << (FEED_AW + AMB_DESC_AW);
@@ -98,12 +102,12 @@ module amb_table_access #(
 
   input wire rg_tbl_sel;
   input wire rg_tbl_write;
-  input wire [7:0] rg_tbl_addr;
-  input wire [31:0] rg_tbl_wdata;
+  input wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
+  input wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   input wire rg_active_bank;
   input wire rg_swap_pending;
   input wire tx_htx_busy;
-  output reg [31:0] ta_tbl_rdata;
+  output reg [AMB_APB_DW-1:0] ta_tbl_rdata;
   output wire ta_tbl_err;
   output wire ta_busy;
 
@@ -139,18 +143,19 @@ module amb_table_access #(
   reg ta_cmd_write;
   reg ta_cmd_bank;
   reg [AMB_TBL_IDX_W-1:0] ta_cmd_index;
-  reg [1:0] ta_err_q;
+  reg [ERR_W-1:0] ta_err_q;
   reg [PORTS-1:0] ta_req_q;
   reg [AMB_TBL_DATA_W-1:0] ta_stage;
 
   assign ta_busy = (ta_state != TA_IDLE);
 
   // Register decode
-  wire ta_sel_cmd = (rg_tbl_addr == AMB_REG_TBL_CMD[7:0]);
-  wire ta_sel_index = (rg_tbl_addr == AMB_REG_TBL_INDEX[7:0]);
-  wire ta_sel_status = (rg_tbl_addr == AMB_REG_TBL_STATUS[7:0]);
-  wire ta_sel_stage = (rg_tbl_addr[7:6] == AMB_REG_TBL_DATA0[7:6]);
-  wire [3:0] ta_stage_word = rg_tbl_addr[5:2];
+  wire ta_sel_cmd = (rg_tbl_addr == AMB_REG_TBL_CMD[AMB_TBL_REG_AW-1:0]);
+  wire ta_sel_index = (rg_tbl_addr == AMB_REG_TBL_INDEX[AMB_TBL_REG_AW-1:0]);
+  wire ta_sel_status = (rg_tbl_addr == AMB_REG_TBL_STATUS[AMB_TBL_REG_AW-1:0]);
+  wire ta_sel_stage = (rg_tbl_addr[AMB_TBL_REG_AW-1:STAGE_BLOCK_AW] ==
+      AMB_REG_TBL_DATA0[AMB_TBL_REG_AW-1:STAGE_BLOCK_AW]);
+  wire [STAGE_WORD_AW-1:0] ta_stage_word = rg_tbl_addr[STAGE_BLOCK_AW-1:WORD_AW];
 
   wire ta_wr = rg_tbl_sel & rg_tbl_write;
   wire ta_wr_ok = ta_wr & ~ta_busy;
@@ -159,7 +164,7 @@ module amb_table_access #(
   assign ta_tbl_err = ta_wr & (ta_sel_status | ta_busy);
 
   always @(*) begin
-    ta_tbl_rdata = 32'd0;
+    ta_tbl_rdata = {AMB_APB_DW{1'b0}};
     if (ta_sel_cmd) begin
       ta_tbl_rdata[AMB_TBL_CMD_TABLE_LSB+:AMB_TBL_ID_W] = ta_cmd_table;
       ta_tbl_rdata[AMB_TBL_CMD_WRITE] = ta_cmd_write;
@@ -168,9 +173,9 @@ module amb_table_access #(
       ta_tbl_rdata[AMB_TBL_IDX_W-1:0] = ta_cmd_index;
     end else if (ta_sel_status) begin
       ta_tbl_rdata[AMB_TBL_STATUS_BUSY] = ta_busy;
-      ta_tbl_rdata[AMB_TBL_STATUS_ERR_LSB+:2] = ta_err_q;
+      ta_tbl_rdata[AMB_TBL_STATUS_ERR_LSB+:ERR_W] = ta_err_q;
     end else if (ta_sel_stage) begin
-      ta_tbl_rdata = ta_stage[ta_stage_word*32+:32];
+      ta_tbl_rdata = ta_stage[ta_stage_word*AMB_APB_DW+:AMB_APB_DW];
     end
   end
 
@@ -250,7 +255,7 @@ module amb_table_access #(
       (ta_cmd_table == AMB_TBL_SEQ) |
       ((ta_cmd_table == AMB_TBL_HOST_TX) & tx_htx_busy));
 
-  reg [1:0] ta_check_err;
+  reg [ERR_W-1:0] ta_check_err;
 
   always @(*) begin
     if (ta_bad_table) begin
@@ -307,7 +312,7 @@ module amb_table_access #(
     if (!rst_n) begin
       ta_stage <= {AMB_TBL_DATA_W{1'b0}};
     end else if (ta_wr_ok & ta_sel_stage) begin
-      ta_stage[ta_stage_word*32+:32] <= rg_tbl_wdata;
+      ta_stage[ta_stage_word*AMB_APB_DW+:AMB_APB_DW] <= rg_tbl_wdata;
     end else if (ta_done & ~ta_cmd_write) begin
       ta_stage <= ta_rdata_sel & ta_entry_mask;
     end
