@@ -52,10 +52,10 @@ module amb_fx_frame #(
   input wire hp_eop;
   input wire hp_match;
   input wire [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
-  input wire [2:0] hp_ctx_len_off;
+  input wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_len_off;
   input wire hp_ctx_len_w2;
   input wire hp_ctx_len_le;
-  input wire [2:0] hp_ctx_type_off;
+  input wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_type_off;
   input wire hp_ctx_type_w2;
   input wire hp_ctx_type_le;
   input wire [AMB_LEN_ADJ_W-1:0] hp_ctx_len_adj;
@@ -83,8 +83,9 @@ module amb_fx_frame #(
   localparam signed [POS_W-1:0] POS_STEP = 4;
   // The last delivered position stops here in idle time, far below any position still in use
   localparam signed [POS_W-1:0] POS_FLOOR = -1024;
-  localparam [17:0] SIZE_MIN = 18'd8;
-  localparam [17:0] SIZE_MAX = 18'd512;
+  localparam integer SIZE_W = AMB_TYPE_W + 2;
+  localparam [SIZE_W-1:0] SIZE_MIN = AMB_MSG_MIN[SIZE_W-1:0];
+  localparam [SIZE_W-1:0] SIZE_MAX = AMB_MSG_MAX[SIZE_W-1:0];
   localparam [AMB_FOFF_W-1:0] REM_MIN = 8;
 
   // Framing state
@@ -164,17 +165,18 @@ module amb_fx_frame #(
       hp_ctx_type_le ? {type_byte1, type_byte0} : {type_byte0, type_byte1};
 
   // Size checks
-  wire [17:0] size_s0 = {2'b00, len_value_s0} + {{8{hp_ctx_len_adj[9]}}, hp_ctx_len_adj};
-  wire size_neg_s0 = size_s0[17];
+  wire [SIZE_W-1:0] size_s0 = {2'b00, len_value_s0} +
+      {{(SIZE_W - AMB_LEN_ADJ_W) {hp_ctx_len_adj[AMB_LEN_ADJ_W-1]}}, hp_ctx_len_adj};
+  wire size_neg_s0 = size_s0[SIZE_W-1];
   wire size_bad_s0 = size_neg_s0 || (size_s0 < SIZE_MIN) || (size_s0 > SIZE_MAX) ||
-      (size_s0 > {4'd0, fx_fr_rem});
+      (size_s0 > {{(SIZE_W - AMB_FOFF_W) {1'b0}}, fx_fr_rem});
   wire [AMB_FOFF_W-1:0] rem_after_s0 = fx_fr_rem - size_s0[AMB_FOFF_W-1:0];
   wire packet_done_s0 = rem_after_s0 == {AMB_FOFF_W{1'b0}};
   wire trailing_s0 = !packet_done_s0 && (rem_after_s0 < REM_MIN);
   wire good_s0 = msg_s0 && !size_bad_s0;
   wire part_good_s0 = fx_fr_len_seen ? fx_fr_len_good : !size_bad_s0;
   wire signed [POS_W-1:0] next_pos_s0 = fx_fr_pos + $signed(
-      {{(POS_W - 10) {1'b0}}, size_s0[9:0]}
+      {{(POS_W - AMB_MSIZE_W) {1'b0}}, size_s0[AMB_MSIZE_W-1:0]}
   ) - POS_STEP;
 
   // Type match, lowest valid code wins
@@ -201,7 +203,7 @@ module amb_fx_frame #(
 
   assign fx_hd_go_s0 = good_s0 && any_hit_s0;
   assign fx_hd_pos_s0 = fx_fr_pos;
-  assign fx_hd_size_s0 = size_s0[9:0];
+  assign fx_hd_size_s0 = size_s0[AMB_MSIZE_W-1:0];
   assign fx_hd_msg_s0 = good_s0 || (part_s0 && part_good_s0);
   assign fx_hd_unknown_s0 = good_s0 && !any_hit_s0;
   assign fx_hd_malformed_s0 = fx_fr_hdr_bad || trail_s0 || (msg_s0 && size_bad_s0) ||
