@@ -110,10 +110,10 @@ module amb_field_extract #(
   input wire [AMB_MULT_W-1:0] hp_ctx_mult;
   input wire [AMB_KEYSPACE_W-1:0] hp_ctx_keyspace;
   input wire [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
-  input wire [2:0] hp_ctx_len_off;
+  input wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_len_off;
   input wire hp_ctx_len_w2;
   input wire hp_ctx_len_le;
-  input wire [2:0] hp_ctx_type_off;
+  input wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_type_off;
   input wire hp_ctx_type_w2;
   input wire hp_ctx_type_le;
   input wire [AMB_LEN_ADJ_W-1:0] hp_ctx_len_adj;
@@ -131,7 +131,7 @@ module amb_field_extract #(
 
   output wire fx_rec_valid;
   output wire [AMB_MSGNUM_W-1:0] fx_rec_msg;
-  output wire [1:0] fx_rec_kind;
+  output wire [AMB_REC_KIND_W-1:0] fx_rec_kind;
   output wire fx_rec_eval;
   output wire [AMB_PRES_W-1:0] fx_rec_present;
   output wire [AMB_PX_W-1:0] fx_rec_bid_px;

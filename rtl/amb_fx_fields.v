@@ -80,7 +80,7 @@ module amb_fx_fields #(
 
   output reg fx_rec_valid;
   output reg [AMB_MSGNUM_W-1:0] fx_rec_msg;
-  output reg [1:0] fx_rec_kind;
+  output reg [AMB_REC_KIND_W-1:0] fx_rec_kind;
   output reg fx_rec_eval;
   output reg [AMB_PRES_W-1:0] fx_rec_present;
   output reg [AMB_PX_W-1:0] fx_rec_bid_px;

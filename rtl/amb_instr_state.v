@@ -88,7 +88,7 @@ module amb_instr_state #(
 
   input wire ps_rec_valid;
   input wire [AMB_MSGNUM_W-1:0] ps_rec_msg;
-  input wire [1:0] ps_rec_kind;
+  input wire [AMB_REC_KIND_W-1:0] ps_rec_kind;
   input wire ps_rec_eval;
   input wire [AMB_PRES_W-1:0] ps_rec_present;
   input wire [AMB_PX_W-1:0] ps_rec_bid_px;

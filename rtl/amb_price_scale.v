@@ -60,7 +60,7 @@ module amb_price_scale #(
 
   input wire fx_rec_valid;
   input wire [AMB_MSGNUM_W-1:0] fx_rec_msg;
-  input wire [1:0] fx_rec_kind;
+  input wire [AMB_REC_KIND_W-1:0] fx_rec_kind;
   input wire fx_rec_eval;
   input wire [AMB_PRES_W-1:0] fx_rec_present;
   input wire [AMB_PX_W-1:0] fx_rec_bid_px;
@@ -80,7 +80,7 @@ module amb_price_scale #(
 
   output reg ps_rec_valid;
   output reg [AMB_MSGNUM_W-1:0] ps_rec_msg;
-  output reg [1:0] ps_rec_kind;
+  output reg [AMB_REC_KIND_W-1:0] ps_rec_kind;
   output reg ps_rec_eval;
   output reg [AMB_PRES_W-1:0] ps_rec_present;
   output wire [AMB_PX_W-1:0] ps_rec_bid_px;
