@@ -7,28 +7,44 @@ module amb_t2t #(
     parameter integer INSTR_AW = 12,
     parameter integer TMPL_AW  = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire [31:0] xgmii_rxd,
-    input  wire [ 3:0] xgmii_rxc,
-    output wire [31:0] xgmii_txd,
-    output wire [ 3:0] xgmii_txc,
-
-    input wire psel,
-    input wire penable,
-    input wire pwrite,
-    input wire [15:0] paddr,
-    input wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire pready,
-    output wire pslverr,
-
-    input wire kill
+    clk,
+    rst_n,
+    xgmii_rxd,
+    xgmii_rxc,
+    xgmii_txd,
+    xgmii_txc,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    kill
 );
 
   `include "amb_defs.vh"
   `include "amb_regmap.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [AMB_DATA_W-1:0] xgmii_rxd;
+  input wire [AMB_BE_W-1:0] xgmii_rxc;
+  output wire [AMB_DATA_W-1:0] xgmii_txd;
+  output wire [AMB_BE_W-1:0] xgmii_txc;
+
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [AMB_APB_AW-1:0] paddr;
+  input wire [AMB_APB_DW-1:0] pwdata;
+  output wire [AMB_APB_DW-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  input wire kill;
 
   // Reset and kill synchronizers
   wire rst_n_sync;
@@ -68,10 +84,10 @@ module amb_t2t #(
   // Registers to table access
   wire rg_tbl_sel;
   wire rg_tbl_write;
-  wire [7:0] rg_tbl_addr;
-  wire [31:0] rg_tbl_wdata;
+  wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
+  wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   wire rg_swap_pending;
-  wire [31:0] ta_tbl_rdata;
+  wire [AMB_APB_DW-1:0] ta_tbl_rdata;
   wire ta_tbl_err;
   wire ta_busy;
 
@@ -140,10 +156,10 @@ module amb_t2t #(
   wire [AMB_MULT_W-1:0] hp_ctx_mult;
   wire [AMB_KEYSPACE_W-1:0] hp_ctx_keyspace;
   wire [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
-  wire [2:0] hp_ctx_len_off;
+  wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_len_off;
   wire hp_ctx_len_w2;
   wire hp_ctx_len_le;
-  wire [2:0] hp_ctx_type_off;
+  wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_type_off;
   wire hp_ctx_type_w2;
   wire hp_ctx_type_le;
   wire [AMB_LEN_ADJ_W-1:0] hp_ctx_len_adj;
@@ -169,7 +185,7 @@ module amb_t2t #(
   wire fx_key_bank;
   wire fx_rec_valid;
   wire [AMB_MSGNUM_W-1:0] fx_rec_msg;
-  wire [1:0] fx_rec_kind;
+  wire [AMB_REC_KIND_W-1:0] fx_rec_kind;
   wire fx_rec_eval;
   wire [AMB_PRES_W-1:0] fx_rec_present;
   wire [AMB_PX_W-1:0] fx_rec_bid_px;
@@ -193,7 +209,7 @@ module amb_t2t #(
   // Price scaler to instrument state
   wire ps_rec_valid;
   wire [AMB_MSGNUM_W-1:0] ps_rec_msg;
-  wire [1:0] ps_rec_kind;
+  wire [AMB_REC_KIND_W-1:0] ps_rec_kind;
   wire ps_rec_eval;
   wire [AMB_PRES_W-1:0] ps_rec_present;
   wire [AMB_PX_W-1:0] ps_rec_bid_px;
@@ -267,11 +283,11 @@ module amb_t2t #(
   wire cc_inflight_pass;
   wire cc_frame_retire;
   wire cc_frame_retire_bank;
-  wire [1:0] cc_bank_busy;
+  wire [AMB_BANKS-1:0] cc_bank_busy;
   wire [AMB_OID_W-1:0] cc_next_oid;
   wire cc_ev_fire;
   wire cc_ev_queued;
-  wire [1:0] cc_ev_killed;
+  wire [AMB_CNT_INC_W-1:0] cc_ev_killed;
   wire cc_ev_rate_limited;
   wire cc_ev_queue_full;
   wire cc_ev_check_failed;
@@ -298,37 +314,39 @@ module amb_t2t #(
   assign init_done = lk_init_done & st_init_done & re_init_done;
 
   // Counter increments
-  wire [AMB_CNT_N*AMB_CNT_INC_W-1:0] cnt_inc;
+  localparam integer INC_W = AMB_CNT_INC_W;
 
-  assign cnt_inc[AMB_CNT_RX_FRAMES*2+:2] = {1'b0, rxm_ev_frame};
-  assign cnt_inc[AMB_CNT_RX_OK*2+:2] = {1'b0, rxm_ev_ok};
-  assign cnt_inc[AMB_CNT_RX_PREAMBLE_ERR*2+:2] = {1'b0, rxm_ev_preamble_err};
-  assign cnt_inc[AMB_CNT_RX_ABORT*2+:2] = {1'b0, rxm_ev_abort};
-  assign cnt_inc[AMB_CNT_RX_RUNT*2+:2] = {1'b0, rxm_ev_runt};
-  assign cnt_inc[AMB_CNT_RX_OVERSIZE*2+:2] = {1'b0, rxm_ev_oversize};
-  assign cnt_inc[AMB_CNT_RX_FCS_ERR*2+:2] = {1'b0, rxm_ev_fcs_err};
-  assign cnt_inc[AMB_CNT_RX_INIT_DROP*2+:2] = {1'b0, rxm_ev_init_drop};
-  assign cnt_inc[AMB_CNT_RX_NOT_UDP*2+:2] = {1'b0, hp_ev_not_udp};
-  assign cnt_inc[AMB_CNT_RX_IP_ERR*2+:2] = {1'b0, hp_ev_ip_err};
-  assign cnt_inc[AMB_CNT_RX_IP_CSUM_ERR*2+:2] = {1'b0, hp_ev_ip_csum_err};
-  assign cnt_inc[AMB_CNT_RX_NO_FEED*2+:2] = {1'b0, hp_ev_no_feed};
-  assign cnt_inc[AMB_CNT_RX_TRUNCATED*2+:2] = {1'b0, hp_ev_truncated};
-  assign cnt_inc[AMB_CNT_RX_PACKETS*2+:2] = {1'b0, hp_ev_packet};
-  assign cnt_inc[AMB_CNT_SEQ_GAP*2+:2] = {1'b0, hp_ev_seq_gap};
-  assign cnt_inc[AMB_CNT_SEQ_REPEAT*2+:2] = {1'b0, hp_ev_seq_repeat};
-  assign cnt_inc[AMB_CNT_MSG_COUNT*2+:2] = {1'b0, fx_ev_msg};
-  assign cnt_inc[AMB_CNT_MSG_MALFORMED*2+:2] = {1'b0, fx_ev_malformed};
-  assign cnt_inc[AMB_CNT_MSG_UNKNOWN_TYPE*2+:2] = {1'b0, fx_ev_unknown_type};
-  assign cnt_inc[AMB_CNT_MSG_NO_INSTR*2+:2] = {1'b0, lk_ev_no_instr};
-  assign cnt_inc[AMB_CNT_FIRES*2+:2] = {1'b0, cc_ev_fire};
-  assign cnt_inc[AMB_CNT_ORD_QUEUED*2+:2] = {1'b0, cc_ev_queued};
-  assign cnt_inc[AMB_CNT_ORD_SENT*2+:2] = {1'b0, tx_ev_sent};
-  assign cnt_inc[AMB_CNT_ORD_POISONED*2+:2] = {1'b0, cc_ev_poisoned} + {1'b0, tx_ev_poisoned};
-  assign cnt_inc[AMB_CNT_ORD_KILLED*2+:2] = cc_ev_killed;
-  assign cnt_inc[AMB_CNT_ORD_RATE_LIMITED*2+:2] = {1'b0, cc_ev_rate_limited};
-  assign cnt_inc[AMB_CNT_ORD_QUEUE_FULL*2+:2] = {1'b0, cc_ev_queue_full};
-  assign cnt_inc[AMB_CNT_ORD_CHECK_FAILED*2+:2] = {1'b0, cc_ev_check_failed};
-  assign cnt_inc[AMB_CNT_TX_HOST_FRAMES*2+:2] = {1'b0, tx_ev_host};
+  wire [AMB_CNT_N*INC_W-1:0] cnt_inc;
+
+  assign cnt_inc[AMB_CNT_RX_FRAMES*INC_W+:INC_W] = {1'b0, rxm_ev_frame};
+  assign cnt_inc[AMB_CNT_RX_OK*INC_W+:INC_W] = {1'b0, rxm_ev_ok};
+  assign cnt_inc[AMB_CNT_RX_PREAMBLE_ERR*INC_W+:INC_W] = {1'b0, rxm_ev_preamble_err};
+  assign cnt_inc[AMB_CNT_RX_ABORT*INC_W+:INC_W] = {1'b0, rxm_ev_abort};
+  assign cnt_inc[AMB_CNT_RX_RUNT*INC_W+:INC_W] = {1'b0, rxm_ev_runt};
+  assign cnt_inc[AMB_CNT_RX_OVERSIZE*INC_W+:INC_W] = {1'b0, rxm_ev_oversize};
+  assign cnt_inc[AMB_CNT_RX_FCS_ERR*INC_W+:INC_W] = {1'b0, rxm_ev_fcs_err};
+  assign cnt_inc[AMB_CNT_RX_INIT_DROP*INC_W+:INC_W] = {1'b0, rxm_ev_init_drop};
+  assign cnt_inc[AMB_CNT_RX_NOT_UDP*INC_W+:INC_W] = {1'b0, hp_ev_not_udp};
+  assign cnt_inc[AMB_CNT_RX_IP_ERR*INC_W+:INC_W] = {1'b0, hp_ev_ip_err};
+  assign cnt_inc[AMB_CNT_RX_IP_CSUM_ERR*INC_W+:INC_W] = {1'b0, hp_ev_ip_csum_err};
+  assign cnt_inc[AMB_CNT_RX_NO_FEED*INC_W+:INC_W] = {1'b0, hp_ev_no_feed};
+  assign cnt_inc[AMB_CNT_RX_TRUNCATED*INC_W+:INC_W] = {1'b0, hp_ev_truncated};
+  assign cnt_inc[AMB_CNT_RX_PACKETS*INC_W+:INC_W] = {1'b0, hp_ev_packet};
+  assign cnt_inc[AMB_CNT_SEQ_GAP*INC_W+:INC_W] = {1'b0, hp_ev_seq_gap};
+  assign cnt_inc[AMB_CNT_SEQ_REPEAT*INC_W+:INC_W] = {1'b0, hp_ev_seq_repeat};
+  assign cnt_inc[AMB_CNT_MSG_COUNT*INC_W+:INC_W] = {1'b0, fx_ev_msg};
+  assign cnt_inc[AMB_CNT_MSG_MALFORMED*INC_W+:INC_W] = {1'b0, fx_ev_malformed};
+  assign cnt_inc[AMB_CNT_MSG_UNKNOWN_TYPE*INC_W+:INC_W] = {1'b0, fx_ev_unknown_type};
+  assign cnt_inc[AMB_CNT_MSG_NO_INSTR*INC_W+:INC_W] = {1'b0, lk_ev_no_instr};
+  assign cnt_inc[AMB_CNT_FIRES*INC_W+:INC_W] = {1'b0, cc_ev_fire};
+  assign cnt_inc[AMB_CNT_ORD_QUEUED*INC_W+:INC_W] = {1'b0, cc_ev_queued};
+  assign cnt_inc[AMB_CNT_ORD_SENT*INC_W+:INC_W] = {1'b0, tx_ev_sent};
+  assign cnt_inc[AMB_CNT_ORD_POISONED*INC_W+:INC_W] = {1'b0, cc_ev_poisoned} + {1'b0, tx_ev_poisoned};
+  assign cnt_inc[AMB_CNT_ORD_KILLED*INC_W+:INC_W] = cc_ev_killed;
+  assign cnt_inc[AMB_CNT_ORD_RATE_LIMITED*INC_W+:INC_W] = {1'b0, cc_ev_rate_limited};
+  assign cnt_inc[AMB_CNT_ORD_QUEUE_FULL*INC_W+:INC_W] = {1'b0, cc_ev_queue_full};
+  assign cnt_inc[AMB_CNT_ORD_CHECK_FAILED*INC_W+:INC_W] = {1'b0, cc_ev_check_failed};
+  assign cnt_inc[AMB_CNT_TX_HOST_FRAMES*INC_W+:INC_W] = {1'b0, tx_ev_host};
 
   // Registers, counters and timestamps
   amb_regs u_regs (
