@@ -8,12 +8,21 @@ ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk
 # Reduced sizes for place and route
 PNR_PARAMS = FEED_AW 3 INSTR_AW 8 TMPL_AW 4
 
-.PHONY: synth pnr clean
+.PHONY: synth sta pnr clean
 
 synth:
 	$(ORFS) WORK_HOME=$(ROOT)/build/syn/full synth synth-report
-	@grep -E "tns|wns|worst slack" \
-	  $(ROOT)/build/syn/full/logs/asap7/amb_t2t/base/1_2_yosys_metrics.log || true
+	$(MAKE) sta
+
+# Data-path timing of the synthesized netlist, see sta_synth.tcl
+SYNTH_RESULT = $(ROOT)/build/syn/full/results/asap7/amb_t2t/base
+
+sta:
+	mkdir -p $(ROOT)/build/sta
+	LIB_FILES="$$($(ORFS) WORK_HOME=$(ROOT)/build/syn/full print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(SYNTH_RESULT) \
+	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth.log
+	grep -q "^worst slack max" $(ROOT)/build/sta/synth.log
 
 pnr:
 	$(ORFS) WORK_HOME=$(ROOT)/build/syn/pnr DESIGN_NICKNAME=amb_t2t_reduced \

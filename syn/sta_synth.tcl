@@ -1,0 +1,16 @@
+# Timing of the synthesized netlist before placement, with no wire load. Only data paths
+# are timed: the synchronized reset (which also drives pready) reaches every flop through
+# one unbuffered net until placement, so paths from it are left to make pnr.
+set result $::env(SYNTH_RESULT)
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_db $result/1_synth.odb
+read_sdc $result/1_synth.sdc
+source $::env(PLATFORM_DIR)/setRC.tcl
+
+set_false_path -from [get_cells {u_reset_sync.rst_n_sync*}]
+repair_design
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_checks -path_delay max -group_path_count 3 -digits 1
