@@ -44,7 +44,7 @@ formal: setup
 
 coverage: setup
 	rm -rf build/coverage
-	AMB_COVERAGE=1 $(PY) -m pytest -q dv/tests
+	AMB_COVERAGE=1 $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests
 	$(PY) scripts/coverage.py
 
 clean:
