@@ -210,8 +210,8 @@ by name over every run.
 Results
 -------
 
-The last full coverage run took every test under ``dv/tests`` with ``AMB_COVERAGE=1``,
-then the two cases of ``test_top_cover.py``, 109 runs merged in all. It reached 97.7% of
-the lines (2,142 of 2,193) and 97.1% of the branches (2,597 of 2,674) of ``rtl/``, and hit
+The last ``make coverage`` run took every test under ``dv/tests``, 109 runs merged in
+all. It reached 98.2% of the lines (1,836 of 1,870) and 98.2% of the branches (2,160 of
+2,199) of ``rtl/``, and hit
 all 37 cover points, so none is waived or removed. The rarest are
 ``c_tx_host_after_order`` (2 hits), ``c_tx_cap_1518`` (5) and ``c_lk_both_tables`` (8).
