@@ -75,7 +75,8 @@ make lint elab test
 | `make mutants` | runs the mutant table against the tests named in it |
 | `make formal` | SymbiYosys proofs |
 | `make coverage` | line and branch coverage of the RTL |
-| `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow |
+| `make synth` | ASAP7 synthesis of the full-size design through the OpenROAD flow, then data-path timing of the netlist |
+| `make pnr` | layout of the whole block at reduced sizes (`FEED_AW` 3, `INSTR_AW` 8, `TMPL_AW` 4) from the same configuration and SDC |
 
 ## Measured results
 
