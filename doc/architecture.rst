@@ -355,8 +355,10 @@ Feed entries and sequence state are flops in the parser.
 Type matching
 -------------
 
-The plan's 8-bit type map could not tell apart some sets of two-byte type codes (for
-example 0x0000 and the sixteen codes with a single bit set), so it was replaced. The
+The agreed architecture (Amber-T2T architecture, "Messages and fields") mapped 8 bits of
+the type field through a per-feed type map. That map could not tell apart some sets of
+two-byte type codes (for example 0x0000 and the sixteen codes with a single bit set),
+so the design replaces it. The
 extractor reads the feed's row of 32 type codes when the feed matches and holds it for the
 frame. The message's type value is compared with all 32 codes in parallel in the cycle
 that the type map read would have taken, and the lowest valid match is the descriptor
