@@ -433,3 +433,31 @@ one is wrong. Otherwise it raises the owning unit's request and waits for its ac
 ``BUSY`` is set, APB writes to the staging words, index and command are refused, so a
 command that waits for a RAM port always writes the entry that was staged when it was
 issued.
+
+Changes from the agreed architecture
+------------------------------------
+
+The design follows the agreed architecture (Amber-T2T architecture) except where a second
+review of it found a fault. Each change is described in its section above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Why
+   * - The per-feed type map is replaced by a compare with the feed's 32 full type codes
+       (Type matching)
+     - some sets of two-byte codes shared a map entry, so their messages were lost
+   * - Every row that waits for its record takes every later merge write and host write
+       of its instrument (Instrument state)
+     - a row read long before its merge missed an update that had already left the
+       forwarding sources
+   * - The copy is selected at the merge with the current ``committed`` and ``dirty`` bits
+       (Instrument state)
+     - a forwarded row's own copy selector returned a failed frame's update to a host read
+   * - The sequence state is updated only by a passing frame (Sequence state)
+     - a packet lost to a bad FCS was otherwise never reported as a gap
+   * - Staging, index and command writes are refused while a table command is busy, and so
+       is a host frame ``SEND`` (Table commands)
+     - a command waiting for its RAM port wrote a mix of two entries, or a ``HOST_TX`` write
+       landed under the frame being sent
