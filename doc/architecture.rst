@@ -432,7 +432,8 @@ command checks the table, index and bank at once and ends with an error in two c
 one is wrong. Otherwise it raises the owning unit's request and waits for its ack. While
 ``BUSY`` is set, APB writes to the staging words, index and command are refused, so a
 command that waits for a RAM port always writes the entry that was staged when it was
-issued.
+issued. A host frame ``SEND`` is refused too while ``BUSY`` is set, because a ``HOST_TX``
+write that still waits for the buffer's port would otherwise land in the frame being sent.
 
 Changes from the agreed architecture
 ------------------------------------
