@@ -34,6 +34,7 @@ localparam integer AMB_DESC_PER_FEED = 32;
 localparam integer AMB_DESC_AW = 5;
 localparam integer AMB_FIELDS = 8;
 localparam integer AMB_FIELD_AW = 3;
+localparam integer AMB_FIELD_WM1_W = 3;
 localparam integer AMB_MSG_MIN = 8;
 localparam integer AMB_MSG_MAX = 512;
 localparam integer AMB_MOFF_W = 9;
@@ -46,6 +47,7 @@ localparam integer AMB_MSGNUM_W = 4;
 localparam integer AMB_MSG_FIELD_OFF_W = 3;
 
 // Field roles
+localparam integer AMB_ROLE_W = 4;
 localparam [3:0] AMB_ROLE_NONE = 4'd0;
 localparam [3:0] AMB_ROLE_INSTR = 4'd1;
 localparam [3:0] AMB_ROLE_BID_PX = 4'd2;
