@@ -41,13 +41,19 @@ module amb_rx_mac (
   localparam [1:0] ST_PRE = 2'd1;
   localparam [1:0] ST_DATA = 2'd2;
 
-  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
-  localparam [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam integer CRC_W = 32;
+  localparam [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [CRC_W-1:0] CRC_POLY = 32'hEDB8_8320;
   // Register value after the FCS bytes of a good frame have been shifted in
-  localparam [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
-  localparam [31:0] PREAMBLE_WORD = {AMB_XGMII_SFD, {3{AMB_XGMII_PREAMBLE}}};
+  localparam [CRC_W-1:0] CRC_RESIDUE = 32'hDEBB_20E3;
+  localparam [AMB_DATA_W-1:0] PREAMBLE_WORD = {AMB_XGMII_SFD, {3{AMB_XGMII_PREAMBLE}}};
 
+  localparam integer BYTE_W = 8;
   localparam integer CNT_W = AMB_FOFF_W + 1;
+
+  // Lane of the first control character, AMB_BE_W when there is none
+  localparam integer LANE_W = 3;
+  localparam [LANE_W-1:0] LANE_NONE = AMB_BE_W[LANE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -78,14 +84,14 @@ module amb_rx_mac (
   output reg rxm_ev_fcs_err;
   output reg rxm_ev_init_drop;
 
-  function [31:0] crc_byte;
-    input [31:0] crc;
-    input [7:0] data;
+  function [CRC_W-1:0] crc_byte;
+    input [CRC_W-1:0] crc;
+    input [BYTE_W-1:0] data;
     integer bit_index;
-    reg [31:0] value;
+    reg [CRC_W-1:0] value;
     begin
       value = crc;
-      for (bit_index = 0; bit_index < 8; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < BYTE_W; bit_index = bit_index + 1) begin
         value = (value >> 1) ^ ((value[0] ^ data[bit_index]) ? CRC_POLY : 32'd0);
       end
       crc_byte = value;
@@ -108,7 +114,7 @@ module amb_rx_mac (
       rxm_init_s1  <= 1'b0;
     end else begin
       rxm_rxc_s1   <= xgmii_rxc;
-      rxm_start_s1 <= xgmii_rxc[0] && (xgmii_rxd[7:0] == AMB_XGMII_START);
+      rxm_start_s1 <= xgmii_rxc[0] && (xgmii_rxd[BYTE_W-1:0] == AMB_XGMII_START);
       rxm_bank_s1  <= rg_active_bank;
       rxm_init_s1  <= init_done;
     end
@@ -129,7 +135,7 @@ module amb_rx_mac (
   reg rxm_fr_bank;
   reg [AMB_TS_W-1:0] rxm_fr_ts;
   reg [AMB_FOFF_W-1:0] rxm_count;
-  reg [31:0] rxm_crc;
+  reg [CRC_W-1:0] rxm_crc;
 
   // End of frame, one cycle before its verdict
   reg rxm_end_s2;
@@ -137,18 +143,18 @@ module amb_rx_mac (
   reg rxm_end_bank_s2;
 
   // Word decode
-  reg [2:0] term_lane;
+  reg [LANE_W-1:0] term_lane;
   reg word_ctl;
   reg word_term;
   reg [AMB_BE_W-1:0] term_be;
-  wire [3:0] pre_lane_bad;
+  wire [AMB_BE_W-1:0] pre_lane_bad;
 
   integer lane;
   always @* begin
-    term_lane = 3'd4;
+    term_lane = LANE_NONE;
     for (lane = AMB_BE_W - 1; lane >= 0; lane = lane - 1) begin
       if (rxm_rxc_s1[lane]) begin
-        term_lane = lane[2:0];
+        term_lane = lane[LANE_W-1:0];
       end
     end
     word_ctl  = |rxm_rxc_s1;
@@ -176,19 +182,19 @@ module amb_rx_mac (
     1'b0
   };
 
-  wire pre_word_ok = (rxm_rxc_s1 == 4'b0000) && (rxm_rxd_s1 == PREAMBLE_WORD);
+  wire pre_word_ok = (rxm_rxc_s1 == {AMB_BE_W{1'b0}}) && (rxm_rxd_s1 == PREAMBLE_WORD);
 
   // Byte count and CRC of this word
-  wire [CNT_W-1:0] count_full = {1'b0, rxm_count} + 4;
-  wire [CNT_W-1:0] count_term = {1'b0, rxm_count} + {{(CNT_W - 3) {1'b0}}, term_lane};
+  wire [CNT_W-1:0] count_full = {1'b0, rxm_count} + AMB_BE_W[CNT_W-1:0];
+  wire [CNT_W-1:0] count_term = {1'b0, rxm_count} + {{(CNT_W - LANE_W) {1'b0}}, term_lane};
   wire [CNT_W-1:0] count_next = word_ctl ? count_term : count_full;
   wire over_length = count_next > {1'b0, rg_max_frame};
 
-  wire [31:0] crc_1 = crc_byte(rxm_crc, rxm_rxd_s1[7:0]);
-  wire [31:0] crc_2 = crc_byte(crc_1, rxm_rxd_s1[15:8]);
-  wire [31:0] crc_3 = crc_byte(crc_2, rxm_rxd_s1[23:16]);
-  wire [31:0] crc_4 = crc_byte(crc_3, rxm_rxd_s1[31:24]);
-  reg [31:0] crc_next;
+  wire [CRC_W-1:0] crc_1 = crc_byte(rxm_crc, rxm_rxd_s1[0*BYTE_W+:BYTE_W]);
+  wire [CRC_W-1:0] crc_2 = crc_byte(crc_1, rxm_rxd_s1[1*BYTE_W+:BYTE_W]);
+  wire [CRC_W-1:0] crc_3 = crc_byte(crc_2, rxm_rxd_s1[2*BYTE_W+:BYTE_W]);
+  wire [CRC_W-1:0] crc_4 = crc_byte(crc_3, rxm_rxd_s1[3*BYTE_W+:BYTE_W]);
+  reg [CRC_W-1:0] crc_next;
 
   always @* begin
     case (term_lane)
@@ -204,7 +210,7 @@ module amb_rx_mac (
   wire in_data = (rxm_state == ST_DATA) && !rxm_start_s1;
   wire data_abort = in_data && word_ctl && !word_term;
   wire data_over = in_data && !data_abort && over_length;
-  wire data_word = in_data && !data_abort && !data_over && (term_lane != 3'd0);
+  wire data_word = in_data && !data_abort && !data_over && (term_lane != {LANE_W{1'b0}});
   wire data_end = in_data && !data_abort && !data_over && word_term;
   wire start_abort = rxm_start_s1 && (rxm_state == ST_DATA);
   wire pre_check = rxm_state == ST_PRE;
