@@ -59,6 +59,7 @@ localparam [3:0] AMB_ROLE_TRADE_QTY = 4'd7;
 localparam [3:0] AMB_ROLE_SIDE_PX = 4'd8;
 localparam [3:0] AMB_ROLE_SIDE_QTY = 4'd9;
 localparam [3:0] AMB_ROLE_SIDE = 4'd10;
+localparam integer AMB_ROLES = 11;
 
 // Message record kinds and presence bits
 localparam integer AMB_REC_KIND_W = 2;
