@@ -1,4 +1,4 @@
-// Field capture multiplexer: one field of 1 to 8 bytes out of a 16-byte window, extended to 64 bits
+// Field capture multiplexer, one field of 1 to 8 bytes from a 16-byte window, extended to 64 bits
 module amb_fx_capture #(
     parameter integer WINDOW_BYTES = 16,
     parameter integer VALUE_BYTES  = 8
@@ -11,30 +11,32 @@ module amb_fx_capture #(
     output reg [8*VALUE_BYTES-1:0] cap_value
 );
 
-  wire [7:0] win_byte[0:WINDOW_BYTES-1];
+  localparam integer BYTE_W = 8;
+
+  wire [BYTE_W-1:0] win_byte[0:WINDOW_BYTES-1];
 
   genvar gb;
   generate
     for (gb = 0; gb < WINDOW_BYTES; gb = gb + 1) begin : g_byte
-      assign win_byte[gb] = cap_window[gb*8+:8];
+      assign win_byte[gb] = cap_window[gb*BYTE_W+:BYTE_W];
     end
   endgenerate
 
   // The field's first byte in the window and its most significant byte
   wire [3:0] first_pos = cap_end - {1'b0, cap_wm1};
   wire [3:0] msb_pos = cap_le ? cap_end : first_pos;
-  wire fill = cap_signed && cap_window[{msb_pos, 3'd7}];
+  wire fill = cap_signed && win_byte[msb_pos][BYTE_W-1];
 
   integer k;
   reg [3:0] pos;
   always @* begin
-    cap_value = {8 * VALUE_BYTES{1'b0}};
+    cap_value = {BYTE_W * VALUE_BYTES{1'b0}};
     for (k = 0; k < VALUE_BYTES; k = k + 1) begin
       pos = cap_le ? first_pos + k[3:0] : cap_end - k[3:0];
       if (k[2:0] <= cap_wm1) begin
-        cap_value[k*8+:8] = win_byte[pos];
+        cap_value[k*BYTE_W+:BYTE_W] = win_byte[pos];
       end else begin
-        cap_value[k*8+:8] = {8{fill}};
+        cap_value[k*BYTE_W+:BYTE_W] = {BYTE_W{fill}};
       end
     end
   end
