@@ -52,6 +52,8 @@ module amb_fx_fields #(
   `include "amb_defs.vh"
   `include "amb_regmap.vh"
 
+  localparam integer WINDOW_WORDS = 4;
+
   input wire clk;
   input wire rst_n;
 
@@ -61,7 +63,7 @@ module amb_fx_fields #(
   input wire [AMB_DESC_ENTRY_W-1:0] fx_desc_s1;
   input wire fx_fr_ended;
   input wire [POS_W-1:0] fx_fr_last;
-  input wire [4*AMB_DATA_W-1:0] fx_cap_window;
+  input wire [WINDOW_WORDS*AMB_DATA_W-1:0] fx_cap_window;
 
   input wire [FEED_AW-1:0] hp_ctx_feed;
   input wire hp_ctx_bank;
@@ -100,8 +102,11 @@ module amb_fx_fields #(
   output wire fx_cx_end_s2;
 
   localparam integer NF = AMB_FIELDS;
-  localparam integer NR = 11;
-  localparam signed [POS_W-1:0] POS_STEP = 4;
+  localparam integer NR = AMB_ROLES;
+  localparam signed [POS_W-1:0] POS_STEP = AMB_BE_W[POS_W-1:0];
+
+  // Byte position within the capture window
+  localparam integer WIN_AW = 4;
 
   // Head stage to descriptor stage
   reg fx_fd_on_s1;
@@ -122,46 +127,50 @@ module amb_fx_fields #(
   end
 
   // Descriptor decode
-  reg [8:0] dsc_off[0:NF-1];
-  reg [2:0] dsc_wm1[0:NF-1];
+  reg [AMB_MOFF_W-1:0] dsc_off[0:NF-1];
+  reg [AMB_FIELD_WM1_W-1:0] dsc_wm1[0:NF-1];
   reg dsc_le[0:NF-1];
   reg dsc_signed[0:NF-1];
-  reg [3:0] dsc_role[0:NF-1];
+  reg [AMB_ROLE_W-1:0] dsc_role[0:NF-1];
   reg [NF-1:0] dsc_need;
   reg [NF-1:0] dsc_past;
   reg signed [POS_W-1:0] dsc_epos[0:NF-1];
-  reg [9:0] rel_end;
+  reg [AMB_MSIZE_W-1:0] rel_end;
   integer f;
 
   always @* begin
     dsc_need = {NF{1'b0}};
     dsc_past = {NF{1'b0}};
     for (f = 0; f < NF; f = f + 1) begin
-      dsc_off[f] = fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:9];
-      dsc_wm1[f] = fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:3];
+      dsc_off[f] =
+          fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:AMB_MOFF_W];
+      dsc_wm1[f] =
+          fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:AMB_FIELD_WM1_W];
       dsc_le[f] = fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_LE];
       dsc_signed[f] = fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_SIGNED];
-      dsc_role[f] = fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:4];
-      rel_end = {1'b0, dsc_off[f]} + {7'd0, dsc_wm1[f]};
+      dsc_role[f] =
+          fx_desc_s1[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:AMB_ROLE_W];
+      rel_end = {{(AMB_MSIZE_W - AMB_MOFF_W) {1'b0}}, dsc_off[f]} +
+          {{(AMB_MSIZE_W - AMB_FIELD_WM1_W) {1'b0}}, dsc_wm1[f]};
       dsc_need[f] = (dsc_role[f] >= AMB_ROLE_INSTR) && (dsc_role[f] <= AMB_ROLE_SIDE);
       dsc_past[f] = dsc_need[f] && (rel_end >= fx_fd_size_s1);
-      dsc_epos[f] = fx_fd_pos_s1 + $signed({{(POS_W - 10) {1'b0}}, rel_end}) - POS_STEP;
+      dsc_epos[f] = fx_fd_pos_s1 + $signed({{(POS_W - AMB_MSIZE_W) {1'b0}}, rel_end}) - POS_STEP;
     end
   end
 
   // Highest-numbered field of each role
   reg [NR-1:0] dsc_has;
-  reg [2:0] dsc_win[0:NR-1];
+  reg [AMB_FIELD_AW-1:0] dsc_win[0:NR-1];
   integer r;
 
   always @* begin
     for (r = 0; r < NR; r = r + 1) begin
       dsc_has[r] = 1'b0;
-      dsc_win[r] = 3'd0;
+      dsc_win[r] = {AMB_FIELD_AW{1'b0}};
       for (f = 0; f < NF; f = f + 1) begin
-        if (dsc_role[f] == r[3:0]) begin
+        if (dsc_role[f] == r[AMB_ROLE_W-1:0]) begin
           dsc_has[r] = 1'b1;
-          dsc_win[r] = f[2:0];
+          dsc_win[r] = f[AMB_FIELD_AW-1:0];
         end
       end
     end
@@ -174,16 +183,16 @@ module amb_fx_fields #(
   reg [NF-1:0] fx_cx_need;
   reg [NF-1:0] fx_cx_done;
   reg signed [POS_W-1:0] fx_cx_epos[0:NF-1];
-  reg [2:0] fx_cx_wm1[0:NF-1];
+  reg [AMB_FIELD_WM1_W-1:0] fx_cx_wm1[0:NF-1];
   reg fx_cx_le[0:NF-1];
   reg fx_cx_signed[0:NF-1];
   reg [NR-1:0] fx_cx_has;
-  reg [2:0] fx_cx_win[0:NR-1];
+  reg [AMB_FIELD_AW-1:0] fx_cx_win[0:NR-1];
   reg fx_cx_eval;
   reg [AMB_SIDE_CODE_W-1:0] fx_cx_bid_code;
   reg [AMB_SIDE_CODE_W-1:0] fx_cx_ask_code;
   reg signed [POS_W-1:0] fx_cx_key_epos;
-  reg [2:0] fx_cx_key_wm1;
+  reg [AMB_FIELD_WM1_W-1:0] fx_cx_key_wm1;
   reg fx_cx_key_le;
   reg fx_cx_key_signed;
   reg fx_cx_key_sent;
@@ -220,7 +229,7 @@ module amb_fx_fields #(
     for (gf = 0; gf < NF; gf = gf + 1) begin : g_field
       amb_fx_capture u_capture (
           .cap_window(fx_cap_window),
-          .cap_end(fx_cx_epos[gf][3:0]),
+          .cap_end(fx_cx_epos[gf][WIN_AW-1:0]),
           .cap_wm1(fx_cx_wm1[gf]),
           .cap_le(fx_cx_le[gf]),
           .cap_signed(fx_cx_signed[gf]),
@@ -236,7 +245,7 @@ module amb_fx_fields #(
   // The key has its own multiplexer so that lookup sees a single capture delay
   amb_fx_capture u_key_capture (
       .cap_window(fx_cap_window),
-      .cap_end(fx_cx_key_epos[3:0]),
+      .cap_end(fx_cx_key_epos[WIN_AW-1:0]),
       .cap_wm1(fx_cx_key_wm1),
       .cap_le(fx_cx_key_le),
       .cap_signed(fx_cx_key_signed),
@@ -250,10 +259,10 @@ module amb_fx_fields #(
 
   // Role values
   function automatic [AMB_QTY_W-1:0] qty_saturate(input [AMB_KEY_W-1:0] raw, input is_signed);
-    if (is_signed && raw[63]) begin
-      qty_saturate = 32'd0;
-    end else if (raw[63:32] != 32'd0) begin
-      qty_saturate = 32'hFFFF_FFFF;
+    if (is_signed && raw[AMB_KEY_W-1]) begin
+      qty_saturate = {AMB_QTY_W{1'b0}};
+    end else if (raw[AMB_KEY_W-1:AMB_QTY_W] != {(AMB_KEY_W - AMB_QTY_W) {1'b0}}) begin
+      qty_saturate = {AMB_QTY_W{1'b1}};
     end else begin
       qty_saturate = raw[AMB_QTY_W-1:0];
     end
@@ -278,9 +287,10 @@ module amb_fx_fields #(
   );
 
   // Side resolution
-  wire side_bid_s2 = fx_cx_has[AMB_ROLE_SIDE] && (side_s2 == {48'd0, fx_cx_bid_code});
+  wire side_bid_s2 = fx_cx_has[AMB_ROLE_SIDE] &&
+      (side_s2 == {{(AMB_KEY_W - AMB_SIDE_CODE_W) {1'b0}}, fx_cx_bid_code});
   wire side_ask_s2 = fx_cx_has[AMB_ROLE_SIDE] && !side_bid_s2 &&
-      (side_s2 == {48'd0, fx_cx_ask_code});
+      (side_s2 == {{(AMB_KEY_W - AMB_SIDE_CODE_W) {1'b0}}, fx_cx_ask_code});
   wire bid_px_side = side_bid_s2 && fx_cx_has[AMB_ROLE_SIDE_PX];
   wire bid_qty_side = side_bid_s2 && fx_cx_has[AMB_ROLE_SIDE_QTY];
   wire ask_px_side = side_ask_s2 && fx_cx_has[AMB_ROLE_SIDE_PX];
@@ -303,7 +313,7 @@ module amb_fx_fields #(
       fx_cx_on <= 1'b0;
       fx_cx_done <= {NF{1'b0}};
       fx_cx_key_sent <= 1'b0;
-      fx_msg_next <= 4'd0;
+      fx_msg_next <= {AMB_MSGNUM_W{1'b0}};
     end else begin
       if (fx_cx_load_s1) begin
         fx_cx_on <= 1'b1;
@@ -319,7 +329,7 @@ module amb_fx_fields #(
         end
       end
       if (key_cap_s2 || (rec_go_s2 && !fx_cx_has[AMB_ROLE_INSTR])) begin
-        fx_msg_next <= fx_msg_next + 4'd1;
+        fx_msg_next <= fx_msg_next + 1'b1;
       end
     end
   end
