@@ -76,18 +76,19 @@ module amb_field_extract #(
   localparam integer POS_W = 12;
   localparam integer DESC_AW = FEED_AW + AMB_DESC_AW;
   localparam integer VERDICT_DELAY = 3;
+  localparam integer MALFORMED_W = 3;
 
   // Packed descriptor row
   localparam integer DR_EVAL = 0;
-  localparam integer DR_BID_CODE = 1;
-  localparam integer DR_ASK_CODE = 17;
-  localparam integer DR_FIELD0 = 33;
-  localparam integer DR_FIELD_W = 18;
+  localparam integer DR_BID_CODE = DR_EVAL + 1;
+  localparam integer DR_ASK_CODE = DR_BID_CODE + AMB_SIDE_CODE_W;
+  localparam integer DR_FIELD0 = DR_ASK_CODE + AMB_SIDE_CODE_W;
   localparam integer DR_OFF = 0;
-  localparam integer DR_WM1 = 9;
-  localparam integer DR_LE = 12;
-  localparam integer DR_SIGNED = 13;
-  localparam integer DR_ROLE = 14;
+  localparam integer DR_WM1 = DR_OFF + AMB_MOFF_W;
+  localparam integer DR_LE = DR_WM1 + AMB_FIELD_WM1_W;
+  localparam integer DR_SIGNED = DR_LE + 1;
+  localparam integer DR_ROLE = DR_SIGNED + 1;
+  localparam integer DR_FIELD_W = DR_ROLE + AMB_ROLE_W;
   localparam integer DR_W = DR_FIELD0 + AMB_FIELDS * DR_FIELD_W;
 
   input wire clk;
@@ -153,7 +154,7 @@ module amb_field_extract #(
   input wire ta_fx_req;
   input wire ta_we;
   input wire [AMB_TBL_ID_W-1:0] ta_table;
-  // Only the low FEED_AW + 5 index bits and the first 320 staging bits name TYPES or DESC
+  // Only the low FEED_AW + AMB_DESC_AW index bits name a TYPES or DESC row
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMB_TBL_IDX_W-1:0] ta_index;
   input wire [AMB_TBL_DATA_W-1:0] ta_wdata;
@@ -288,14 +289,14 @@ module amb_field_extract #(
     for (f = 0; f < AMB_FIELDS; f = f + 1) begin
       desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_OFF+:AMB_MOFF_W] =
           ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:AMB_MOFF_W];
-      desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_WM1+:3] =
-          ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:3];
+      desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_WM1+:AMB_FIELD_WM1_W] =
+          ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:AMB_FIELD_WM1_W];
       desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_LE] =
           ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_LE];
       desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_SIGNED] =
           ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_SIGNED];
-      desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_ROLE+:4] =
-          ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:4];
+      desc_pack[DR_FIELD0+f*DR_FIELD_W+DR_ROLE+:AMB_ROLE_W] =
+          ta_wdata[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:AMB_ROLE_W];
     end
   end
 
@@ -307,14 +308,14 @@ module amb_field_extract #(
     for (f = 0; f < AMB_FIELDS; f = f + 1) begin
       desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:AMB_MOFF_W] =
           desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_OFF+:AMB_MOFF_W];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:3] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_WM1+:3];
+      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:AMB_FIELD_WM1_W] =
+          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_WM1+:AMB_FIELD_WM1_W];
       desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_LE] =
           desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_LE];
       desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_SIGNED] =
           desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_SIGNED];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:4] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_ROLE+:4];
+      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:AMB_ROLE_W] =
+          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_ROLE+:AMB_ROLE_W];
     end
   end
 
@@ -395,22 +396,25 @@ module amb_field_extract #(
       .fx_cx_end_s2(fx_cx_end_s2)
   );
 
-  // Events; two malformed messages can be found in one cycle, so a count holds the extra one
-  reg [2:0] fx_malformed_pend;
-  wire [2:0] malformed_total = fx_malformed_pend + {2'd0, fx_hd_malformed_s0} +
-      {2'd0, fx_fd_malformed_s1};
+  // Events
+  // Two malformed messages can be found in one cycle, so a count holds the extra one.
+  reg [MALFORMED_W-1:0] fx_malformed_pend;
+  wire [MALFORMED_W-1:0] malformed_total = fx_malformed_pend +
+      {{(MALFORMED_W - 1) {1'b0}}, fx_hd_malformed_s0} +
+      {{(MALFORMED_W - 1) {1'b0}}, fx_fd_malformed_s1};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fx_ev_msg <= 1'b0;
       fx_ev_unknown_type <= 1'b0;
       fx_ev_malformed <= 1'b0;
-      fx_malformed_pend <= 3'd0;
+      fx_malformed_pend <= {MALFORMED_W{1'b0}};
     end else begin
       fx_ev_msg <= fx_hd_msg_s0;
       fx_ev_unknown_type <= fx_hd_unknown_s0;
-      fx_ev_malformed <= malformed_total != 3'd0;
-      fx_malformed_pend <= (malformed_total != 3'd0) ? malformed_total - 3'd1 : 3'd0;
+      fx_ev_malformed <= malformed_total != {MALFORMED_W{1'b0}};
+      fx_malformed_pend <= (malformed_total != {MALFORMED_W{1'b0}}) ?
+          malformed_total - 1'b1 : {MALFORMED_W{1'b0}};
     end
   end
 
