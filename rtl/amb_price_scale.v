@@ -54,6 +54,8 @@ module amb_price_scale #(
   localparam integer PP_W = PART_W + AMB_MULT_W;
   localparam integer PROD_W = AMB_PX_W + AMB_MULT_W;
   localparam integer PRICES = 3;
+  localparam [AMB_PX_W-1:0] PX_MAX = {1'b0, {(AMB_PX_W - 1) {1'b1}}};
+  localparam [AMB_PX_W-1:0] PX_MIN = {1'b1, {(AMB_PX_W - 1) {1'b0}}};
 
   input wire clk;
   input wire rst_n;
@@ -97,15 +99,12 @@ module amb_price_scale #(
   output reg ps_verdict_pass;
   output reg ps_verdict_bank;
 
-  localparam [AMB_PX_W-1:0] PX_MAX = {1'b0, {(AMB_PX_W - 1) {1'b1}}};
-  localparam [AMB_PX_W-1:0] PX_MIN = {1'b1, {(AMB_PX_W - 1) {1'b0}}};
-
   wire [PRICES*AMB_PX_W-1:0] ps_price_s0 = {fx_rec_trade_px, fx_rec_ask_px, fx_rec_bid_px};
 
-  // Stage 1: partial products
+  // Stage 1 partial products
   reg ps_rec_valid_s1;
   reg [AMB_MSGNUM_W-1:0] ps_msg_s1;
-  reg [1:0] ps_kind_s1;
+  reg [AMB_REC_KIND_W-1:0] ps_kind_s1;
   reg ps_eval_s1;
   reg [AMB_PRES_W-1:0] ps_present_s1;
   reg [AMB_QTY_W-1:0] ps_bid_qty_s1;
@@ -169,7 +168,7 @@ module amb_price_scale #(
     ps_pp_s1 <= ps_pp_s0;
   end
 
-  // Stage 2: sum and saturate
+  // Stage 2 sum and saturation
   wire [PRICES*AMB_PX_W-1:0] ps_scaled_s1;
 
   generate
