@@ -42,6 +42,8 @@ module amb_instr_lookup #(
   localparam integer BUCKETS = 1 << BKT_W;
   localparam [HASH_W-1:0] HASH_P0_T0 = 10'h2B7;
   localparam [HASH_W-1:0] HASH_P0_T1 = 10'h1C9;
+  localparam integer HASH_TAP = 6;
+  localparam integer SEED_STEP = 3;
 
   // Slot RAM row
   localparam integer SLOT_INDEX_LSB = 0;
@@ -90,7 +92,7 @@ module amb_instr_lookup #(
     begin
       p = (table_sel == 0) ? HASH_P0_T0 : HASH_P0_T1;
       for (step = 0; step < bit_index; step = step + 1) begin
-        p = {p[HASH_W-2:0], p[9] ^ p[6]};
+        p = {p[HASH_W-2:0], p[HASH_W-1] ^ p[HASH_TAP]};
       end
       lk_poly_row = p;
     end
@@ -109,13 +111,15 @@ module amb_instr_lookup #(
       localparam [HASH_W-1:0] POLY0 = lk_poly_row(0, gi);
       localparam [HASH_W-1:0] POLY1 = lk_poly_row(1, gi);
       for (gj = 0; gj < HASH_W; gj = gj + 1) begin : g_bit
-        assign lk_row_t0[gi*HASH_W+gj] = POLY0[gj] ^ rg_hash_seed0[(gi+3*gj)%AMB_HASH_SEED_W];
-        assign lk_row_t1[gi*HASH_W+gj] = POLY1[gj] ^ rg_hash_seed1[(gi+3*gj)%AMB_HASH_SEED_W];
+        assign lk_row_t0[gi*HASH_W+gj] =
+            POLY0[gj] ^ rg_hash_seed0[(gi+SEED_STEP*gj)%AMB_HASH_SEED_W];
+        assign lk_row_t1[gi*HASH_W+gj] =
+            POLY1[gj] ^ rg_hash_seed1[(gi+SEED_STEP*gj)%AMB_HASH_SEED_W];
       end
     end
   endgenerate
 
-  // Capture cycle: hash
+  // Hash in the capture cycle
   wire [KEY72_W-1:0] lk_key_s1 = {fx_key_space, fx_key_value};
   reg [HASH_W-1:0] lk_hash0_s1;
   reg [HASH_W-1:0] lk_hash1_s1;
@@ -156,7 +160,8 @@ module amb_instr_lookup #(
   wire [SLOT_W-1:0] lk_host_entry;
 
   assign lk_host_entry[SLOT_VALID] = ta_wdata[AMB_KEYE_VALID];
-  assign lk_host_entry[SLOT_SPACE_LSB+:AMB_KEYSPACE_W] = ta_wdata[AMB_KEYE_SPACE_LSB+:AMB_KEYSPACE_W];
+  assign lk_host_entry[SLOT_SPACE_LSB+:AMB_KEYSPACE_W] =
+      ta_wdata[AMB_KEYE_SPACE_LSB+:AMB_KEYSPACE_W];
   assign lk_host_entry[SLOT_VALUE_LSB+:AMB_KEY_W] = ta_wdata[AMB_KEYE_VALUE_LSB+:AMB_KEY_W];
   assign lk_host_entry[SLOT_INDEX_LSB+:INSTR_AW] = ta_wdata[AMB_KEYE_INDEX_LSB+:INSTR_AW];
 
