@@ -1,5 +1,5 @@
 // Instrument state.
-// A lookup hit reads the instrument's row in its compare cycle, and the row waits in a
+// Every lookup reads the instrument's row in its compare cycle, and the row waits in a
 // small FIFO until its message record arrives from the scaler, kept current against
 // every later write. The merge updates the speculative copy chosen by the committed and
 // dirty bits of that moment, and a frame's verdict flips or drops every dirty copy.
@@ -136,8 +136,8 @@ module amb_instr_state #(
   output reg [AMB_TBL_DATA_W-1:0] st_ta_rdata;
 
   // Record fields carried by the operation queue
-  localparam integer REC_W = AMB_MSGNUM_W + 2 + 1 + AMB_PRES_W + 3 * AMB_PX_W + 3 * AMB_QTY_W +
-      FEED_AW + 1 + 1 + AMB_TS_W;
+  localparam integer REC_W = AMB_MSGNUM_W + AMB_REC_KIND_W + 1 + AMB_PRES_W + 3 * AMB_PX_W +
+      3 * AMB_QTY_W + FEED_AW + 1 + 1 + AMB_TS_W;
 
   // Committed and dirty bits
   reg [ROWS-1:0] st_committed;
@@ -321,7 +321,7 @@ module amb_instr_state #(
   wire [REC_W-1:0] st_rec_fields_s6 = st_queue_empty ? st_in_fields : st_queue_rec[st_queue_rd_ptr];
 
   wire [AMB_MSGNUM_W-1:0] st_rec_msg_s6;
-  wire [1:0] st_rec_kind_s6;
+  wire [AMB_REC_KIND_W-1:0] st_rec_kind_s6;
   wire st_rec_eval_s6;
   wire [AMB_PRES_W-1:0] st_rec_present_s6;
   wire [AMB_PX_W-1:0] st_rec_bid_px_s6;
@@ -335,9 +335,22 @@ module amb_instr_state #(
   wire st_rec_policy_s6;
   wire [AMB_TS_W-1:0] st_rec_ts_s6;
 
-  assign {st_rec_msg_s6, st_rec_kind_s6, st_rec_eval_s6, st_rec_present_s6, st_rec_bid_px_s6, st_rec_bid_qty_s6, st_rec_ask_px_s6,
-          st_rec_ask_qty_s6, st_rec_trade_px_s6, st_rec_trade_qty_s6, st_rec_feed_s6, st_rec_bank_s6, st_rec_policy_s6,
-          st_rec_ts_s6} = st_rec_fields_s6;
+  assign {
+    st_rec_msg_s6,
+    st_rec_kind_s6,
+    st_rec_eval_s6,
+    st_rec_present_s6,
+    st_rec_bid_px_s6,
+    st_rec_bid_qty_s6,
+    st_rec_ask_px_s6,
+    st_rec_ask_qty_s6,
+    st_rec_trade_px_s6,
+    st_rec_trade_qty_s6,
+    st_rec_feed_s6,
+    st_rec_bank_s6,
+    st_rec_policy_s6,
+    st_rec_ts_s6
+  } = st_rec_fields_s6;
 
   // Merge stage operations, one per cycle
   wire st_rec_go_s6 = st_cand_valid_s6 && !st_cand_verdict_s6 && !st_wait_empty;
@@ -472,7 +485,8 @@ module amb_instr_state #(
       if (st_queue_push) begin
         st_queue_wr_ptr <= st_queue_wr_ptr + 1'b1;
       end
-      st_queue_count <= st_queue_count + {{QUEUE_AW{1'b0}}, st_queue_push} - {{QUEUE_AW{1'b0}}, st_queue_pop};
+      st_queue_count <= st_queue_count + {{QUEUE_AW{1'b0}}, st_queue_push} -
+          {{QUEUE_AW{1'b0}}, st_queue_pop};
     end
   end
 
@@ -503,7 +517,8 @@ module amb_instr_state #(
       if (st_wait_push) begin
         st_wait_wr_ptr <= st_wait_wr_ptr + 1'b1;
       end
-      st_wait_count <= st_wait_count + {{WAIT_AW{1'b0}}, st_wait_push} - {{WAIT_AW{1'b0}}, st_wait_pop};
+      st_wait_count <= st_wait_count + {{WAIT_AW{1'b0}}, st_wait_push} -
+          {{WAIT_AW{1'b0}}, st_wait_pop};
     end
   end
 
