@@ -31,6 +31,20 @@ module amb_ram_sp #(
   localparam integer KIND_256X34 = 3;
   localparam integer KIND_2048X39 = 4;
 
+  // Macro shapes
+  localparam integer BITS_64X256 = 256;
+  localparam integer BITS_128X64 = 64;
+  localparam integer BITS_256X32 = 32;
+  localparam integer BITS_256X34 = 34;
+  localparam integer BITS_2048X39 = 39;
+  localparam integer AW_64X256 = 6;
+  localparam integer AW_128X64 = 7;
+  localparam integer AW_256X32 = 8;
+  localparam integer AW_2048X39 = 11;
+
+  // Up to this many rows of a 256-word macro are tiled before the 2048-word one is used
+  localparam integer ROWS_256_MAX = 4;
+
 `ifdef AMB_RAM_MACROS
   localparam USE_MACRO = WIDTH * DEPTH > AMB_RAM_FLOP_MAX_BITS;
 `else
@@ -42,12 +56,13 @@ module amb_ram_sp #(
     input integer width;
     input integer depth;
     begin
-      if (depth <= 64) begin
+      if (depth <= (1 << AW_64X256)) begin
         pick_kind = KIND_64X256;
-      end else if (depth <= 128) begin
+      end else if (depth <= (1 << AW_128X64)) begin
         pick_kind = KIND_128X64;
-      end else if (depth <= 1024) begin
-        pick_kind = ((width + 33) / 34 < (width + 31) / 32) ? KIND_256X34 : KIND_256X32;
+      end else if (depth <= ROWS_256_MAX * (1 << AW_256X32)) begin
+        pick_kind = ((width + BITS_256X34 - 1) / BITS_256X34 <
+                     (width + BITS_256X32 - 1) / BITS_256X32) ? KIND_256X34 : KIND_256X32;
       end else begin
         pick_kind = KIND_2048X39;
       end
@@ -58,11 +73,11 @@ module amb_ram_sp #(
     input integer kind;
     begin
       case (kind)
-        KIND_64X256: kind_bits = 256;
-        KIND_128X64: kind_bits = 64;
-        KIND_256X32: kind_bits = 32;
-        KIND_256X34: kind_bits = 34;
-        default: kind_bits = 39;
+        KIND_64X256: kind_bits = BITS_64X256;
+        KIND_128X64: kind_bits = BITS_128X64;
+        KIND_256X32: kind_bits = BITS_256X32;
+        KIND_256X34: kind_bits = BITS_256X34;
+        default: kind_bits = BITS_2048X39;
       endcase
     end
   endfunction
@@ -71,11 +86,11 @@ module amb_ram_sp #(
     input integer kind;
     begin
       case (kind)
-        KIND_64X256: kind_aw = 6;
-        KIND_128X64: kind_aw = 7;
-        KIND_256X32: kind_aw = 8;
-        KIND_256X34: kind_aw = 8;
-        default: kind_aw = 11;
+        KIND_64X256: kind_aw = AW_64X256;
+        KIND_128X64: kind_aw = AW_128X64;
+        KIND_256X32: kind_aw = AW_256X32;
+        KIND_256X34: kind_aw = AW_256X32;
+        default: kind_aw = AW_2048X39;
       endcase
     end
   endfunction
