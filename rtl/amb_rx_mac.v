@@ -160,10 +160,10 @@ module amb_rx_mac (
     word_ctl  = |rxm_rxc_s1;
     word_term = 1'b0;
     case (term_lane)
-      3'd0: word_term = rxm_rxd_s1[7:0] == AMB_XGMII_TERM;
-      3'd1: word_term = rxm_rxd_s1[15:8] == AMB_XGMII_TERM;
-      3'd2: word_term = rxm_rxd_s1[23:16] == AMB_XGMII_TERM;
-      3'd3: word_term = rxm_rxd_s1[31:24] == AMB_XGMII_TERM;
+      3'd0: word_term = rxm_rxd_s1[0*BYTE_W+:BYTE_W] == AMB_XGMII_TERM;
+      3'd1: word_term = rxm_rxd_s1[1*BYTE_W+:BYTE_W] == AMB_XGMII_TERM;
+      3'd2: word_term = rxm_rxd_s1[2*BYTE_W+:BYTE_W] == AMB_XGMII_TERM;
+      3'd3: word_term = rxm_rxd_s1[3*BYTE_W+:BYTE_W] == AMB_XGMII_TERM;
       default: word_term = 1'b0;
     endcase
     case (term_lane)
@@ -176,9 +176,9 @@ module amb_rx_mac (
   end
 
   assign pre_lane_bad = {
-    rxm_rxc_s1[3] || (rxm_rxd_s1[31:24] != AMB_XGMII_PREAMBLE),
-    rxm_rxc_s1[2] || (rxm_rxd_s1[23:16] != AMB_XGMII_PREAMBLE),
-    rxm_rxc_s1[1] || (rxm_rxd_s1[15:8] != AMB_XGMII_PREAMBLE),
+    rxm_rxc_s1[3] || (rxm_rxd_s1[3*BYTE_W+:BYTE_W] != AMB_XGMII_PREAMBLE),
+    rxm_rxc_s1[2] || (rxm_rxd_s1[2*BYTE_W+:BYTE_W] != AMB_XGMII_PREAMBLE),
+    rxm_rxc_s1[1] || (rxm_rxd_s1[1*BYTE_W+:BYTE_W] != AMB_XGMII_PREAMBLE),
     1'b0
   };
 
