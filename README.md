@@ -103,4 +103,4 @@ requirements' figures.
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | Queue-full and rate-limit drops depend on timing, so tests that provoke them declare the expected drops through the model's hooks (`queue_full`, `advance_cycles`). |
 | Top-level gaps | Host transmit frames and queue-full drops are tested in the unit testbenches only, and the latency test uses 1-byte instrument and price fields. |
-| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Four rows (M07, M10, M13, M17) have text that repeats in their file, so their line numbers must be updated when lines above them move, or the run reports `line-gone` and fails. |
+| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Five rows (M07, M10, M13, M17, M30) have text that repeats in their file, so their line numbers must be updated when lines above them move, or the run reports `line-gone` and fails. |
