@@ -211,6 +211,6 @@ Results
 -------
 
 The last ``make coverage`` run took every test under ``dv/tests``, 109 runs merged in
-all. It reached 98.2% of the lines (1,836 of 1,870) and 98.2% of the branches (2,160 of
-2,199) of ``rtl/``, and hit all 37 cover points, so none is waived or removed. The rarest are
+all. It reached 98.1% of the lines (1,843 of 1,878) and 98.2% of the branches (2,167 of
+2,206) of ``rtl/``, and hit all 37 cover points, so none is waived or removed. The rarest are
 ``c_tx_host_after_order`` (2 hits), ``c_tx_cap_1518`` (5) and ``c_lk_both_tables`` (8).

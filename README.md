@@ -90,7 +90,7 @@ requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `random_traffic`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under a racing swap, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`), `make formal` |
 | Clock | 312.5 MHz (3.2 ns) on ASAP7 | 308,652 cells, 330,764 um2; worst data-path setup slack +1.21 ns at the slow corner before placement, with no wire load and with paths from the reset synchronizer left to layout | `make synth` |
-| Line and branch coverage of `rtl/` | 90% | 98.2% of lines and 98.2% of branches, all 37 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% | 98.1% of lines and 98.2% of branches, all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived | `make mutants` |
 | Formal | ordering, loss, duplication, progress | 18 of 18 tasks pass (queue, table commands, bank swap) | `make formal` |
 
