@@ -98,7 +98,7 @@ requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| `make pnr` has not been run | Layout at reduced sizes takes about an hour and was not run in this round, so routed timing at both corners, hold, router DRC and the gate-level check from unknown values in Icarus are not yet measured. |
+| `make pnr` has not finished | A run at the reduced sizes was still in global placement after an hour on this machine and was stopped, so routed timing at both corners, hold, router DRC and the gate-level check from unknown values in Icarus are not yet measured. |
 | Clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. It was measured before the last naming cleanups of the RTL, which changed no logic. The header parser's feed decision and the order builder's first word are the paths most at risk once wires are added. |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | Queue-full and rate-limit drops depend on timing, so tests that provoke them declare the expected drops through the model's hooks (`queue_full`, `advance_cycles`). |
