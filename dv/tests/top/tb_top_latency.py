@@ -14,7 +14,7 @@ from tb import tables as T
 from tb.env import TMPL_BUY, TMPL_SELL, TMPL_SHORT_BUY, TMPL_SHORT_SELL, Feed, start_env
 
 LATENCY_TARGET = 14
-GROUPS = 4
+GROUPS = 6
 RESULTS = Path(__file__).resolve().parents[3] / "build" / "sim" / "latency"
 
 INT64_MIN = -(1 << 63)
@@ -147,6 +147,7 @@ class LatencyCase:
         if self.used & type_bytes:
             return False
         self.used |= type_bytes
+        self.header_bytes = set(self.used)
 
         iw, dw, gap = p["instr_width"], p["decide_width"], p["gap"]
         first = 8 if p["placement"] == "after" else 0
@@ -373,14 +374,23 @@ class LatencyCase:
             codes = rng.sample(range(0x100, 0x10000), 3)
         self.codes = codes[:2]
         self.unknown_code = codes[2]
+        # The filler type either carries the same key without being evaluated, so that
+        # lookups and merges of one instrument run back to back, or carries no key at all
+        lo, hi = self.size_range
         self.filler_fields = []
-        if rng.random() < 0.3:
+        self.filler_evaluate = rng.random() < 0.5
+        width = self.instr.width
+        spots = [s for s in range(lo - width + 1)
+                 if self.header_bytes.isdisjoint(range(s, s + width))]
+        if spots and rng.random() < 0.5:
+            self.filler_fields = [Field("instrument", T.ROLE_INSTR, width, self.instr.le,
+                                        self.instr.signed, spots[0])]
+            self.filler_evaluate = False
+        elif rng.random() < 0.3:
             self.filler_fields = [Field("decoy", T.ROLE_NONE, rng.randint(1, 8),
                                         offset=rng.randint(0, 8))]
-        self.filler_evaluate = rng.random() < 0.5
 
         base = {"short": 0, "normal": 8, "long": 4 * rng.randint(6, 30)}[p["header"]]
-        lo, hi = self.size_range
         if p["position"] == "first":
             self.hdr_len = base + (p["lane"] - 2) % 4
             before = [[]]
@@ -395,6 +405,7 @@ class LatencyCase:
             before = [[unknown, ("before", self.size)], [("before", self.size)], []]
             after = [[]]
         spare = 4 * rng.choice([0, 0, 0, 1, 5]) if p["position"] != "first" else 0
+        keyed_last = rng.random() < 0.5
 
         for lead, tail in itertools.product(before, after):
             kinds = list(lead)
@@ -405,7 +416,9 @@ class LatencyCase:
                     filler += spare
                 if filler > hi:
                     continue
-                kinds.append(("filler", filler))
+                # Half the time the message just before the deciding one has the same key
+                kinds.insert(len(kinds) - 1 if keyed_last and kinds else len(kinds),
+                             ("filler", filler))
             kinds.append(("decide", self.size))
             kinds += tail
             if self.hdr_len + sum(size for _, size in kinds) <= PAYLOAD_MAX:
@@ -414,6 +427,10 @@ class LatencyCase:
             return False
 
         self.kinds = [kind for kind, _ in kinds]
+        filler = "hit" if self.filler_fields and self.filler_fields[0].role == T.ROLE_INSTR \
+            else "no_key"
+        self.expect_outcomes = [{"filler": filler, "unknown": "unknown_type"}.get(kind, "hit")
+                                for kind in self.kinds]
         self.decide_index = self.kinds.index("decide")
         start = self.hdr_len + sum(size for _, size in kinds[:self.decide_index])
         assert (2 + start) % 4 == p["lane"]
@@ -440,6 +457,10 @@ class LatencyCase:
                     field.put(body, self.key_raw)
                 elif field.name in values:
                     field.put(body, values[field.name])
+        if kind == "filler":
+            for field in self.filler_fields:
+                if field.role == T.ROLE_INSTR:
+                    field.put(body, self.key_raw)
         return bytes(body)
 
     # Tables
@@ -560,8 +581,8 @@ def pairwise(rng):
 
 
 def sweep_rows():
-    """Pairwise rows, the width and distance corners, then every start lane and type offset
-    with the tightest layout after a normal header, a short header and an 8-byte message."""
+    """Pairwise rows, the width and distance corners, the first payload word, the type field
+    in the deciding word, then every start lane and type offset with the tightest layout."""
     rng = random.Random(DESIGN_SEED)
     rows, impossible = pairwise(rng)
     assert impossible <= EXPECTED_IMPOSSIBLE, "uncoverable pairs: %s" % sorted(
@@ -570,6 +591,22 @@ def sweep_rows():
                                                    ("first", "last")):
         rows.append(_complete(rng, dict(decide_width=dw, instr_width=iw, gap=gap,
                                         position=position)))
+    # The first message's type match is a cycle late when its length and type fields both
+    # arrive in the first payload word, which needs a header of 0 bytes
+    sizes = sorted({(i, d) for i in range(1, 9) for d in (1, 8)}
+                   | {(i, d) for i in (1, 8) for d in range(1, 9)})
+    for (len_offset, type_offset), (iw, dw) in itertools.product(((0, 1), (1, 0)), sizes):
+        rows.append(_complete(rng, dict(
+            decide_width=dw, instr_width=iw, gap=8, placement="front", lane=2, header="short",
+            position="first", len_offset=len_offset, len_format="1", type_offset=type_offset,
+            type_format="1")))
+    # The later of the length and type fields ends in the deciding field's last word
+    for lane, (type_offset, type_format), dw in itertools.product(
+            range(4), ((7, "1"), (6, "2be"), (6, "2le")), (1, 2, 3)):
+        rows.append(_complete(rng, dict(
+            decide_width=dw, instr_width=1, gap=8, placement="front", lane=lane,
+            type_offset=type_offset, type_format=type_format, position="first",
+            header="normal")))
     for position, header in (("first", "normal"), ("first", "short"), ("middle", "normal")):
         for lane, type_offset in itertools.product(range(4), range(8)):
             rows.append(_complete(rng, dict(
@@ -629,7 +666,7 @@ async def run_group(dut, group):
         outcome = rx.outcome
         assert outcome.verdict_pass and outcome.feed == feed.index, label + ": frame not taken"
         kinds = [m.outcome for m in outcome.messages]
-        assert len(kinds) == len(case.kinds), "%s: model framed %s" % (label, kinds)
+        assert kinds == case.expect_outcomes, "%s: model gives %s" % (label, kinds)
         fired = [n for n, m in enumerate(outcome.messages) if m.fired]
         assert fired == [case.decide_index], "%s: model fired on messages %s" % (label, fired)
         assert outcome.messages[case.decide_index].instr == instrument
@@ -691,21 +728,13 @@ def summary():
     return dict(cases=len(results), worst=worst, best=best, worst_ties=ties)
 
 
-@cocotb.test()
-async def latency_sweep_0(dut):
-    await run_group(dut, 0)
+def _group_test(group):
+    async def test(dut):
+        await run_group(dut, group)
+
+    test.__name__ = test.__qualname__ = "latency_sweep_%d" % group
+    return cocotb.test()(test)
 
 
-@cocotb.test()
-async def latency_sweep_1(dut):
-    await run_group(dut, 1)
-
-
-@cocotb.test()
-async def latency_sweep_2(dut):
-    await run_group(dut, 2)
-
-
-@cocotb.test()
-async def latency_sweep_3(dut):
-    await run_group(dut, 3)
+for _group in range(GROUPS):
+    globals()["latency_sweep_%d" % _group] = _group_test(_group)

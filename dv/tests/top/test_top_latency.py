@@ -14,9 +14,9 @@ sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(HERE))
 
 from tb.runner import read_filelist, run  # noqa: E402
+from tb_top_latency import GROUPS, LATENCY_TARGET, summary  # noqa: E402
 
 CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
-GROUPS = 4
 
 
 @pytest.mark.parametrize("group", range(GROUPS))
@@ -27,13 +27,10 @@ def test_latency_sweep(group):
 
 
 def main():
-    import tb_top_latency as sweep
-
-    assert sweep.GROUPS == GROUPS
-    result = sweep.summary()
+    result = summary()
     worst, best = result["worst"], result["best"]
     print("Latency sweep over %d cases: worst %d cycles, best %d cycles (target %d)." % (
-        result["cases"], worst["cycles"], best["cycles"], sweep.LATENCY_TARGET))
+        result["cases"], worst["cycles"], best["cycles"], LATENCY_TARGET))
     print("Worst case (%d of %d cases at %d cycles), case %d: %s." % (
         result["worst_ties"], result["cases"], worst["cycles"], worst["case"], worst["text"]))
     print("Best case, case %d: %s." % (best["case"], best["text"]))
