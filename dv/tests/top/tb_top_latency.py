@@ -132,7 +132,10 @@ class LatencyCase:
     def __init__(self, params):
         self.params = dict(params)
         self.rng = random.Random("latency/" + json.dumps(self.params, sort_keys=True))
-        self.ok = self._layout() and self._values() and self._packet()
+        self.ok = self._layout()
+        if self.ok:
+            self._values()
+            self.ok = self._packet()
 
     # Message layout
     def _layout(self):
@@ -223,7 +226,10 @@ class LatencyCase:
     def _clause_fields(self):
         p, rng = self.params, self.rng
         clause = p["clause"]
-        aux = lambda name, role, width: Field(name, role, width, rng.random() < 0.5)  # noqa: E731
+
+        def aux(name, role, width):
+            return Field(name, role, width, rng.random() < 0.5)
+
         self.price_field = None
         self.side_field = None
         if clause in ("buy", "sell"):
@@ -308,7 +314,6 @@ class LatencyCase:
             if self.decide.signed and rng.random() < 0.5:
                 below = rng.randint(lo, -1)
             before["decide"] = after["decide"] = below
-            self.expect_price = None
         else:
             raw = pick_price(rng, self.decide, m)
             other_price = raw * m
@@ -342,7 +347,6 @@ class LatencyCase:
         self.rule = rule
         self.state = state
         self.message_values = {"decide": decide, "before": before, "after": after}
-        return True
 
     def _key(self):
         width, rng = self.instr.width, self.rng
@@ -407,6 +411,7 @@ class LatencyCase:
         spare = 4 * rng.choice([0, 0, 0, 1, 5]) if p["position"] != "first" else 0
         keyed_last = rng.random() < 0.5
 
+        # Drop optional messages until the packet fits in one frame
         for lead, tail in itertools.product(before, after):
             kinds = list(lead)
             if p["position"] != "first":
@@ -416,7 +421,7 @@ class LatencyCase:
                     filler += spare
                 if filler > hi:
                     continue
-                # Half the time the message just before the deciding one has the same key
+                # Half the time the same-type message goes right before the deciding one
                 kinds.insert(len(kinds) - 1 if keyed_last and kinds else len(kinds),
                              ("filler", filler))
             kinds.append(("decide", self.size))
