@@ -617,6 +617,16 @@ def sweep_rows():
             rows.append(_complete(rng, dict(
                 decide_width=1, instr_width=1, gap=8, placement="front", lane=lane,
                 type_offset=type_offset, type_format="1", position=position, header=header)))
+
+    # Recount the pairs over the finished design
+    covered = set().union(*(_pairs(row) for row in rows))
+    missing = []
+    for a, b in itertools.combinations(range(len(NAMES)), 2):
+        for x, y in itertools.product(FACTORS[a][1], FACTORS[b][1]):
+            if (a, x, b, y) not in covered and (NAMES[a], x, NAMES[b], y) not in \
+                    EXPECTED_IMPOSSIBLE:
+                missing.append((NAMES[a], x, NAMES[b], y))
+    assert not missing, "pairs left out: %s" % missing[:10]
     return rows, impossible
 
 

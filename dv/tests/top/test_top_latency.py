@@ -33,6 +33,8 @@ def main():
         result["cases"], worst["cycles"], best["cycles"], LATENCY_TARGET))
     print("Worst case (%d of %d cases at %d cycles), case %d: %s." % (
         result["worst_ties"], result["cases"], worst["cycles"], worst["case"], worst["text"]))
+    print("Worst case parameters: %s" % ", ".join(
+        "%s=%s" % item for item in sorted(worst["params"].items())))
     print("Best case, case %d: %s." % (best["case"], best["text"]))
     print()
     print("README row:")
