@@ -153,7 +153,7 @@ ignores writes.
      - ``VERSION``
      - RO
      - 0x00010000
-     - bits 31:16 major and bits 15:0 minor release, so 0x00010000 is release 1.0
+     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release (0x00010000 is 1.0)
    * - 0x008
      - ``CTRL``
      - RW
