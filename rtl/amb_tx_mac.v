@@ -184,10 +184,8 @@ module amb_tx_mac (
 
   always @* begin
     tx_word = {AMB_DATA_W{1'b0}};
-    if (tx_in_data) begin
-      for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
-        if (tx_src_mask[lane]) tx_word[8*lane+:8] = tx_src_data[8*lane+:8];
-      end
+    for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
+      if (tx_in_data && tx_src_mask[lane]) tx_word[8*lane+:8] = tx_src_data[8*lane+:8];
     end
   end
 
@@ -270,17 +268,19 @@ module amb_tx_mac (
   reg [AMB_DATA_W-1:0] tx_tail_data;
   reg [AMB_BE_W-1:0] tx_tail_ctl;
 
+  integer out_lane;
+
   always @* begin
-    for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
-      if (lane[LANE_AW-1:0] < tx_tail_lane) begin
-        tx_tail_data[8*lane+:8] = tx_tail_fcs[8*lane+:8];
-        tx_tail_ctl[lane] = 1'b0;
-      end else if (lane[LANE_AW-1:0] == tx_tail_lane) begin
-        tx_tail_data[8*lane+:8] = AMB_XGMII_TERM;
-        tx_tail_ctl[lane] = 1'b1;
+    for (out_lane = 0; out_lane < AMB_BE_W; out_lane = out_lane + 1) begin
+      if (out_lane[LANE_AW-1:0] < tx_tail_lane) begin
+        tx_tail_data[8*out_lane+:8] = tx_tail_fcs[8*out_lane+:8];
+        tx_tail_ctl[out_lane] = 1'b0;
+      end else if (out_lane[LANE_AW-1:0] == tx_tail_lane) begin
+        tx_tail_data[8*out_lane+:8] = AMB_XGMII_TERM;
+        tx_tail_ctl[out_lane] = 1'b1;
       end else begin
-        tx_tail_data[8*lane+:8] = AMB_XGMII_IDLE;
-        tx_tail_ctl[lane] = 1'b1;
+        tx_tail_data[8*out_lane+:8] = AMB_XGMII_IDLE;
+        tx_tail_ctl[out_lane] = 1'b1;
       end
     end
   end
