@@ -2,31 +2,79 @@
 FLOW_HOME ?= /opt/orfs/flow
 ROOT := $(abspath ..)
 export TMPDIR := /tmp
+NUM_CORES ?= 2
 
-ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk
+ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
 
-# Reduced sizes for place and route
-PNR_PARAMS = FEED_AW 3 INSTR_AW 8 TMPL_AW 4
+# Layout sizes
+FEED_AW_PNR = 3
+INSTR_AW_PNR = 8
+TMPL_AW_PNR = 4
+PNR_PARAMS = FEED_AW $(FEED_AW_PNR) INSTR_AW $(INSTR_AW_PNR) TMPL_AW $(TMPL_AW_PNR)
 
-.PHONY: synth sta pnr clean
+# Units laid out one at a time, with the size parameters each one takes
+UNITS = amb_rx_mac amb_hdr_parser amb_field_extract amb_price_scale amb_instr_lookup \
+  amb_instr_state amb_rule_engine amb_commit_ctrl amb_order_builder amb_tx_mac \
+  amb_regs amb_table_access
+PARAMS_amb_rx_mac =
+PARAMS_amb_hdr_parser = FEED_AW $(FEED_AW_PNR)
+PARAMS_amb_field_extract = FEED_AW $(FEED_AW_PNR)
+PARAMS_amb_price_scale = FEED_AW $(FEED_AW_PNR)
+PARAMS_amb_instr_lookup = INSTR_AW $(INSTR_AW_PNR)
+PARAMS_amb_instr_state = FEED_AW $(FEED_AW_PNR) INSTR_AW $(INSTR_AW_PNR)
+PARAMS_amb_rule_engine = $(PNR_PARAMS)
+PARAMS_amb_commit_ctrl = TMPL_AW $(TMPL_AW_PNR)
+PARAMS_amb_order_builder = TMPL_AW $(TMPL_AW_PNR)
+PARAMS_amb_tx_mac =
+PARAMS_amb_regs =
+PARAMS_amb_table_access = $(PNR_PARAMS)
 
+SYNTH_RESULT = $(ROOT)/build/syn/full/results/asap7/amb_t2t/base
+HIER_WORK = $(ROOT)/build/syn/hier
+HIER_RESULT = $(HIER_WORK)/results/asap7/amb_t2t_hier/base
+UNIT_WORK = $(ROOT)/build/syn/units
+LIB_FILES_OF = $$($(ORFS) WORK_HOME=$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
+
+.PHONY: synth sta synth-reduced budgets pnr units $(UNITS) clean
+
+# Full size, timed before placement
 synth:
 	$(ORFS) WORK_HOME=$(ROOT)/build/syn/full synth synth-report
 	$(MAKE) sta
 
 # Data-path timing of the synthesized netlist, see sta_synth.tcl
-SYNTH_RESULT = $(ROOT)/build/syn/full/results/asap7/amb_t2t/base
-
 sta:
 	mkdir -p $(ROOT)/build/sta
-	LIB_FILES="$$($(ORFS) WORK_HOME=$(ROOT)/build/syn/full print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	LIB_FILES="$(call LIB_FILES_OF,$(ROOT)/build/syn/full)" \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(SYNTH_RESULT) \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth.log
 	grep -q "^worst slack max" $(ROOT)/build/sta/synth.log
 
-pnr:
-	$(ORFS) WORK_HOME=$(ROOT)/build/syn/pnr DESIGN_NICKNAME=amb_t2t_reduced \
-	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" finish
+# Whole block at the layout sizes, flat, for the gate-level checks
+synth-reduced:
+	$(ORFS) WORK_HOME=$(ROOT)/build/syn/reduced DESIGN_NICKNAME=amb_t2t_reduced \
+	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" synth
+
+# Unit boundary budgets from the whole block at the layout sizes, kept hierarchical.
+# The result is committed as unit_budgets.sdc and regenerated only when unit interfaces
+# or their logic change.
+budgets:
+	$(ORFS) WORK_HOME=$(HIER_WORK) DESIGN_NICKNAME=amb_t2t_hier \
+	  VERILOG_TOP_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=2000 synth
+	LIB_FILES="$(call LIB_FILES_OF,$(HIER_WORK))" RTL_DIR=$(ROOT)/rtl \
+	  NETLIST=$(HIER_RESULT)/1_2_yosys.v TOP_SDC=$(ROOT)/syn/constraints.sdc \
+	  BUDGETS_OUT=$(ROOT)/syn/unit_budgets.sdc DESIGN_NAME=amb_t2t \
+	  sta -exit -no_init budgets.tcl
+
+# Layout of every unit at the layout sizes, then the figures of each
+pnr: units
+	python3 $(ROOT)/scripts/pnr_report.py $(UNIT_WORK) $(UNITS)
+
+units: $(UNITS)
+
+$(UNITS):
+	$(ORFS) WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$@ DESIGN_NICKNAME=$@ \
+	  VERILOG_TOP_PARAMS="$(PARAMS_$@)" finish
 
 clean:
 	rm -rf $(ROOT)/build/syn

@@ -31,3 +31,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
+
+# Port budgets of a unit laid out alone, read by constraints.sdc
+export AMB_BUDGETS = $(AMB_ROOT)/syn/unit_budgets.sdc
