@@ -28,9 +28,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
+# Floorplan and placement. The core is kept sparse, so global placement runs without its
+# timing- and routability-driven passes to fit a unit's layout in well under an hour,
+# and timing is repaired after placement and after clock tree synthesis.
 export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
+export GPL_TIMING_DRIVEN ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 0
 
 # Port budgets of a unit laid out alone, read by constraints.sdc
 export AMB_BUDGETS = $(AMB_ROOT)/syn/unit_budgets.sdc
