@@ -152,19 +152,27 @@ class FeedLayout:
                            rng.randint(lo, hi)])
         used = set(self.header_bytes)
         fields = []
-        roles = []
-        if rng.random() < 0.92:
-            roles.append(T.ROLE_INSTR)
         pool = [T.ROLE_BID_PX, T.ROLE_BID_QTY, T.ROLE_ASK_PX, T.ROLE_ASK_QTY,
                 T.ROLE_TRADE_PX, T.ROLE_TRADE_QTY, T.ROLE_SIDE, T.ROLE_SIDE_PX,
                 T.ROLE_SIDE_QTY, T.ROLE_NONE, rng.randint(11, 15)]
-        for _ in range(rng.randint(0, 7)):
+        roles = []
+        if rng.random() < 0.85:
+            roles += rng.choice([[T.ROLE_ASK_PX, T.ROLE_ASK_QTY], [T.ROLE_BID_PX],
+                                 [T.ROLE_BID_PX, T.ROLE_BID_QTY],
+                                 [T.ROLE_SIDE, T.ROLE_SIDE_PX, T.ROLE_SIDE_QTY]])
+        for _ in range(rng.randint(0, 5)):
             roles.append(rng.choice(pool))
         rng.shuffle(roles)
+
+        # The instrument goes first, so it finds room
+        if rng.random() < 0.92:
+            roles.insert(0, T.ROLE_INSTR)
+            key_width = rng.randint(self.key_bytes, 8)
+            size = max(size, min(hi, 8 + key_width + rng.randint(0, 8)))
         at_end = rng.random() < 0.35
         for role in roles[:8]:
             if role == T.ROLE_INSTR:
-                width = rng.randint(self.key_bytes, 8)
+                width = key_width
             else:
                 width = rng.randint(1, 8)
             width = min(width, size)
@@ -332,8 +340,8 @@ def message_values(rng, feed, d, key, center, spread):
 
 def random_rule(rng, center, spread, templates):
     return T.rule_entry(
-        buy_en=rng.random() < 0.6,
-        sell_en=rng.random() < 0.6,
+        buy_en=rng.random() < 0.75,
+        sell_en=rng.random() < 0.75,
         spread_en=rng.random() < 0.25,
         buy_limit=center + rng.randint(-spread, spread),
         sell_limit=center + rng.randint(-spread, spread),

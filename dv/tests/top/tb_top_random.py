@@ -175,7 +175,7 @@ class RandomRun:
         spaces = rng.sample(range(256), n_feeds)
         self.feeds = []
         for n, (index, space) in enumerate(zip(feed_ids, spaces)):
-            policy = n % 2 if n < 2 else rng.randint(0, 1)
+            policy = n % 2
             group = 0xE0000000 | rng.getrandbits(24)
             port = rng.randint(1024, 65000)
             feed = R.FeedLayout(rng, index, group, port, space, policy)
@@ -205,7 +205,7 @@ class RandomRun:
         await env.write_banked(writes)
 
         # Some instruments start with a book
-        for instr in rng.sample(self.instruments, POOL // 2):
+        for instr in self.hot + rng.sample(self.instruments[HOT:], POOL // 2):
             await env.table_write(T.STATE, instr.index, self.random_state(instr))
         self.log.info("seed %d: %d feeds (policies %s, multipliers %s), MAX_FRAME %d",
                       self.seed, n_feeds, [f.policy for f in self.feeds],
