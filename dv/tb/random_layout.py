@@ -85,7 +85,7 @@ class FeedLayout:
         self.multiplier = rng.choice([1, 1, 2, 3, 7, 10, 25, 100, rng.randint(1, 400),
                                       rng.randint(1, 0xFFFF)])
         self.hdr_len = rng.choice([0, rng.randint(1, 16), rng.randint(1, 48),
-                                   rng.randint(40, 160)])
+                                   rng.randint(40, 160), rng.randint(0, 511)])
 
         # Length and type fields inside the first 8 bytes, not overlapping
         while True:
@@ -361,6 +361,12 @@ def random_template(rng, tag):
     patches = {}
     widths = {name: rng.randint(1, 8) for name in ("price", "qty", "oid")
               if rng.random() < 0.85}
+    ipid = rng.random() < 0.7
+
+    # The order ID in the IPID or the payload makes every order differ from the last,
+    # so a dropped poisoned order cannot be mistaken for the one behind it
+    if not ipid:
+        widths["oid"] = rng.randint(2, 8)
     need = sum(widths.values())
     size = rng.randint(max(need, 1), room)
     order = list(widths)
@@ -374,7 +380,6 @@ def random_template(rng, tag):
     for offset, width, _ in patches.values():
         body[offset - eth - 28:offset - eth - 28 + width] = bytes(width)
     udp_csum = rng.random() < 0.8
-    ipid = rng.random() < 0.7
     pkt = Ether(dst="02:00:00:00:30:%02x" % tag, src="02:00:00:00:30:fe")
     if vlan:
         pkt = pkt / Dot1Q(vlan=rng.randint(1, 4094))

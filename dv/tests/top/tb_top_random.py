@@ -85,6 +85,7 @@ class Planned:
         self.frame = frame
         self.rx = rx
         self.pstart = pstart
+        self.plen = None
         self.fires = []
         self.touched = set()
         self.bank = None
@@ -150,7 +151,8 @@ class RandomRun:
         self.log = env.log
         self.stats = dict(frames=0, min_gap=0, fires=0, orders_seen=0, inverted_on_wire=0,
                           double_triggers=0, swaps=0, host_writes=0, refused=0,
-                          state_writes=0, template_writes=0, delayed=0)
+                          state_writes=0, template_writes=0, delayed=0,
+                          field_at_packet_end=0)
         self.kinds = {name: 0 for name, _ in FRAME_KINDS}
         self.policies_sent = set()
         self.outcomes = {}
@@ -305,6 +307,7 @@ class RandomRun:
             if kind == "oversize" or raw + pad + 4 <= limit:
                 trailer = bytes(rng.getrandbits(8) for _ in range(pad))
         packet = R.packet(target, rng, payload, vlan=vlan, options=options, trailer=trailer)
+        plen = len(payload)
         if kind == "runt":
             frame = F.raw_with_fcs(packet, bad=rng.random() < 0.2)
         else:
@@ -319,7 +322,9 @@ class RandomRun:
             abort_at = rng.randint(max(20, len(frame) // 3), len(frame) - 1) & ~3
             abort_char = START
         rx = RxFrame(frame, gap_words=gap, abort_at=abort_at, abort_char=abort_char)
-        return Planned(kind, feed, frame, rx, pstart)
+        planned = Planned(kind, feed, frame, rx, pstart)
+        planned.plen = plen
+        return planned
 
     # Burst planning
     def deciding_byte(self, model, planned, fire, outcome):
@@ -523,6 +528,22 @@ class RandomRun:
                         event[0], event[4], want))
         return problems
 
+    def trace(self, frames, sent, journal):
+        """Log the burst as it happened, for a failing seed."""
+        log = self.log.info
+        for n, p in enumerate(frames):
+            o = p.outcome
+            log("frame %d: /S/ %d, end %d, %s, feed %d policy %d, %d bytes, abort %s %s, "
+                "bank %d, %s, orders %s", n, p.rx.start_cycle, p.rx.term_cycle, p.kind,
+                p.feed.index, p.feed.policy, len(p.frame), p.rx.abort_at, p.rx.abort_char,
+                o.bank, o.drop_reason or "pass",
+                [(x.oid, x.fire.tmpl, x.fire.side, x.outcome, x.fate) for x in o.orders])
+        for tx in sent:
+            log("order out: /S/ %d, end %d, %d bytes, FCS %s, %s", tx.start_cycle,
+                tx.end_cycle, len(tx.data), tx.fcs_state(), tx.data[:48].hex())
+        for event in journal:
+            log("host: %s", event)
+
     async def burst(self, number, n_frames):
         env = self.env
         rng = self.rng
@@ -546,6 +567,8 @@ class RandomRun:
             env.scoreboard.on_frame(tx)
         env.scoreboard.finish()
         problems += env.scoreboard.errors
+        if problems:
+            self.trace(frames, env.monitor.frames[tx_before:], journal)
         assert not problems, "seed %d burst %d:\n%s" % (self.seed, number,
                                                         "\n".join(problems[:20]))
 
@@ -558,6 +581,9 @@ class RandomRun:
                 self.stats["min_gap"] += 1
             for m in p.outcome.messages:
                 self.outcomes[m.outcome] = self.outcomes.get(m.outcome, 0) + 1
+                if m.outcome == "hit" and m.offset + m.size == p.plen and \
+                        p.feed.types[m.desc].need == m.size:
+                    self.stats["field_at_packet_end"] += 1
             instrs = [f.instr for f in p.outcome.fires]
             if len(instrs) != len(set(instrs)):
                 self.stats["double_triggers"] += 1
@@ -607,6 +633,7 @@ async def random_line_rate(dut):
     assert stats["min_gap"] > 50, "only %d frames with the minimum gap" % stats["min_gap"]
     assert stats["fires"] > 50, "only %d fires" % stats["fires"]
     assert stats["double_triggers"] > 0, "no packet fired twice on one instrument"
+    assert stats["field_at_packet_end"] > 0, "no role field ended in a packet's last word"
     assert stats["inverted_on_wire"] > 0, "no order was on the wire when its frame failed"
     assert stats["swaps"] > 0 and stats["state_writes"] > 0
     assert all(run.kinds[k] > 0 for k, _ in FRAME_KINDS), run.kinds
