@@ -84,6 +84,8 @@ class FeedLayout:
         self.policy = policy
         self.multiplier = rng.choice([1, 1, 2, 3, 7, 10, 25, 100, rng.randint(1, 400),
                                       rng.randint(1, 0xFFFF)])
+        if rng.random() < 0.03:
+            self.multiplier = 0
         self.hdr_len = rng.choice([0, rng.randint(1, 16), rng.randint(1, 48),
                                    rng.randint(40, 160), rng.randint(0, 511)])
 
@@ -229,7 +231,10 @@ class FeedLayout:
         return [t.code for t in self.types]
 
     def new_key(self, rng):
+        # An 8-byte key has no sign extension to avoid, so it takes any value
         top = (1 << (8 * self.key_bytes - 1)) - 1
+        if self.key_bytes == 8:
+            top = (1 << 64) - 1
         while True:
             key = rng.randint(1, top)
             if key not in self.keys:

@@ -38,9 +38,9 @@ from model import amb_layout as L
 from tb import frames as F
 from tb import random_layout as R
 from tb import tables as T
-from tb.env import (REG_BANK_SWAP, REG_MAX_FRAME, REG_STATUS, REG_TBL_CMD, REG_TBL_DATA0,
-                    REG_TBL_INDEX, REG_TBL_STATUS, STATUS_SWAP_PENDING, TBL_CMD_WRITE,
-                    start_env)
+from tb.env import (REG_BANK_SWAP, REG_MAX_FRAME, REG_ORDER_ID_HI, REG_ORDER_ID_LO,
+                    REG_STATUS, REG_TBL_CMD, REG_TBL_DATA0, REG_TBL_INDEX, REG_TBL_STATUS,
+                    STATUS_SWAP_PENDING, TBL_CMD_WRITE, start_env)
 from tb.xgmii import ERROR, IDLE, START, RxFrame, cycle_now
 
 QUEUE_LIMIT = 6
@@ -156,6 +156,7 @@ class RandomRun:
         self.kinds = {name: 0 for name, _ in FRAME_KINDS}
         self.policies_sent = set()
         self.outcomes = {}
+        self.on_wire = {}
 
     # Setup
     async def setup(self):
@@ -164,6 +165,12 @@ class RandomRun:
         await env.set_seeds(rng.getrandbits(32), rng.getrandbits(32))
         self.max_frame = rng.choice([1522, 1522, rng.randint(800, 1521)])
         await env.reg_write(REG_MAX_FRAME, self.max_frame)
+
+        # Order IDs from near a wrap of either half
+        oid = rng.choice([rng.getrandbits(64), 0xFFFFFFFF - rng.randint(0, 40),
+                          (1 << 64) - rng.randint(1, 40)])
+        await env.reg_write(REG_ORDER_ID_LO, oid & 0xFFFFFFFF)
+        await env.reg_write(REG_ORDER_ID_HI, oid >> 32)
 
         indices = rng.sample(range(4096), POOL)
         self.instruments = [Instrument(i, rng.randint(-3000, 30000), rng.randint(20, 400))
@@ -547,6 +554,9 @@ class RandomRun:
     async def burst(self, number, n_frames):
         env = self.env
         rng = self.rng
+        if rng.random() < 0.25:
+            self.max_frame = rng.choice([1522, rng.randint(700, 1600)])
+            await env.reg_write(REG_MAX_FRAME, self.max_frame)
         frames, swap_at, planner = self.plan(n_frames)
         actions, touched = self.host_plan(frames, swap_at, planner)
         tx_before = len(env.monitor.frames)
@@ -593,6 +603,7 @@ class RandomRun:
             p = self.order_frame.get(exp.order.oid)
             if tx.fcs_state() == "inverted" and p is not None and tx.start_cycle < p.rx.term_cycle:
                 self.stats["inverted_on_wire"] += 1
+                self.on_wire[p.kind] = self.on_wire.get(p.kind, 0) + 1
 
         # Host reads of state, sequence entries and counters
         env.staging = [None] * 16
@@ -621,9 +632,9 @@ async def random_line_rate(dut):
         await run.burst(number, rng.randint(50, 70))
     await env.finish()
     elapsed = time.monotonic() - wall
-    dut._log.info("seed %d: %d cycles after %d setup cycles, %.1f s; frames by kind %s; messages %s; %s",
+    dut._log.info("seed %d: %d cycles after %d setup cycles, %.1f s; frames by kind %s; messages %s; poisoned on the wire by kind %s; %s",
                   seed, cycle_now() - setup_cycles, setup_cycles, elapsed, run.kinds,
-                  run.outcomes, run.stats)
+                  run.outcomes, run.on_wire, run.stats)
     print("random_line_rate seed %d: %d frames, %d cycles, %.1f s, %s" % (
         seed, run.stats["frames"], cycle_now(), elapsed, run.stats))
 
