@@ -48,6 +48,7 @@ FIRES_PER_FRAME = 4
 LATENCY_BOUND = 24
 VERDICT_BOUND = 16
 CAP_DISTANCE = 1300
+WARM_SPAN = 1200
 N_TEMPLATES = 6
 POOL = 40
 HOT = 5
@@ -152,10 +153,11 @@ class RandomRun:
         self.stats = dict(frames=0, min_gap=0, fires=0, orders_seen=0, inverted_on_wire=0,
                           double_triggers=0, swaps=0, host_writes=0, refused=0,
                           state_writes=0, template_writes=0, delayed=0,
-                          field_at_packet_end=0)
+                          field_at_packet_end=0, hot_state_writes=0)
         self.kinds = {name: 0 for name, _ in FRAME_KINDS}
         self.policies_sent = set()
         self.outcomes = {}
+        self.avoid = set()
         self.on_wire = {}
 
     # Setup
@@ -242,10 +244,12 @@ class RandomRun:
             d = rng.choice(choices if rng.random() < 0.97 else range(len(feed.types)))
         mtype = feed.types[d]
         if instr is None:
-            if rng.random() < 0.5:
-                instr = rng.choice(self.hot)
+            hot = [i for i in self.hot if i.index not in self.avoid]
+            if hot and rng.random() < 0.5:
+                instr = rng.choice(hot)
             else:
-                instr = self.by_index[rng.choice(sorted(feed.instr_keys))]
+                instr = self.by_index[rng.choice(sorted(i for i in feed.instr_keys
+                                                        if i not in self.avoid))]
         key = feed.instr_keys[instr.index]
         if rng.random() < 0.03:
             key = feed.new_key(rng)
@@ -263,8 +267,9 @@ class RandomRun:
         rng = self.rng
         out = feed.header(rng)
         while True:
-            if rng.random() < 0.2:
-                instr = rng.choice(self.hot)
+            hot = [i for i in self.hot if i.index not in self.avoid]
+            if hot and rng.random() < 0.2:
+                instr = rng.choice(hot)
                 group = [self.message(feed, instr, evaluating=True)
                          for _ in range(rng.randint(2, 3))]
             else:
@@ -347,11 +352,28 @@ class RandomRun:
         frames = []
         queue = QueuePlan()
         swap_at = None
-        if rng.random() < 0.8:
+        hot_write = None
+        roll = rng.random()
+        if roll < 0.5:
             swap_at = (rng.randint(2, n_frames - 3), rng.choice(["mid", "edge", "before"]))
+        elif roll < 0.85:
+            instr = rng.choice(self.hot)
+            hot_write = (rng.randint(4, n_frames // 2), instr.index, self.random_state(instr))
+        window_start = None
         for n in range(n_frames):
             if swap_at is not None and n == swap_at[0] + (1 if swap_at[1] == "edge" else 0):
                 planner.bank_swap()
+
+            # The frames around a hot write leave its instrument alone for WARM_SPAN cycles
+            self.avoid = set()
+            if hot_write is not None:
+                at = sum(p.words() for p in frames)
+                if n == hot_write[0]:
+                    window_start = at
+                    planner.table_write(T.STATE, hot_write[1], hot_write[2])
+                if n >= hot_write[0] - 3 and (window_start is None
+                                              or at - window_start < WARM_SPAN):
+                    self.avoid = {hot_write[1]}
             for _attempt in range(50):
                 kind = weighted(rng, FRAME_KINDS)
                 if swap_at is not None and n in (swap_at[0] - 1, swap_at[0]) and \
@@ -360,6 +382,8 @@ class RandomRun:
                 planned = self.build(kind)
                 trial = copy.deepcopy(planner)
                 outcome = trial.rx_frame(planned.seen, aborted=planned.aborted)
+                if self.avoid & {m.instr for m in outcome.messages}:
+                    continue
                 if len(outcome.fires) > FIRES_PER_FRAME:
                     continue
                 verdict_byte = min(len(planned.seen), self.max_frame)
@@ -397,10 +421,13 @@ class RandomRun:
             queue.commit(entries, tx_free)
             planner = trial
             frames.append(planned)
-        return frames, swap_at, planner
+        self.avoid = set()
+        if hot_write is not None and window_start is None:
+            hot_write = None
+        return frames, swap_at, hot_write, planner
 
     # Host side of a burst
-    def host_plan(self, frames, swap_at, planner):
+    def host_plan(self, frames, swap_at, hot_write, planner):
         rng = self.rng
         starts = []
         at = 0
@@ -417,7 +444,12 @@ class RandomRun:
             else:
                 access = starts[k] - 1
             actions.append(("swap", access))
-        actions.append(("settle", rng.randint(0, max(1, at // 2))))
+            actions.append(("settle", rng.randint(0, max(1, at // 2))))
+        elif hot_write is not None:
+            n, index, entry = hot_write
+            actions.append(("hot", index, entry, starts[n]))
+        else:
+            actions.append(("settle", rng.randint(0, max(1, at // 2))))
         inactive = 1 - planner.active_bank
         touched = set()
         for p in frames:
@@ -443,6 +475,8 @@ class RandomRun:
                             1 - inactive))
             self.stats["refused"] += 1
         head = actions[:2] if swap_at is not None else actions[:1]
+        if hot_write is not None:
+            self.stats["hot_state_writes"] += 1
         tail = actions[len(head):]
         rng.shuffle(tail)
         return head + tail, touched
@@ -480,7 +514,12 @@ class RandomRun:
                     for _ in range(8):
                         await RisingEdge(env.dut.clk)
                 continue
-            _, table, index, entry, bank = action
+            if action[0] == "hot":
+                _, index, entry, at = action
+                table, bank, at = T.STATE, 0, base + action[3]
+            else:
+                _, table, index, entry, bank = action
+                at = None
             for w in range(T.ENTRY_WORDS[table]):
                 word = (entry >> (32 * w)) & 0xFFFFFFFF
                 if staging[w] != word:
@@ -489,6 +528,10 @@ class RandomRun:
             if index_now != index:
                 await write(REG_TBL_INDEX, index)
                 index_now = index
+            if at is not None:
+                assert cycle_now() < at - 2, "no time to stage the hot state write"
+                while cycle_now() < at - 2:
+                    await RisingEdge(env.dut.clk)
             await write(REG_TBL_CMD, table | TBL_CMD_WRITE | (bank << 9))
             for _ in range(20000):
                 status, _ = await apb.read(REG_TBL_STATUS)
@@ -496,6 +539,9 @@ class RandomRun:
                     break
             else:
                 raise AssertionError("table command stayed busy")
+            if at is not None:
+                assert cycle_now() < at + WARM_SPAN - 64, (
+                    "hot state write ended in cycle %d, after its window" % cycle_now())
             journal.append((journal[-1][0], 2, len(journal), "err", (status >> 1) & 3))
             self.stats["host_writes"] += 1
             for _ in range(self.rng.randint(0, 60)):
@@ -557,8 +603,8 @@ class RandomRun:
         if rng.random() < 0.25:
             self.max_frame = rng.choice([1522, rng.randint(700, 1600)])
             await env.reg_write(REG_MAX_FRAME, self.max_frame)
-        frames, swap_at, planner = self.plan(n_frames)
-        actions, touched = self.host_plan(frames, swap_at, planner)
+        frames, swap_at, hot_write, planner = self.plan(n_frames)
+        actions, touched = self.host_plan(frames, swap_at, hot_write, planner)
         tx_before = len(env.monitor.frames)
         sent_before = len(env.scoreboard.sent)
         base = cycle_now() + 40
@@ -609,6 +655,7 @@ class RandomRun:
         env.staging = [None] * 16
         env.staging_index = None
         written = {a[2] for a in actions if a[0] == "write" and a[1] == T.STATE}
+        written |= {a[1] for a in actions if a[0] == "hot"}
         await env.check_state(touched | written)
         for feed in self.feeds:
             await env.table_read(T.SEQ, feed.index)
@@ -646,7 +693,7 @@ async def random_line_rate(dut):
     assert stats["double_triggers"] > 0, "no packet fired twice on one instrument"
     assert stats["field_at_packet_end"] > 0, "no role field ended in a packet's last word"
     assert stats["inverted_on_wire"] > 0, "no order was on the wire when its frame failed"
-    assert stats["swaps"] > 0 and stats["state_writes"] > 0
+    assert stats["swaps"] > 0 and stats["state_writes"] > 0 and stats["hot_state_writes"] > 0
     assert all(run.kinds[k] > 0 for k, _ in FRAME_KINDS), run.kinds
     assert (L.POLICY_POISON, "good") in run.policies_sent
     assert (L.POLICY_WAIT, "good") in run.policies_sent
