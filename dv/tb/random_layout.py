@@ -146,6 +146,7 @@ class FeedLayout:
         if not self.type_valid:
             self.type_valid = 1
         self.keys = {}
+        self.instr_keys = {}
 
     def _make_type(self, rng, code):
         lo, hi = self.size_lo, self.size_hi
@@ -229,6 +230,12 @@ class FeedLayout:
 
     def codes(self):
         return [t.code for t in self.types]
+
+    def add_instrument(self, rng, index):
+        key = self.new_key(rng)
+        self.keys[key] = index
+        self.instr_keys[index] = key
+        return key
 
     def new_key(self, rng):
         # An 8-byte key has no sign extension to avoid, so it takes any value

@@ -20,8 +20,13 @@ Kept out of the traffic, because the model cannot decide them:
 - The rate limit stays off (RATE_REFILL is 0).
 - A send-and-poison order never reaches the 1,518-byte cap, because the verdict byte of
   a firing frame is kept within 1,300 bytes of the deciding field.
-- Host state writes only go to instruments that no frame of the same burst touches, so
-  the merge order against messages does not matter.
+- A host state write never meets a message on its own instrument in the state
+  pipeline, because the merge order is not known to the model. Writes go either to
+  instruments that no frame of the burst touches, or to a hot instrument at a set cycle
+  inside 1,200 cycles of traffic that leaves it alone (from three frames before).
+- Every order template carries the order ID (in the IPID or the payload). With two
+  identical orders in a row, the scoreboard could not tell a dropped poisoned order
+  from the one behind it.
 - Bank swaps are issued only while SWAP_PENDING is clear, and inactive-bank writes only
   after it clears, so no write is refused for a pending swap.
 """
@@ -191,11 +196,8 @@ class RandomRun:
             port = rng.randint(1024, 65000)
             feed = R.FeedLayout(rng, index, group, port, space, policy)
             members = self.hot + rng.sample(self.instruments[HOT:], rng.randint(8, 20))
-            feed.instr_keys = {}
             for instr in members:
-                key = feed.new_key(rng)
-                feed.keys[key] = instr.index
-                feed.instr_keys[instr.index] = key
+                feed.add_instrument(rng, instr.index)
             self.feeds.append(feed)
             await env.table_write(T.FEED, feed.index, feed.entry())
             await env.table_write(T.TYPES, feed.index, T.types_entry(feed.codes()))
@@ -224,7 +226,10 @@ class RandomRun:
 
     def random_state(self, instr):
         rng = self.rng
-        px = lambda: instr.center + rng.randint(-instr.spread, instr.spread)  # noqa: E731
+
+        def px():
+            return instr.center + rng.randint(-instr.spread, instr.spread)
+
         return T.state_entry(bid_px=px(), bid_qty=rng.randint(0, 500), ask_px=px(),
                              ask_qty=rng.randint(0, 500), trade_px=px(),
                              trade_qty=rng.randint(0, 500), bid_valid=rng.random() < 0.7,
@@ -283,7 +288,7 @@ class RandomRun:
         return out
 
     def build(self, kind):
-        """One candidate frame of a kind, as (Planned, FCS-included bytes)."""
+        """One candidate frame of a kind, not yet placed in time."""
         rng = self.rng
         feed = rng.choice(self.feeds)
         vlan = rng.randint(1, 4094) if rng.random() < 0.3 else None
