@@ -374,7 +374,6 @@ class RandomRun:
             if hot_write is not None:
                 at = sum(p.words() for p in frames)
                 if n == hot_write[0]:
-                    window_start = at
                     planner.table_write(T.STATE, hot_write[1], hot_write[2])
                 if n >= hot_write[0] - 3 and (window_start is None
                                               or at - window_start < WARM_SPAN):
@@ -424,6 +423,8 @@ class RandomRun:
                 previous.gap_words += 2
                 self.stats["delayed"] += 1
             queue.commit(entries, tx_free)
+            if hot_write is not None and n == hot_write[0]:
+                window_start = start
             planner = trial
             frames.append(planned)
         self.avoid = set()
