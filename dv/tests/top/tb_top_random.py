@@ -3,8 +3,9 @@
 Every seed draws its own feeds, descriptors, keys, rules and order templates, then sends
 bursts of frames back to back, most of them with the 5-byte minimum gap, while a host
 coroutine swaps banks, writes rules and templates into the inactive bank, writes the
-state of instruments and tries a refused write into the active bank. Frames fail at
-random by bad FCS, abort (/E/, idle or an early /S/), runt and over-length.
+state of instruments and tries a refused write into the active bank. The state of a hot
+instrument is read, written and read again in mid-traffic. Frames fail at random by bad
+FCS, abort (/E/, idle or an early /S/), runt and over-length.
 
 The model is not cycle-accurate, so a burst is first planned on a copy of the model and
 then, once the pins are quiet, replayed into the real model in the order of the cycles
@@ -499,6 +500,43 @@ class RandomRun:
             journal.append((cycle, 1, len(journal), "write", addr, value, err))
             return err
 
+        async def command(table, index, cmd, at=None):
+            nonlocal index_now
+            if index_now != index:
+                await write(REG_TBL_INDEX, index)
+                index_now = index
+            if at is not None:
+                assert cycle_now() < at - 2, "no time to stage the hot state write"
+                while cycle_now() < at - 2:
+                    await RisingEdge(env.dut.clk)
+            await write(REG_TBL_CMD, table | cmd)
+            issued = journal[-1][0]
+            for _ in range(20000):
+                status, _ = await apb.read(REG_TBL_STATUS)
+                if not status & 1:
+                    break
+            else:
+                raise AssertionError("table command stayed busy")
+            journal.append((issued, 2, len(journal), "err", (status >> 1) & 3))
+            return issued
+
+        async def stage(table, entry):
+            for w in range(T.ENTRY_WORDS[table]):
+                word = (entry >> (32 * w)) & 0xFFFFFFFF
+                if staging[w] != word:
+                    await write(REG_TBL_DATA0 + 4 * w, word)
+                    staging[w] = word
+
+        async def read_back(table, index, at=None):
+            nonlocal staging
+            issued = await command(table, index, 0, at)
+            words = []
+            for w in range(T.ENTRY_WORDS[table]):
+                value, _ = await apb.read(REG_TBL_DATA0 + 4 * w)
+                words.append(value)
+            staging = list(words) + [0] * (16 - len(words))
+            journal.append((issued, 3, len(journal), "read", table, index, words))
+
         for action in actions:
             if action[0] == "swap":
                 access = base + action[1]
@@ -521,34 +559,21 @@ class RandomRun:
                         await RisingEdge(env.dut.clk)
                 continue
             if action[0] == "hot":
+                # Read, write and read again while no frame touches the instrument
                 _, index, entry, at = action
-                table, bank, at = T.STATE, 0, base + action[3]
-            else:
-                _, table, index, entry, bank = action
-                at = None
-            for w in range(T.ENTRY_WORDS[table]):
-                word = (entry >> (32 * w)) & 0xFFFFFFFF
-                if staging[w] != word:
-                    await write(REG_TBL_DATA0 + 4 * w, word)
-                    staging[w] = word
-            if index_now != index:
+                at += base
                 await write(REG_TBL_INDEX, index)
                 index_now = index
-            if at is not None:
-                assert cycle_now() < at - 2, "no time to stage the hot state write"
-                while cycle_now() < at - 2:
-                    await RisingEdge(env.dut.clk)
-            await write(REG_TBL_CMD, table | TBL_CMD_WRITE | (bank << 9))
-            for _ in range(20000):
-                status, _ = await apb.read(REG_TBL_STATUS)
-                if not status & 1:
-                    break
-            else:
-                raise AssertionError("table command stayed busy")
-            if at is not None:
+                await read_back(T.STATE, index, at)
+                await stage(T.STATE, entry)
+                await command(T.STATE, index, TBL_CMD_WRITE)
+                await read_back(T.STATE, index)
                 assert cycle_now() < at + WARM_SPAN - 64, (
                     "hot state write ended in cycle %d, after its window" % cycle_now())
-            journal.append((journal[-1][0], 2, len(journal), "err", (status >> 1) & 3))
+            else:
+                _, table, index, entry, bank = action
+                await stage(table, entry)
+                await command(table, index, TBL_CMD_WRITE | (bank << 9))
             self.stats["host_writes"] += 1
             for _ in range(self.rng.randint(0, 60)):
                 await RisingEdge(env.dut.clk)
@@ -580,11 +605,18 @@ class RandomRun:
                 if err != want:
                     problems.append("write 0x%03x = 0x%x in cycle %d: pslverr %d, model %d" % (
                         addr, value, event[0], err, want))
-            else:
+            elif event[3] == "err":
                 want = model.tbl_err
                 if event[4] != want:
-                    problems.append("table command before cycle %d: ERR %d, model %d" % (
+                    problems.append("table command in cycle %d: ERR %d, model %d" % (
                         event[0], event[4], want))
+            else:
+                _, _, _, _, table, index, words = event
+                want = model.staging[:len(words)]
+                if words != want:
+                    problems.append("table %d entry %d read in cycle %d: %s, model %s" % (
+                        table, index, event[0], [hex(w) for w in words],
+                        [hex(w) for w in want if w is not None]))
         return problems
 
     def trace(self, frames, sent, journal):
