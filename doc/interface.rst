@@ -86,10 +86,9 @@ in any lane after the last FCS byte.
 
 The receiver accepts /S/ only in lane 0. A /S/ in another lane starts no frame. Between
 frames it is ignored, and inside a frame it aborts that frame like any other control
-character. The receiver
-needs no more than one /T/ column and one idle column (five bytes) between frames. The
-transmitter always puts /S/ in lane 0 and leaves at least 12 bytes, counting the /T/,
-between the last FCS byte and the next /S/.
+character. The receiver needs no more than one /T/ column and one idle column (five
+bytes) between frames. The transmitter always puts /S/ in lane 0 and leaves at least 12
+bytes, counting the /T/, between the last FCS byte and the next /S/.
 
 APB
 ~~~
