@@ -18,8 +18,8 @@ coverage, merges the runs and fails when line or branch coverage drops below 90%
 unwaived lines, or when a cover point of ``dv/sva/amb_cover.sv`` is never hit and has no
 waiver in ``dv/coverage_waivers.txt``.
 
-Test names below are the cocotb cases. Top cases are run by
-``dv/tests/top/test_top.py`` and ``dv/tests/top/test_top_cover.py`` and are written
+Test names below are the cocotb cases. Top cases are run by the ``test_top*.py`` files in
+``dv/tests/top`` and are written
 "top ``name``". Unit cases are written with their unit, for example "``commit_ctrl``
 ``token_bucket``", and run from ``dv/tests/unit/test_<unit>.py``. The smoke benches
 ``fx_smoke`` and ``st_smoke`` test the extractor and state units a second time.
@@ -48,7 +48,8 @@ Features
      - ``field_extract`` ``random_layouts``, ``type_offsets_and_early_fields``,
        ``back_to_back_short_messages``, ``field_straddles_packet_end``, ``cut_packets``,
        ``cut_inside_word``, ``malformed_and_unknown``, ``table_readback_and_timing``,
-       ``two_byte_codes_one_bit_apart``; ``fx_smoke`` every case; top ``cut_messages``
+       ``two_byte_codes_one_bit_apart``; ``fx_smoke`` every case; top ``cut_messages``,
+       ``random_line_rate``, ``latency_sweep_*``
    * - Price scaling and saturation
      - ``price_scale``; top ``multipliers``
    * - Instrument lookup: both hashes with seeds, 8-way compare, priority, misses, key
@@ -63,10 +64,11 @@ Features
        ``host_state_race``, ``review_forwarding``, ``review_failed_read``
    * - Rules, the exact spread test, and the two banks
      - ``rule_engine`` ``directed_compares``, ``random_traffic_with_verdicts_and_host``;
-       ``regs_ta`` ``test_bank_swap``; top ``random_traffic``, ``bank_swap_race``
+       ``regs_ta`` ``test_bank_swap``; top ``random_traffic``, ``bank_swap_race``,
+       ``random_line_rate``
    * - Commit policies: send-and-poison and wait-for-check
      - ``commit_ctrl`` ``send_and_poison``, ``wait_for_check``,
-       ``random_against_model``; top ``failed_frames``
+       ``random_against_model``; top ``failed_frames``, ``random_line_rate``
    * - Rate limit
      - ``commit_ctrl`` ``token_bucket``; top ``rate_limit``
    * - Kill switch, pin and register
@@ -93,10 +95,13 @@ Features
        ``init_sweep``; ``rule_engine`` ``init_sweep_and_host_port``; ``regs_ta``
        ``test_init_wait``; top ``reset_mid_traffic``, ``busy_refusals``
    * - Latency of at most 14 cycles
-     - top ``latency`` (192 placements of the fields, worst case 13 cycles)
+     - top ``latency`` (192 placements of 1-byte fields, worst case 13 cycles) and
+       ``latency_sweep_0`` to ``latency_sweep_5`` (288 layouts over field widths, byte
+       orders, signs, distances, lanes, type offsets, type and length field formats,
+       multipliers, every rule clause and message positions, worst case 13 cycles)
    * - Throughput with no loss
-     - top ``throughput_min_frames``, ``throughput_max_frames``; ``instr_state``
-       ``full_rate``
+     - top ``throughput_min_frames``, ``throughput_max_frames``, ``random_line_rate``;
+       ``instr_state`` ``full_rate``
    * - An order leaves if and only if the model fires on the same message
      - the scoreboard in every top case: each transmitted frame must match the next order
        the model queued, byte for byte, and every order the model expects to be sent must
