@@ -20,8 +20,9 @@ waiver in ``dv/coverage_waivers.txt``.
 
 Test names below are the cocotb cases. Top cases are run by the ``test_top*.py`` files in
 ``dv/tests/top`` and are written "top ``name``". Unit cases are written with their unit,
-for example "``commit_ctrl`` ``token_bucket``", and run from ``dv/tests/unit/test_<unit>.py``. The smoke benches
-``fx_smoke`` and ``st_smoke`` test the extractor and state units a second time.
+for example "``commit_ctrl`` ``token_bucket``", and run from
+``dv/tests/unit/test_<unit>.py``. The smoke benches ``fx_smoke`` and ``st_smoke`` test the
+extractor and state units a second time.
 
 Features
 --------
