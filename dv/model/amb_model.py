@@ -13,9 +13,15 @@ advance_cycles. Predictions stay exact when the test keeps to these rules:
   write of RATE_REFILL or RATE_BURST). Fires of one frame are taken with no time between
   them. The safe use is a refill that is either far longer or far shorter than the
   test's spacing of fires.
-- Order queue: the model takes the queue as unlimited and, by default, drains it at the
-  end of every rx_frame, so every queued order gets its fate at once. A test that makes
-  the queue fill passes queue_free (free slots left for this frame's fires) or
+- Order queue: by default the model drains the queue at the end of every rx_frame, so
+  every queued order gets its fate at once. It predicts queue-full drops only where the
+  specification alone decides them: the orders of a wait-for-check frame cannot leave
+  before its verdict, which follows every fire of the frame, so with the queue empty at
+  the frame's start its ninth and later queued fires are dropped. With orders of earlier
+  frames still queued (drain=False) the free room depends on timing, so such a frame
+  raises QueueTimingUndefined once its fires could overflow. Send-and-poison orders can
+  leave while the frame streams, so their drops depend on timing too. Where timing
+  decides, a test passes queue_free (free slots left for this frame's fires) or
   queue_full (indexes of this frame's fires that must be dropped as full) to rx_frame.
 - Kill: kill(active) and set_kill_pin() act between frames. To kill orders that are still
   queued, call rx_frame with drain=False, then drain(n) for the orders that the block has
@@ -59,10 +65,15 @@ MASK32 = 0xFFFFFFFF
 MASK64 = (1 << 64) - 1
 INT64_MIN = -(1 << 63)
 INT64_MAX = (1 << 63) - 1
+QUEUE_DEPTH = 8
 
 
 class ModelUndefined(Exception):
     """A frame used a table entry that was never written (its contents are undefined)."""
+
+
+class QueueTimingUndefined(Exception):
+    """Order queue drops of a frame depend on cycle timing, so the test must declare them."""
 
 
 @dataclass
@@ -402,7 +413,7 @@ class AmbModel:
         elif addr == L.REG_HOST_TX_CTRL:
             length = value & 0xFFF
             if value & L.HTX_CTRL_SEND:
-                if self.host_tx_busy or length == 0 or length > 2048:
+                if self.host_tx_busy or self.tbl_busy or length == 0 or length > 2048:
                     return True
                 self.htx_len = length
                 self._host_send(length)
@@ -660,8 +671,16 @@ class AmbModel:
             data += bytes(60 - len(data))
         return bytes(data)
 
+    def _queue_room(self, policy, queue_free, queue_full):
+        """Free queue slots for this frame's fires, or None when they are not limited."""
+        if queue_free is not None or queue_full:
+            return queue_free
+        if policy != L.POLICY_WAIT:
+            return None
+        return QUEUE_DEPTH - len(self.queue)
+
     def _commit_fire(self, fire, verdict_pass, index_in_frame, queue_free, queue_full,
-                     queued_here):
+                     queued_here, undecided=False):
         self._count("FIRES")
         if self.kill_active:
             self._count("ORD_KILLED")
@@ -669,6 +688,10 @@ class AmbModel:
         if self.rate_refill and self.tokens == 0:
             self._count("ORD_RATE_LIMITED")
             return Order(fire, "rate_limited")
+        if undecided and queued_here >= queue_free:
+            raise QueueTimingUndefined(
+                "fire %d of a wait-for-check frame meets %d orders of earlier frames in the "
+                "queue" % (index_in_frame, len(self.queue) - queued_here))
         if index_in_frame in queue_full or (queue_free is not None and queued_here >= queue_free):
             self._count("ORD_QUEUE_FULL")
             return Order(fire, "queue_full")
@@ -870,9 +893,13 @@ class AmbModel:
                     out.fires.append(fire)
 
         # Commit control
+        declared = queue_free is not None or bool(queue_full)
+        queue_free = self._queue_room(ctx["policy"], queue_free, queue_full)
+        undecided = not declared and queue_free is not None and bool(self.queue)
         queued_here = 0
         for i, fire in enumerate(out.fires):
-            order = self._commit_fire(fire, verdict, i, queue_free, set(queue_full), queued_here)
+            order = self._commit_fire(fire, verdict, i, queue_free, set(queue_full), queued_here,
+                                      undecided)
             if order.outcome == "queued":
                 queued_here += 1
             out.orders.append(order)

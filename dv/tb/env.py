@@ -52,6 +52,8 @@ STATUS_KILL_ACTIVE = 1 << 3
 STATUS_KILL_PIN = 1 << 4
 STATUS_HOST_TX_BUSY = 1 << 5
 
+HOST_TX_SEND = 1 << 31
+
 TBL_CMD_WRITE = 1 << 8
 TBL_CMD_BANK = 1 << 9
 
@@ -121,6 +123,9 @@ class OrderScoreboard:
         self.sent = []
         self.dropped_poisoned = 0
         self.received = []
+        self.host_expected = collections.deque()
+        self.host_sent = []
+        self.on_host = None
 
     def expect(self, order, policy, capped=False):
         if order.outcome != "queued" or order.fate not in ("sent", "poisoned"):
@@ -156,8 +161,18 @@ class OrderScoreboard:
         problems += ["checksum: " + p for p in F.check_ipv4_udp(got)]
         return problems
 
+    def expect_host(self, data):
+        self.host_expected.append(bytes(data))
+
     def on_frame(self, frame):
         self.received.append(frame)
+        if (self.host_expected and frame.data == self.host_expected[0] and not frame.errors
+                and frame.fcs_state() == "good"):
+            self.host_expected.popleft()
+            self.host_sent.append(frame)
+            if self.on_host is not None:
+                self.on_host(frame)
+            return
         while self.expected:
             exp = self.expected[0]
             problems = self._frame_problems(exp, frame)
@@ -177,6 +192,9 @@ class OrderScoreboard:
                                                                   frame.data[:48].hex()))
 
     def finish(self):
+        while self.host_expected:
+            data = self.host_expected.popleft()
+            self.errors.append("host frame of %d bytes never sent" % len(data))
         while self.expected:
             exp = self.expected.popleft()
             if exp.order.fate == "poisoned":
@@ -194,6 +212,7 @@ class Env:
         self.watchdog_cycles = watchdog_cycles
         self.model = AmbModel()
         self.scoreboard = OrderScoreboard(self.log)
+        self.scoreboard.on_host = lambda frame: self.model.host_tx_done()
         self.staging = [None] * 16
         self.staging_index = None
         self.key_slots = {}
@@ -245,6 +264,7 @@ class Env:
         self.release_cycle = cycle_now()
         self.model.reset(init_done=False)
         self.scoreboard.expected.clear()
+        self.scoreboard.host_expected.clear()
         self.staging = [None] * 16
         self.staging_index = None
         self.key_slots = {}
@@ -418,6 +438,22 @@ class Env:
                                            T.key_entry(value, space, index))
                     return
         raise AssertionError("no free slot for key 0x%x" % key72)
+
+    # Host frames
+    async def host_load(self, data):
+        for w, word in enumerate(T.word_entries(data)):
+            await self.table_write(T.HOST_TX, w, word)
+
+    async def host_send(self, length, expect_err=None):
+        """Write HOST_TX_CTRL with SEND; an accepted frame is expected on the pins."""
+        err, access = await self.apb.write_timed(REG_HOST_TX_CTRL, HOST_TX_SEND | length)
+        want = int(self.model.reg_write(REG_HOST_TX_CTRL, HOST_TX_SEND | length))
+        if expect_err is not None:
+            want = int(expect_err)
+        assert err == want, "SEND with LEN %d: pslverr %d, expected %d" % (length, err, want)
+        if not err:
+            self.scoreboard.expect_host(self.model.host_frames[-1])
+        return err, access
 
     async def read_status(self):
         return await self.reg_read(REG_STATUS)
