@@ -32,3 +32,11 @@ def _run(module, testcase, seed):
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("field_straddles_packet_end", 141),
+    ("abort_after_order_start", 142),
+])
+def test_corners(testcase, seed):
+    _run("tb_top_corners", testcase, seed)
