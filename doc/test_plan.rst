@@ -117,11 +117,15 @@ Features
      - ``a_fire_one_outcome`` and ``a_counts_conserved`` in the commit checker; the
        counter comparison of every top case
    * - A field straddling two words at the end of a packet
-     - ``field_extract`` ``field_straddles_packet_end``
+     - top ``field_straddles_packet_end`` (signed prices of 2 to 8 bytes in either byte
+       order, ending on the packet's last byte in every lane, with the FCS right behind
+       or Ethernet padding between); ``field_extract`` ``field_straddles_packet_end``
    * - Two triggers for one instrument in one packet
      - top ``same_instrument``; ``instr_state`` ``back_to_back``
    * - An inbound abort after an order has started
-     - top ``failed_frames`` (aborts by /E/, idle and /S/ at byte 320)
+     - top ``abort_after_order_start`` (aborts by /E/, idle and /S/ from 1 to 90 cycles
+       after the order's /S/, and the same frames on a wait-for-check feed), top
+       ``failed_frames`` (aborts by /E/, idle and /S/ at byte 320)
    * - A rule-bank swap racing traffic on the same instrument
      - top ``bank_swap_race``
    * - A maximum-length inbound frame under send-and-poison

@@ -324,3 +324,35 @@ async def poison_queue_full(dut):
             assert len(sent) == 9
         await env.check_counters()
     await env.finish()
+
+
+@cocotb.test()
+async def host_holds_queue(dut):
+    """Twelve send-and-poison fires while a 2,048-byte host frame is out.
+
+    A started host frame always finishes, so no order can leave the queue while it is
+    out: eight orders are queued and four fires count in ORD_QUEUE_FULL. The model does
+    not know when the host frame is on the pins, so the test checks that it covers every
+    fire and declares the four drops through queue_full.
+    """
+    env = await start_env(dut, seed=139, watchdog_cycles=300000)
+    rng = random.Random(139)
+    x, fa, fb = await setup(env)
+    data = host_bytes(rng, 2048)
+    await env.host_load(data)
+    count = len(env.monitor.frames)
+    await env.host_send(len(data))
+    await wait_tx_start(env)
+    rx = env.send(fa.frame([F.bid8(x.small, 300 + i) for i in range(12)]),
+                  queue_full=(8, 9, 10, 11))
+    outcomes = [o.outcome for o in rx.outcome.orders]
+    assert outcomes == ["queued"] * 8 + ["queue_full"] * 4, outcomes
+    await env.wait_verdict(rx)
+    await env.wait_tx_idle()
+    sent = env.monitor.frames[count:]
+    host = sent[0]
+    assert host is env.scoreboard.host_sent[-1], "host frame not first"
+    assert host.start_cycle < rx.start_cycle and host.end_cycle > rx.term_cycle, (
+        "host frame did not cover the fires")
+    assert len(sent) == 9, "%d frames sent" % len(sent)
+    await env.finish()

@@ -29,6 +29,7 @@ def _run(module, testcase, seed):
     ("host_waits_for_orders", 136),
     ("wait_queue_full", 137),
     ("poison_queue_full", 138),
+    ("host_holds_queue", 139),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
