@@ -8,8 +8,9 @@ from cocotb.triggers import RisingEdge
 
 from tb import frames as F
 from tb import tables as T
-from tb.env import (COUNTERS, REG_CNT_BASE, REG_HOST_TX_CTRL, REG_STATUS, REG_TBL_CMD,
-                    REG_TBL_INDEX, REG_TBL_STATUS, STATUS_HOST_TX_BUSY, start_env)
+from tb.env import (COUNTERS, REG_CNT_BASE, REG_CTRL, REG_HOST_TX_CTRL, REG_STATUS,
+                    REG_TBL_CMD, REG_TBL_INDEX, REG_TBL_STATUS, STATUS_HOST_TX_BUSY,
+                    start_env)
 from tb.scenario import FEED_A, FEED_B, Instrument, always_rule, send_checked, standard
 from tb.xgmii import cycle_now
 
@@ -62,7 +63,7 @@ async def wait_tx_start(env, limit=2000):
 
 def check_busy_span(cleared, frame):
     """HOST_TX_BUSY must hold until the last byte, which is in the /T/ cycle or the one before."""
-    assert frame.end_cycle - 1 <= cleared <= frame.end_cycle + 16, (
+    assert frame.end_cycle - 1 <= cleared <= frame.end_cycle + 4, (
         "HOST_TX_BUSY clear in cycle %d, host frame ended in cycle %d" % (cleared,
                                                                          frame.end_cycle))
 
@@ -104,6 +105,8 @@ async def host_idle(dut):
         check_wire(env, frame, data)
         assert frame.start_cycle > access, "host frame before its SEND"
         check_busy_span(cleared, frame)
+        dut._log.info("LEN %d: SEND access %d, /S/ %d, /T/ %d, busy read clear %d", length,
+                      access, frame.start_cycle, frame.end_cycle, cleared)
         assert await host_counter(env) == count + 1
     await env.finish()
 
@@ -133,9 +136,15 @@ async def host_longest(dut):
     assert await busy(env)
     await env.table_write(T.HOST_TX, 7, 0x12345678, expect_err=3)
     await env.table_write(T.HOST_TX, 511, 0x9ABCDEF0, expect_err=3)
+    await env.table_write(T.HOST_TX, 512, 0x9ABCDEF0, expect_err=2)
     await env.reg_write(REG_HOST_TX_CTRL, 64)
     assert await env.reg_read(REG_HOST_TX_CTRL) == 64
+
     assert env.monitor.current is not None, "refusals ran past the frame"
+
+    # A read is not refused, though it may wait for the buffer's port until the frame ends
+    err, entry = await env.table_read(T.HOST_TX, 300)
+    assert err == 0 and entry == int.from_bytes(data[1200:1204], "little")
 
     cleared = await wait_host_done(env)
     await env.cycles(4)
@@ -355,4 +364,27 @@ async def host_holds_queue(dut):
     assert host.start_cycle < rx.start_cycle and host.end_cycle > rx.term_cycle, (
         "host frame did not cover the fires")
     assert len(sent) == 9, "%d frames sent" % len(sent)
+    await env.finish()
+
+
+@cocotb.test()
+async def host_under_kill(dut):
+    """Kill drops fires and queued orders but leaves host frames alone."""
+    env = await start_env(dut, seed=140, watchdog_cycles=200000)
+    rng = random.Random(140)
+    x, fa, fb = await setup(env)
+    data = host_bytes(rng, 120)
+    await env.host_load(data)
+    await env.reg_write(REG_CTRL, 1)
+    count = len(env.monitor.frames)
+    rx = await send_checked(env, fa.frame([F.bid8(x.small, 400)]))
+    assert [o.outcome for o in rx.outcome.orders] == ["killed"]
+    await env.host_send(len(data))
+    await wait_host_done(env)
+    await env.wait_tx_idle()
+    sent = env.monitor.frames[count:]
+    assert len(sent) == 1 and sent[0] is env.scoreboard.host_sent[-1], (
+        "%d frames sent under kill" % len(sent))
+    check_wire(env, sent[0], data)
+    await env.reg_write(REG_CTRL, 0)
     await env.finish()

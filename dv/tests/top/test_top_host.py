@@ -30,6 +30,7 @@ def _run(module, testcase, seed):
     ("wait_queue_full", 137),
     ("poison_queue_full", 138),
     ("host_holds_queue", 139),
+    ("host_under_kill", 140),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
