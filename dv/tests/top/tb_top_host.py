@@ -8,9 +8,9 @@ from cocotb.triggers import RisingEdge
 
 from tb import frames as F
 from tb import tables as T
-from tb.env import (COUNTERS, REG_CNT_BASE, REG_CTRL, REG_HOST_TX_CTRL, REG_STATUS,
-                    REG_TBL_CMD, REG_TBL_INDEX, REG_TBL_STATUS, STATUS_HOST_TX_BUSY,
-                    start_env)
+from tb.env import (COUNTERS, REG_CNT_BASE, REG_CTRL, REG_HOST_TX_CTRL, REG_RATE_BURST,
+                    REG_RATE_REFILL, REG_STATUS, REG_TBL_CMD, REG_TBL_INDEX, REG_TBL_STATUS,
+                    STATUS_HOST_TX_BUSY, TBL_CMD_WRITE, start_env)
 from tb.scenario import FEED_A, FEED_B, Instrument, always_rule, send_checked, standard
 from tb.xgmii import cycle_now
 
@@ -89,9 +89,12 @@ async def host_idle(dut):
     env = await start_env(dut, seed=131, watchdog_cycles=200000)
     rng = random.Random(131)
     await setup(env)
-    for length in (1, 14, 59, 60, 61, 64, 127, 1514):
-        data = host_bytes(rng, length)
-        await env.host_load(data)
+
+    # Every length reads from one full buffer, so bytes past LEN are never zero
+    buffer = host_bytes(rng, 1600)
+    await env.host_load(buffer)
+    for length in (1, 14, 59, 60, 61, 64, 127, 1514, 1599):
+        data = buffer[:length]
         count = len(env.scoreboard.host_sent)
         err, access = await env.host_send(length)
         assert not err
@@ -108,6 +111,24 @@ async def host_idle(dut):
         dut._log.info("LEN %d: SEND access %d, /S/ %d, /T/ %d, busy read clear %d", length,
                       access, frame.start_cycle, frame.end_cycle, cleared)
         assert await host_counter(env) == count + 1
+
+    # A buffer write issued in the transfer right after SEND is already refused
+    word = 0x0BADF00D
+    await env._stage(word, 1)
+    await env._index(3)
+    err, access = await env.host_send(100)
+    await env.reg_write(REG_TBL_CMD, T.HOST_TX | TBL_CMD_WRITE)
+    assert env.apb.last_access_cycle == access + 2
+    assert await env.wait_table() == 3, "buffer write right after SEND not refused"
+    await wait_host_done(env)
+    await env.cycles(4)
+    check_wire(env, env.scoreboard.host_sent[-1], buffer[:100])
+    await env.table_write(T.HOST_TX, 3, word)
+    await env.host_send(100)
+    await wait_host_done(env)
+    await env.cycles(4)
+    check_wire(env, env.scoreboard.host_sent[-1],
+               buffer[:12] + word.to_bytes(4, "little") + buffer[16:100])
     await env.finish()
 
 
@@ -298,6 +319,18 @@ async def wait_queue_full(dut):
         sent = env.monitor.frames[count:]
         assert len(sent) == (0 if bad else 8), "%d orders sent" % len(sent)
         await env.check_counters()
+
+    # A fire dropped for a full queue takes no token, so two of ten are left afterwards
+    await env.reg_write(REG_RATE_REFILL, 60000)
+    await env.reg_write(REG_RATE_BURST, 10)
+    for fires, want in ((12, ["queued"] * 8 + ["queue_full"] * 4),
+                        (3, ["queued"] * 2 + ["rate_limited"])):
+        messages = [F.quote(x.value_b, 60 + i, 5, 70 + i, 5) for i in range(fires)]
+        rx = await send_checked(env, fb.frame(messages))
+        outcomes = [o.outcome for o in rx.outcome.orders]
+        assert outcomes == want, "model outcomes %s" % outcomes
+        await env.wait_tx_idle()
+    await env.reg_write(REG_RATE_REFILL, 0)
     await env.finish()
 
 
