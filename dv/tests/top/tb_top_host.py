@@ -68,7 +68,7 @@ def check_busy_span(cleared, frame):
                                                                          frame.end_cycle))
 
 
-def check_wire(env, frame, data):
+def check_wire(frame, data):
     raw = bytes(frame.raw[7:])
     want = wire_bytes(data)
     assert raw == want, "host frame of %d bytes differs from byte %d" % (
@@ -105,7 +105,7 @@ async def host_idle(dut):
         assert len(env.scoreboard.host_sent) == count + 1, "host frame of %d bytes not seen" % (
             length)
         frame = env.scoreboard.host_sent[-1]
-        check_wire(env, frame, data)
+        check_wire(frame, data)
         assert frame.start_cycle > access, "host frame before its SEND"
         check_busy_span(cleared, frame)
         dut._log.info("LEN %d: SEND access %d, /S/ %d, /T/ %d, busy read clear %d", length,
@@ -122,12 +122,12 @@ async def host_idle(dut):
     assert await env.wait_table() == 3, "buffer write right after SEND not refused"
     await wait_host_done(env)
     await env.cycles(4)
-    check_wire(env, env.scoreboard.host_sent[-1], buffer[:100])
+    check_wire(env.scoreboard.host_sent[-1], buffer[:100])
     await env.table_write(T.HOST_TX, 3, word)
     await env.host_send(100)
     await wait_host_done(env)
     await env.cycles(4)
-    check_wire(env, env.scoreboard.host_sent[-1],
+    check_wire(env.scoreboard.host_sent[-1],
                buffer[:12] + word.to_bytes(4, "little") + buffer[16:100])
     await env.finish()
 
@@ -172,7 +172,7 @@ async def host_longest(dut):
     frame = env.scoreboard.host_sent[-1]
     check_busy_span(cleared, frame)
     assert len(frame.raw) - 7 == 2052, "host frame of %d bytes" % (len(frame.raw) - 7)
-    check_wire(env, frame, data)
+    check_wire(frame, data)
     assert frame.end_cycle - frame.start_cycle >= (8 + 2052) // 4
 
     # The buffer kept what was written before the refusals and takes writes again
@@ -210,7 +210,7 @@ async def host_send_table_busy(dut):
     await env.host_send(80)
     await wait_host_done(env)
     await env.cycles(4)
-    check_wire(env, env.scoreboard.host_sent[-1], data)
+    check_wire(env.scoreboard.host_sent[-1], data)
     assert not any(len(f.raw) != 7 + 84 for f in env.monitor.frames), "a refused frame went out"
     await env.finish()
 
@@ -266,7 +266,7 @@ async def host_behind_order(dut):
         assert host is env.scoreboard.host_sent[-1], "host frame went ahead of the order"
         assert order.fcs_state() == ("inverted" if bad else "good")
         assert order.start_cycle < access < order.end_cycle
-        check_wire(env, host, data)
+        check_wire(host, data)
     await env.finish()
 
 
@@ -308,10 +308,15 @@ async def wait_queue_full(dut):
     """
     env = await start_env(dut, seed=137, watchdog_cycles=300000)
     x, fa, fb = await setup(env)
-    for fires, bad in ((8, False), (9, False), (12, False), (12, True)):
+    filler = [F.heartbeat() for _ in range(4)]
+    for fires, bad, abort in ((8, False, False), (9, False, False), (12, False, False),
+                              (12, True, False), (12, False, True)):
         count = len(env.monitor.frames)
         messages = [F.quote(x.value_b, 10 + i, 5, 20 + i, 5 + i) for i in range(fires)]
-        rx = await send_checked(env, fb.frame(messages, bad_fcs=bad))
+        frame = fb.frame(messages + filler, bad_fcs=bad)
+        abort_at = len(frame) - 20 if abort else None
+        rx = await send_checked(env, frame, abort_at=abort_at)
+        bad = bad or abort
         outcomes = [o.outcome for o in rx.outcome.orders]
         want = ["queued"] * 8 + ["queue_full"] * (fires - 8)
         assert outcomes == want, "model outcomes %s" % outcomes
@@ -418,6 +423,35 @@ async def host_under_kill(dut):
     sent = env.monitor.frames[count:]
     assert len(sent) == 1 and sent[0] is env.scoreboard.host_sent[-1], (
         "%d frames sent under kill" % len(sent))
-    check_wire(env, sent[0], data)
+    check_wire(sent[0], data)
     await env.reg_write(REG_CTRL, 0)
+    await env.finish()
+
+
+@cocotb.test()
+async def host_passes_waiting_order(dut):
+    """A host frame is not held back by a wait-for-check order that waits for its verdict.
+
+    Such an order cannot be sent yet, so the host frame takes the idle transmitter, and
+    the order, once released, follows the host frame.
+    """
+    env = await start_env(dut, seed=150, watchdog_cycles=300000)
+    rng = random.Random(150)
+    x, fa, fb = await setup(env)
+    data = host_bytes(rng, 200)
+    await env.host_load(data)
+    filler = [F.heartbeat() for _ in range(100)]
+    count = len(env.monitor.frames)
+    rx = env.send(fb.frame([F.quote(x.value_b, 1, 1, 2, 2)] + filler))
+    await rx.started.wait()
+    await env.cycles(60)
+    err, access = await env.host_send(len(data))
+    await env.wait_verdict(rx)
+    await env.wait_tx_idle()
+    sent = env.monitor.frames[count:]
+    assert len(sent) == 2, "%d frames sent" % len(sent)
+    host, order = sent
+    assert host is env.scoreboard.host_sent[-1], "host frame waited behind the order"
+    assert host.start_cycle < rx.term_cycle, "host frame waited for the verdict"
+    assert order.start_cycle > max(host.end_cycle, rx.term_cycle)
     await env.finish()

@@ -31,6 +31,7 @@ def _run(module, testcase, seed):
     ("poison_queue_full", 138),
     ("host_holds_queue", 139),
     ("host_under_kill", 140),
+    ("host_passes_waiting_order", 150),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
