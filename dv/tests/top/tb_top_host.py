@@ -8,9 +8,9 @@ from cocotb.triggers import RisingEdge
 
 from tb import frames as F
 from tb import tables as T
-from tb.env import (COUNTERS, REG_CNT_BASE, REG_CTRL, REG_HOST_TX_CTRL, REG_RATE_BURST,
-                    REG_RATE_REFILL, REG_STATUS, REG_TBL_CMD, REG_TBL_INDEX, REG_TBL_STATUS,
-                    STATUS_HOST_TX_BUSY, TBL_CMD_WRITE, start_env)
+from tb.env import (COUNTERS, REG_CNT_BASE, REG_CTRL, REG_HOST_TX_CTRL, REG_KILL_CLEAR,
+                    REG_RATE_BURST, REG_RATE_REFILL, REG_STATUS, REG_TBL_CMD, REG_TBL_INDEX,
+                    REG_TBL_STATUS, STATUS_HOST_TX_BUSY, TBL_CMD_WRITE, start_env)
 from tb.scenario import FEED_A, FEED_B, Instrument, always_rule, send_checked, standard
 from tb.xgmii import cycle_now
 
@@ -454,4 +454,50 @@ async def host_passes_waiting_order(dut):
     assert host is env.scoreboard.host_sent[-1], "host frame waited behind the order"
     assert host.start_cycle < rx.term_cycle, "host frame waited for the verdict"
     assert order.start_cycle > max(host.end_cycle, rx.term_cycle)
+    await env.finish()
+
+
+@cocotb.test()
+async def wait_queue_killed(dut):
+    """Kill between the last fire of a wait-for-check frame and its verdict.
+
+    The eight waiting orders are discarded as killed and the four fires that found the
+    queue full stay counted there, whatever the verdict then says.
+    """
+    env = await start_env(dut, seed=151, watchdog_cycles=300000)
+    x, fa, fb = await setup(env)
+    filler = [F.heartbeat() for _ in range(80)]
+    for bad, use_pin in ((False, False), (True, True)):
+        count = len(env.monitor.frames)
+        messages = [F.quote(x.value_b, 80 + i, 5, 90 + i, 5) for i in range(12)]
+        last_fire = F.payload_offset() + F.HDR_LEN + 12 * F.QUOTE_SIZE
+        rx = env.send(fb.frame(messages + filler, bad_fcs=bad), drain=False)
+        outcomes = [o.outcome for o in rx.outcome.orders]
+        assert outcomes == ["queued"] * 8 + ["queue_full"] * 4, outcomes
+        await rx.started.wait()
+        while cycle_now() < rx.byte_cycle(last_fire) + 30:
+            await RisingEdge(dut.clk)
+        if use_pin:
+            dut.kill.value = 1
+            env.model.set_kill_pin(1)
+            await env.cycles(4)
+        else:
+            await env.reg_write(REG_CTRL, 1)
+        assert cycle_now() < rx.byte_cycle(len(rx.data)), "kill came after the frame's end"
+        assert [o.fate for o in rx.outcome.orders[:8]] == ["killed"] * 8
+        await env.wait_verdict(rx)
+        await env.wait_tx_idle()
+        assert len(env.monitor.frames) == count, "a killed order was sent"
+        await env.check_counters()
+        if use_pin:
+            dut.kill.value = 0
+            await env.cycles(4)
+            env.model.set_kill_pin(0)
+            await env.reg_write(REG_KILL_CLEAR, 1)
+        else:
+            await env.reg_write(REG_CTRL, 0)
+
+    # Orders flow again with the next order ID
+    rx = await send_checked(env, fb.frame([F.quote(x.value_b, 1, 5, 2, 5)]))
+    assert rx.outcome.orders[0].oid == 16
     await env.finish()

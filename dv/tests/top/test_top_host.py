@@ -37,6 +37,7 @@ def _run(module, testcase, seed):
     ("host_holds_queue", 139),
     ("host_under_kill", 140),
     ("host_passes_waiting_order", 150),
+    ("wait_queue_killed", 151),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
