@@ -501,3 +501,29 @@ async def wait_queue_killed(dut):
     rx = await send_checked(env, fb.frame([F.quote(x.value_b, 1, 5, 2, 5)]))
     assert rx.outcome.orders[0].oid == 16
     await env.finish()
+
+
+@cocotb.test()
+async def host_reset_mid_frame(dut):
+    """Reset in the middle of a host frame clears HOST_TX_BUSY and keeps the buffer."""
+    env = await start_env(dut, seed=152, watchdog_cycles=300000)
+    rng = random.Random(152)
+    data = host_bytes(rng, 2048)
+    await env.host_load(data)
+    await env.reg_write(REG_HOST_TX_CTRL, 0x7FFFF000 | 100)
+    assert await env.reg_read(REG_HOST_TX_CTRL) == 100, "bits above LEN were kept"
+    await env.host_send(0x7FFFF000 | len(data))
+    await wait_tx_start(env)
+    await env.cycles(100)
+    await env.reset()
+    status = await env.reg_read(REG_STATUS)
+    assert not status & STATUS_HOST_TX_BUSY, "HOST_TX_BUSY survived reset"
+    assert await env.reg_read(REG_HOST_TX_CTRL) == 0
+    await env.check_counters()
+
+    await env.host_send(len(data))
+    await wait_host_done(env)
+    await env.cycles(4)
+    assert len(env.scoreboard.host_sent) == 1
+    check_wire(env.scoreboard.host_sent[-1], data)
+    await env.finish()

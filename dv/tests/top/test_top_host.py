@@ -38,6 +38,7 @@ def _run(module, testcase, seed):
     ("host_under_kill", 140),
     ("host_passes_waiting_order", 150),
     ("wait_queue_killed", 151),
+    ("host_reset_mid_frame", 152),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
