@@ -117,9 +117,10 @@ Features
      - ``a_fire_one_outcome`` and ``a_counts_conserved`` in the commit checker; the
        counter comparison of every top case
    * - A field straddling two words at the end of a packet
-     - top ``field_straddles_packet_end`` (signed prices of 2 to 8 bytes in either byte
-       order, ending on the packet's last byte in every lane, with the FCS right behind
-       or Ethernet padding between); ``field_extract`` ``field_straddles_packet_end``
+     - top ``field_straddles_packet_end`` (signed prices of 2 to 8 bytes and 8-byte
+       instrument keys in either byte order, ending on the packet's last byte in every
+       lane, with the FCS right behind or Ethernet padding between); ``field_extract``
+       ``field_straddles_packet_end``
    * - Two triggers for one instrument in one packet
      - top ``same_instrument``; ``instr_state`` ``back_to_back``
    * - An inbound abort after an order has started

@@ -26,17 +26,28 @@ def straddle_message(instr, width, le, price, qty):
     return head + body + price.to_bytes(width, "little" if le else "big", signed=True)
 
 
+def key_last_type(le):
+    return 0x78 + int(le)
+
+
+def key_last_message(instr, le, price, qty):
+    """Ask price at 4, ask quantity at 12 and the 8-byte instrument key ending the message."""
+    head = (24).to_bytes(2, "big") + bytes([key_last_type(le), 0])
+    body = price.to_bytes(8, "big", signed=True) + qty.to_bytes(4, "big")
+    return head + body + instr.to_bytes(8, "little" if le else "big")
+
+
 def filler_message(size):
     return size.to_bytes(2, "big") + bytes([FILLER_TYPE, 0]) + bytes(size - 4)
 
 
 @cocotb.test()
 async def field_straddles_packet_end(dut):
-    """A price that straddles two words and ends on the packet's last byte, in every lane.
+    """A price or key that straddles two words and ends on the packet's last byte.
 
     A filler message of 8 to 11 bytes moves the packet's end through the four lanes. Each
-    width and byte order is sent where its field spans two words, once with the FCS right
-    behind the field and once with Ethernet padding between them.
+    price width and byte order is sent where its field spans two words, once with the FCS
+    right behind the field and once with Ethernet padding between them.
     """
     env = await start_env(dut, seed=141, watchdog_cycles=400000)
     rng = random.Random(141)
@@ -51,6 +62,13 @@ async def field_straddles_packet_end(dut):
                 (12, 4, T.ROLE_ASK_QTY),
                 (16, width, T.ROLE_ASK_PX, le, True),
             ]))
+    for le in (False, True):
+        codes.append(key_last_type(le))
+        descriptors.append(T.desc_entry([
+            (4, 8, T.ROLE_ASK_PX, False, True),
+            (12, 4, T.ROLE_ASK_QTY),
+            (16, 8, T.ROLE_INSTR, le),
+        ]))
     await env.set_seeds(0x5EED0009, 0x0BADF00D)
     await env.add_feed(feed, codes, descriptors)
     index = 2200
@@ -81,6 +99,14 @@ async def field_straddles_packet_end(dut):
                     assert rx.outcome.fires[0].price == price
                     cases += 1
     assert lanes == {0, 1, 2, 3} and cases == 88, (lanes, cases)
+
+    # The instrument key is the field that ends the packet
+    for filler in range(8, 12):
+        for le in (False, True):
+            price = rng.randrange(-(1 << 40), 1 << 40)
+            messages = [filler_message(filler), key_last_message(instr, le, price, 9)]
+            rx = await send_checked(env, feed.frame(messages), gap_words=2)
+            assert [f.price for f in rx.outcome.fires] == [price], "model: key last, no fire"
     await env.wait_tx_idle()
     await env.check_state([index])
     await env.finish()
