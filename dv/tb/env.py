@@ -448,9 +448,9 @@ class Env:
         """Write HOST_TX_CTRL with SEND; an accepted frame is expected on the pins."""
         err, access = await self.apb.write_timed(REG_HOST_TX_CTRL, HOST_TX_SEND | length)
         want = int(self.model.reg_write(REG_HOST_TX_CTRL, HOST_TX_SEND | length))
+        assert err == want, "SEND with LEN %d: pslverr %d, model %d" % (length, err, want)
         if expect_err is not None:
-            want = int(expect_err)
-        assert err == want, "SEND with LEN %d: pslverr %d, expected %d" % (length, err, want)
+            assert err == int(expect_err), "SEND with LEN %d: pslverr %d" % (length, err)
         if not err:
             self.scoreboard.expect_host(self.model.host_frames[-1])
         return err, access
