@@ -527,3 +527,41 @@ async def host_reset_mid_frame(dut):
     assert len(env.scoreboard.host_sent) == 1
     check_wire(env.scoreboard.host_sent[-1], data)
     await env.finish()
+
+
+@cocotb.test()
+async def host_random_mix(dut):
+    """Host frames of random length sent between market frames that fire on both policies.
+
+    Each SEND waits until HOST_TX_BUSY has been clear for two cycles, so block and model
+    agree on every refusal. Frames are spaced by their verdicts and carry at most three
+    fires, so the order queue never fills.
+    """
+    env = await start_env(dut, seed=153, watchdog_cycles=600000)
+    rng = random.Random(153)
+    x, fa, fb = await setup(env)
+    others = [Instrument(2110 + i, 0x2110 + i, 0x2120 + i, small=0x30 + i) for i in range(3)]
+    for instr in others:
+        for value, space, index in instr.keys():
+            await env.add_key(value, space, index)
+    await env.write_banked([(T.RULE, i.index, always_rule(buy=True, sell=True)) for i in others])
+    buffer = host_bytes(rng, 2048)
+    await env.host_load(buffer)
+    instruments = [x] + others
+    sends = 0
+    for n in range(60):
+        if rng.random() < 0.3 and not await busy(env):
+            await env.cycles(2)
+            await env.host_send(rng.choice([1, 60, 61, rng.randint(2, 400)]))
+            sends += 1
+        feed = rng.choice([fa, fb])
+        messages = []
+        for _ in range(rng.randint(1, 3)):
+            instr = rng.choice(instruments)
+            value = instr.value_a if feed is fa else instr.value_b
+            messages.append(F.quote(value, rng.randint(1, 99), 5, rng.randint(1, 99), 5))
+        await send_checked(env, feed.frame(messages, bad_fcs=rng.random() < 0.15),
+                           gap_words=rng.randint(1, 4))
+    dut._log.info("%d host frames, %d frames sent in all", sends, len(env.monitor.frames))
+    assert sends > 10 and len(env.monitor.frames) > 100
+    await env.finish()

@@ -39,6 +39,7 @@ def _run(module, testcase, seed):
     ("host_passes_waiting_order", 150),
     ("wait_queue_killed", 151),
     ("host_reset_mid_frame", 152),
+    ("host_random_mix", 153),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
