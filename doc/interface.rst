@@ -153,7 +153,7 @@ ignores writes.
      - ``VERSION``
      - RO
      - 0x00010000
-     - interface version
+     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release (0x00010000 is 1.0)
    * - 0x008
      - ``CTRL``
      - RW
