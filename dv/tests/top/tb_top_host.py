@@ -565,3 +565,56 @@ async def host_random_mix(dut):
     dut._log.info("%d host frames, %d frames sent in all", sends, len(env.monitor.frames))
     assert sends > 10 and len(env.monitor.frames) > 100
     await env.finish()
+
+
+@cocotb.test()
+async def host_order_same_cycle(dut):
+    """SEND timed around an order's start, one cycle apart, over a sweep of offsets.
+
+    A host frame that goes first must start before the order would have started on its
+    own, and an order that goes first must start exactly when it would have on its own.
+    """
+    env = await start_env(dut, seed=154, watchdog_cycles=300000)
+    rng = random.Random(154)
+    x, fa, fb = await setup(env)
+    data = host_bytes(rng, 64)
+    await env.host_load(data)
+
+    # The order's own start, and the host frame's start after its SEND
+    rx = await send_checked(env, fa.frame([F.quote(x.value_a, 3, 5, 4, 5)]))
+    await env.wait_tx_idle()
+    lead = int(env.monitor.frames[-1].start_cycle - rx.start_cycle)
+    err, access = await env.host_send(len(data))
+    await wait_host_done(env)
+    await env.wait_tx_idle()
+    host_lead = int(env.scoreboard.host_sent[-1].start_cycle - access)
+
+    firsts = set()
+    for offset in range(-8, 5):
+        await env.cycles(2)
+        count = len(env.monitor.frames)
+        start = cycle_now() + 10
+        rx = env.send(fa.frame([F.quote(x.value_a, 3, 5, 4, 5)]), start_at=start)
+        target = start + lead + offset - host_lead
+        while cycle_now() < target - 2:
+            await RisingEdge(dut.clk)
+        err, access = await env.host_send(len(data))
+        await env.wait_verdict(rx)
+        await wait_host_done(env)
+        await env.wait_tx_idle()
+        sent = env.monitor.frames[count:]
+        assert len(sent) == 2, "offset %d: %d frames sent" % (offset, len(sent))
+        alone = rx.start_cycle + lead
+        dut._log.info("offset %d: SEND access %d, order alone at %d, sent %s", offset, access,
+                      alone, [(f is env.scoreboard.host_sent[-1], f.start_cycle) for f in sent])
+        if sent[0] is env.scoreboard.host_sent[-1]:
+            assert sent[0].start_cycle < alone, (
+                "offset %d: host frame at %d delayed an order due at %d" % (
+                    offset, sent[0].start_cycle, alone))
+            firsts.add("host")
+        else:
+            assert sent[0].start_cycle == alone, "offset %d: order at %d, due at %d" % (
+                offset, sent[0].start_cycle, alone)
+            firsts.add("order")
+    assert firsts == {"host", "order"}, "the sweep did not cross the order's start"
+    await env.finish()

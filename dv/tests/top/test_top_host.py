@@ -40,6 +40,7 @@ def _run(module, testcase, seed):
     ("wait_queue_killed", 151),
     ("host_reset_mid_frame", 152),
     ("host_random_mix", 153),
+    ("host_order_same_cycle", 154),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
