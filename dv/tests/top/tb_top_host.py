@@ -618,3 +618,34 @@ async def host_order_same_cycle(dut):
             firsts.add("order")
     assert firsts == {"host", "order"}, "the sweep did not cross the order's start"
     await env.finish()
+
+
+@cocotb.test()
+async def kill_with_host_waiting(dut):
+    """Kill discards the orders queued ahead of a waiting host frame, which then goes out."""
+    env = await start_env(dut, seed=155, watchdog_cycles=300000)
+    rng = random.Random(155)
+    x, fa, fb = await setup(env)
+    data = host_bytes(rng, 150)
+    await env.host_load(data)
+    count = len(env.monitor.frames)
+    rx = env.send(fa.frame([F.bid8(x.small, 500 + i) for i in range(6)]), drain=False)
+    assert len(rx.outcome.orders) == 6
+    await wait_tx_start(env)
+
+    # The last fire comes a few cycles after the first order's /S/
+    await env.cycles(6)
+    env.model.drain(1)
+    env.scoreboard.expect(rx.outcome.orders[0], 0)
+    err, access = await env.host_send(len(data))
+    await env.host_send(len(data), expect_err=1)
+    await env.reg_write(REG_CTRL, 1)
+    assert [o.fate for o in rx.outcome.orders] == ["sent"] + ["killed"] * 5
+    assert env.monitor.current is not None, "first order ended before the kill"
+    await wait_host_done(env)
+    await env.wait_tx_idle()
+    sent = env.monitor.frames[count:]
+    assert len(sent) == 2, "%d frames sent" % len(sent)
+    assert sent[1] is env.scoreboard.host_sent[-1], "host frame not right behind the first order"
+    await env.reg_write(REG_CTRL, 0)
+    await env.finish()

@@ -41,6 +41,7 @@ def _run(module, testcase, seed):
     ("host_reset_mid_frame", 152),
     ("host_random_mix", 153),
     ("host_order_same_cycle", 154),
+    ("kill_with_host_waiting", 155),
 ])
 def test_host(testcase, seed):
     _run("tb_top_host", testcase, seed)
