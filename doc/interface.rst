@@ -639,7 +639,13 @@ Fires are handled in order. A fire is dropped and counted in ``ORD_KILLED`` when
 and the bucket holds no token, otherwise in ``ORD_QUEUE_FULL`` when the 8-order queue is
 full. Otherwise it takes a token and the next order ID, which then increments, and it
 enters the queue (``ORD_QUEUED``). An order ID that is taken is never reused, even when
-its order is dropped later.
+its order is dropped later. An order leaves the queue when the order builder takes it, so
+the queue can hold 8 orders while a ninth is being sent.
+
+Every fire of a frame reaches commit control before that frame's verdict does. For
+example, a wait-for-check frame with twelve firing messages that finds the queue empty
+and the transmitter idle queues eight orders, counts four in ``ORD_QUEUE_FULL``, and then
+sends all eight on a pass or drops them on a fail.
 
 The token bucket holds up to ``RATE_BURST`` tokens and gains one every ``RATE_REFILL``
 cycles. A refill and a take in the same cycle both apply, so a full bucket stays full.
@@ -695,8 +701,10 @@ checksum is ``~(~C + P)`` in ones'-complement arithmetic. A UDP checksum that co
 inside the UDP payload and the IPID inside the IPv4 header, and no patch may overlap a
 checksum or another patch.
 
-A frame shorter than 60 bytes is padded with zero bytes to 60 before its FCS. Orders go
-ahead of host frames, but a frame that has started always finishes.
+A frame shorter than 60 bytes is padded with zero bytes to 60 before its FCS. An order
+that may start goes ahead of a waiting host frame, but a frame that has started always
+finishes. A wait-for-check order still waiting for its verdict does not hold back a host
+frame, and neither does the kill switch, which acts on orders only.
 
 Host frames
 ~~~~~~~~~~~
