@@ -342,7 +342,7 @@ module amb_instr_state_fv #(
     end
   end
 
-`ifndef FV_QUEUES
+`ifdef FV_ORDER
   always @(*) begin
     if (fv_live) begin
       // One host request at a time, held until its ack
@@ -793,46 +793,86 @@ module amb_instr_state_fv #(
     st_ta_rdata[AMB_TBL_DATA_W-1], st_ta_rdata[320], st_ta_rdata[300], st_ta_rdata[291]
   };
 
+  // Properties of the model task
+  // A task checks the properties in its group and takes the others as proved in the cycles
+  // before, which every other task shows. Together they make one induction proof that
+  // splits into parts the solver finishes quickly.
+  localparam integer PROPS = 19;
+`ifdef FV_GROUP
+  localparam [PROPS-1:0] GROUP = `FV_GROUP;
+`else
+  localparam [PROPS-1:0] GROUP = {PROPS{1'b1}};
+`endif
+
+  wire [PROPS-1:0] fv_ok;
+
+  // Every merge shows the specified state
+  assign fv_ok[0] = !(rec_go && head_hit && fv_head_tracked) || fv_view(merged_copy) == fv_merged;
+  assign fv_ok[1] = !(st_valid && st_hit && fv_merged_tracked_s7) ||
+      {st_ask_valid, st_bid_valid, st_ask_qty[31], st_ask_qty[0], st_ask_px[63], st_ask_px[0],
+       st_bid_qty[31], st_bid_qty[0], st_bid_px[63], st_bid_px[0]} ==
+      {fv_merged_s7[13:12], fv_merged_s7[7:0]};
+
+  // Every host read returns the committed state
+  assign fv_ok[2] = !host_rd_s3 || (ta_st_req && !ta_we && rd_idx_s3 == fv_host_idx);
+  assign fv_ok[3] = !(host_rd_s3 && rd_idx_s3 == fv_track) || fv_view(host_rd_copy_s3) == fv_cmt;
+  assign fv_ok[4] = !(fv_rd_done && fv_read_tracked_s4) ||
+      (fv_rd_s4 && fv_view(st_ta_rdata[COPY_W-1:0]) == fv_read_s4);
+  assign fv_ok[5] = !fv_rd_done || fv_host_bits == 4'd0;
+  assign fv_ok[6] = !host_wr_go || (ta_st_req && ta_we);
+
+  // The row holds the committed state, and the frame's updates when dirty
+  assign fv_ok[7] = !st_init_done || fv_view(fv_copy_cmt) == fv_cmt;
+  assign fv_ok[8] = dirty[fv_track] == fv_dirty;
+  assign fv_ok[9] = !st_init_done || !fv_dirty || fv_view(fv_copy_spec) == fv_spec;
+
+  // Waiting copies and a copy being read are as current as the stored row
+  assign fv_ok[10] = &fv_wait_ok;
+  assign fv_ok[11] = !((lk_valid_s3 || host_rd_s3) && rd_idx_s3 == fv_track) ||
+      fv_row_view(ram_rdata_s3) == fv_row_view(ram_row[fv_track]);
+
+  // Nothing moves before the sweep ends
+  assign fv_ok[12] = st_init_done || fv_track >= sweep_addr ||
+      fv_row_view(ram_row[fv_track]) == {(2 * VIEW_W) {1'b0}};
+  assign fv_ok[13] = st_init_done ||
+      (wait_count == 3'd0 && queue_count == 3'd0 && wb_count == 3'd0 && !last_valid &&
+       !lk_valid_s3 && !host_rd_s3 && !host_busy && !st_ta_ack && !fv_track_cmt &&
+       fv_key_count == 4'd0 && fv_cmt == {VIEW_W{1'b0}} && !fv_dirty);
+
+  // One host request at a time, held until its ack
+  assign fv_ok[14] = !(st_ta_ack || host_rd_s3) || host_busy;
+  assign fv_ok[15] = !(host_rd_s3 && st_ta_ack) && !(fv_rd_s4 && fv_wr_s7);
+  assign fv_ok[16] = !host_busy || (fv_req_s1 && !fv_ack_s1);
+  assign fv_ok[17] = !host_rd_s3 || (!fv_we_s1 && fv_index_s1[INSTR_AW-1:0] == rd_idx_s3);
+  assign fv_ok[18] = st_ta_ack == (fv_rd_s4 || fv_wr_s7) && (!fv_rd_s4 || !fv_we_s1) &&
+      (!fv_wr_s7 || fv_we_s1);
+
+  reg [PROPS-1:0] fv_ok_s1;
+
+  always @(posedge clk) fv_ok_s1 <= fv_ok | {PROPS{!fv_live}};
+
   always @(*) begin
     if (fv_live) begin
-      // Every merge shows the specified state
-      a_merge_state :
-      assert (!(rec_go && head_hit && fv_head_tracked) || fv_view(merged_copy) == fv_merged);
-      a_merge_out :
-      assert (!(st_valid && st_hit && fv_merged_tracked_s7) ||
-          {st_ask_valid, st_bid_valid, st_ask_qty[31], st_ask_qty[0], st_ask_px[63],
-           st_ask_px[0], st_bid_qty[31], st_bid_qty[0], st_bid_px[63], st_bid_px[0]} ==
-          {fv_merged_s7[13:12], fv_merged_s7[7:0]});
-
-      // Every host read returns the committed state
-      a_read_index : assert (!host_rd_s3 || (ta_st_req && !ta_we && rd_idx_s3 == fv_host_idx));
-      a_read_state :
-      assert (!(host_rd_s3 && rd_idx_s3 == fv_track) || fv_view(host_rd_copy_s3) == fv_cmt);
-      a_read_out :
-      assert (!(fv_rd_done && fv_read_tracked_s4) ||
-          (fv_rd_s4 && fv_view(st_ta_rdata[COPY_W-1:0]) == fv_read_s4));
-      a_read_clean : assert (!fv_rd_done || fv_host_bits == 4'd0);
-      a_write_index : assert (!host_wr_go || (ta_st_req && ta_we));
-
-      // The row holds the committed state, and the frame's updates when dirty
-      a_row_committed : assert (!st_init_done || fv_view(fv_copy_cmt) == fv_cmt);
-      a_row_dirty : assert (dirty[fv_track] == fv_dirty);
-      a_row_spec : assert (!st_init_done || !fv_dirty || fv_view(fv_copy_spec) == fv_spec);
-
-      // Waiting copies and a copy being read are as current as the stored row
-      a_row_waiting : assert (&fv_wait_ok);
-      a_row_reading :
-      assert (!((lk_valid_s3 || host_rd_s3) && rd_idx_s3 == fv_track) ||
-          fv_row_view(ram_rdata_s3) == fv_row_view(ram_row[fv_track]));
-
-      // Nothing moves before the sweep ends
-      a_sweep_row :
-      assert (st_init_done || fv_track >= sweep_addr ||
-          fv_row_view(ram_row[fv_track]) == {(2 * VIEW_W) {1'b0}});
-      a_sweep_idle :
-      assert (st_init_done || (wait_count == 3'd0 && queue_count == 3'd0 && wb_count == 3'd0 &&
-          !last_valid && !lk_valid_s3 && !host_rd_s3 && !host_busy && !st_ta_ack &&
-          !fv_track_cmt && fv_key_count == 4'd0 && fv_cmt == {VIEW_W{1'b0}} && !fv_dirty));
+      if (GROUP[0]) a_merge_state : assert (fv_ok[0]);
+      if (GROUP[1]) a_merge_out : assert (fv_ok[1]);
+      if (GROUP[2]) a_read_index : assert (fv_ok[2]);
+      if (GROUP[3]) a_read_state : assert (fv_ok[3]);
+      if (GROUP[4]) a_read_out : assert (fv_ok[4]);
+      if (GROUP[5]) a_read_clean : assert (fv_ok[5]);
+      if (GROUP[6]) a_write_index : assert (fv_ok[6]);
+      if (GROUP[7]) a_row_committed : assert (fv_ok[7]);
+      if (GROUP[8]) a_row_dirty : assert (fv_ok[8]);
+      if (GROUP[9]) a_row_spec : assert (fv_ok[9]);
+      if (GROUP[10]) a_row_waiting : assert (fv_ok[10]);
+      if (GROUP[11]) a_row_reading : assert (fv_ok[11]);
+      if (GROUP[12]) a_sweep_row : assert (fv_ok[12]);
+      if (GROUP[13]) a_sweep_idle : assert (fv_ok[13]);
+      if (GROUP[14]) l_host_busy : assert (fv_ok[14]);
+      if (GROUP[15]) l_host_one : assert (fv_ok[15]);
+      if (GROUP[16]) l_host_held : assert (fv_ok[16]);
+      if (GROUP[17]) l_host_read : assert (fv_ok[17]);
+      if (GROUP[18]) l_host_ack : assert (fv_ok[18]);
+      assume (&(fv_ok_s1 | GROUP));
     end
   end
 

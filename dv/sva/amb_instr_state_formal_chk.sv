@@ -27,6 +27,10 @@ module amb_instr_state_formal_chk #(
     input logic [63:0] st_ask_px,
     input logic [31:0] st_ask_qty,
     input logic st_ask_valid,
+    input logic [FEED_AW-1:0] st_feed,
+    input logic st_bank,
+    input logic st_policy,
+    input logic [63:0] st_ts,
     input logic st_verdict_valid,
     input logic st_verdict_pass,
     input logic st_verdict_bank,
@@ -50,6 +54,7 @@ module amb_instr_state_formal_chk #(
     input logic verdict_go,
     input logic host_wr_go,
     input logic host_rd_s3,
+    input logic host_busy,
     input logic lk_valid_s3,
     input logic [INSTR_AW-1:0] rd_idx_s3,
     input logic [581:0] ram_rdata_s3,
@@ -216,6 +221,7 @@ module amb_instr_state_formal_chk #(
   logic out_hit;
   logic out_eval;
   logic [INSTR_AW-1:0] out_idx;
+  logic [FEED_AW+65:0] out_context;
   logic out_pass;
   logic out_bank;
 
@@ -236,6 +242,7 @@ module amb_instr_state_formal_chk #(
     out_hit <= un_hit[un_rd];
     out_eval <= un_hit[un_rd] && head_fields[REC_KIND_LSB+:2] == 2'd0 && head_fields[REC_EVAL];
     out_idx <= un_idx[un_rd];
+    out_context <= head_fields[FEED_AW+65:0];
     out_pass <= head_pass;
     out_bank <= head_bank;
   end
@@ -301,9 +308,10 @@ module amb_instr_state_formal_chk #(
   ap_out_record :
   assert property (@(posedge clk) disable iff (checks_off)
       st_valid |-> st_msg == out_msg && st_hit == out_hit && st_eval == out_eval);
-  ap_out_index :
+  ap_out_context :
   assert property (@(posedge clk) disable iff (checks_off)
-      st_valid && st_hit |-> st_index == out_idx);
+      st_valid && st_hit |-> st_index == out_idx &&
+          {st_feed, st_bank, st_policy, st_ts} == out_context);
   ap_out_verdict :
   assert property (@(posedge clk) disable iff (checks_off)
       st_verdict_valid |-> st_verdict_pass == out_pass && st_verdict_bank == out_bank);
@@ -326,6 +334,8 @@ module amb_instr_state_formal_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       host_rd_s3 |-> ta_st_req && !ta_we && rd_idx_s3 == host_idx &&
           host_rd_copy_s3 == model_cmt[rd_idx_s3]);
+  ap_write_index :
+  assert property (@(posedge clk) disable iff (checks_off) host_wr_go |-> ta_st_req && ta_we);
   ap_read_out :
   assert property (@(posedge clk) disable iff (checks_off)
       st_ta_ack && !ta_we |-> rd_s4 && st_ta_rdata == 512'(read_s4));
@@ -339,6 +349,11 @@ module amb_instr_state_formal_chk #(
           (!dirty[last_idx] || last_spec == model_spec[last_idx]));
   ap_row_waiting :
   assert property (@(posedge clk) disable iff (checks_off) &wait_ok);
+  ap_sweep_idle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      !st_init_done |-> wait_count == 3'd0 && queue_count == 3'd0 && wb_count == 3'd0 &&
+          !last_valid && !lk_valid_s3 && !host_rd_s3 && !host_busy && !st_ta_ack &&
+          committed == '0 && dirty == '0);
   ap_row_reading :
   assert property (@(posedge clk) disable iff (checks_off)
       lk_valid_s3 || host_rd_s3 |-> ram_rdata_s3 == ram_row[rd_idx_s3]);
@@ -373,6 +388,10 @@ bind amb_instr_state amb_instr_state_formal_chk #(
     .st_ask_px(st_ask_px),
     .st_ask_qty(st_ask_qty),
     .st_ask_valid(st_ask_valid),
+    .st_feed(st_feed),
+    .st_bank(st_bank),
+    .st_policy(st_policy),
+    .st_ts(st_ts),
     .st_verdict_valid(st_verdict_valid),
     .st_verdict_pass(st_verdict_pass),
     .st_verdict_bank(st_verdict_bank),
@@ -396,6 +415,7 @@ bind amb_instr_state amb_instr_state_formal_chk #(
     .verdict_go(st_verdict_go_s6),
     .host_wr_go(st_host_wr_go_s6),
     .host_rd_s3(st_host_rd_s3),
+    .host_busy(st_host_busy),
     .lk_valid_s3(st_lk_valid_s3),
     .rd_idx_s3(st_rd_idx_s3),
     .ram_rdata_s3(st_ram_rdata_s3),

@@ -17,6 +17,8 @@ module amb_rule_engine_chk #(
     input wire re_fifo_push,
     input wire re_fifo_pop,
     input wire [3:0] re_fifo_count,
+    input wire [2:0] re_fifo_rd_ptr,
+    input wire [2:0] re_fifo_wr_ptr,
     input wire re_fire_valid,
     input wire re_verdict_valid,
     input wire ta_re_req,
@@ -68,6 +70,9 @@ module amb_rule_engine_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) re_fifo_pop |-> re_fifo_count != 4'd0);
   a_fifo_bound :
   assert property (@(posedge clk) disable iff (!rst_n) re_fifo_count <= 4'd8);
+  a_fifo_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      re_fifo_wr_ptr == re_fifo_rd_ptr + re_fifo_count[2:0]);
 
   // No lookups while the sweep owns the RAMs
   a_no_lookup_in_init :
@@ -105,6 +110,8 @@ bind amb_rule_engine amb_rule_engine_chk #(
     .re_fifo_push(re_fifo_push),
     .re_fifo_pop(re_fifo_pop),
     .re_fifo_count(re_fifo_count),
+    .re_fifo_rd_ptr(re_fifo_rd_ptr),
+    .re_fifo_wr_ptr(re_fifo_wr_ptr),
     .re_fire_valid(re_fire_valid),
     .re_verdict_valid(re_verdict_valid),
     .ta_re_req(ta_re_req),
