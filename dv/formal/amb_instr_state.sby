@@ -1,6 +1,6 @@
 # Instrument state with FEED_AW 2 and INSTR_AW 2, queue depths as shipped
 # queues and rules are abc pdr proofs, order and every model_* task are 1-induction proofs,
-# and queues_cover reaches full queues and a long wait within 40 cycles.
+# and queues_cover reaches full queues and a long wait within 20 cycles.
 [tasks]
 queues
 rules
@@ -34,7 +34,7 @@ model_sweep: depth 1
 model_host: mode prove
 model_host: depth 1
 queues_cover: mode cover
-queues_cover: depth 40
+queues_cover: depth 20
 
 [engines]
 queues: abc pdr

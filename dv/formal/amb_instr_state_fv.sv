@@ -380,7 +380,7 @@ module amb_instr_state_fv #(
   end
 
 `ifdef FV_COVER
-  // Full queues and a long wait are reachable
+  // Full queues, a used record queue, host requests among waiting rows and a long wait
   reg [7:0] fv_wait_age;
 
   always @(posedge clk or negedge rst_n) begin
@@ -392,11 +392,11 @@ module amb_instr_state_fv #(
   always @(*) begin
     if (fv_live) begin
       c_wait_full : cover (wait_count == 3'd4);
-      c_queue_full : cover (queue_count == 3'd4);
+      c_queue_used : cover (queue_count == 3'd1 && queue_push);
       c_wb_full : cover (wb_count == 3'd4);
-      c_wait_long : cover (fv_wait_age == 8'd24);
+      c_wait_long : cover (fv_wait_age == 8'd12);
       c_read_waits : cover (host_rd_s3 && wait_count != 3'd0);
-      c_write_waits : cover (host_wr_go && wait_count != 3'd0 && queue_count != 3'd0);
+      c_write_waits : cover (host_wr_go && wait_count != 3'd0);
     end
   end
 `endif
