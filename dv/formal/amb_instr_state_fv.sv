@@ -1,10 +1,4 @@
 // Formal harness for amb_instr_state, bound into the unit
-// We keep the committed state of every instrument and the current frame's updates on top
-// of it, and apply records, verdicts and host writes in the order the unit reports them.
-// Every merge shown to the rule engine and every host read must match this model, and the
-// rows the unit holds must equal it after every step. Values are checked on two bits of
-// each field (bit 0 and the top bit) and the three valid bits, since the unit moves every
-// bit of a field the same way.
 module amb_instr_state_fv #(
     parameter integer FEED_AW  = 2,
     parameter integer INSTR_AW = 2
@@ -128,9 +122,9 @@ module amb_instr_state_fv #(
 
   localparam integer ROWS = 1 << INSTR_AW;
   localparam integer COPY_W = AMB_STE_TRADE_VALID + 1;
-  localparam integer QUEUE_DEPTH = 4;
 
-  // Checked bits of a copy: bit 0 and the top bit of each field, then the valid bits
+  // Checked bits of a copy: bit 0 and the top bit of each field, then the valid bits.
+  // The unit moves every bit of a field the same way, so the other bits stay free.
   localparam integer VIEW_W = 15;
   localparam integer VALS_W = 12;
 
@@ -237,8 +231,7 @@ module amb_instr_state_fv #(
 
   always @(*) begin
     for (key = 0; key < KEY_DEPTH; key = key + 1) begin
-      fv_msg_taken[key] = (key[3:0] < fv_key_count) &&
-          (fv_key_msg[fv_key_rd+key[2:0]] == lk_msg);
+      fv_msg_taken[key] = (key[3:0] < fv_key_count) && (fv_key_msg[fv_key_rd+key[2:0]] == lk_msg);
     end
   end
 
@@ -349,8 +342,7 @@ module amb_instr_state_fv #(
       l_host_busy : assert (!(st_ta_ack || host_rd_s3) || host_busy);
       l_host_one : assert (!(host_rd_s3 && st_ta_ack) && !(fv_rd_s4 && fv_wr_s7));
       l_host_held : assert (!host_busy || (fv_req_s1 && !fv_ack_s1));
-      l_host_read :
-      assert (!host_rd_s3 || (!fv_we_s1 && fv_index_s1[INSTR_AW-1:0] == rd_idx_s3));
+      l_host_read : assert (!host_rd_s3 || (!fv_we_s1 && fv_index_s1[INSTR_AW-1:0] == rd_idx_s3));
       l_host_ack :
       assert (st_ta_ack == (fv_rd_s4 || fv_wr_s7) && (!fv_rd_s4 || !fv_we_s1) &&
           (!fv_wr_s7 || fv_we_s1));
@@ -594,7 +586,7 @@ module amb_instr_state_fv #(
   integer item;
 
   always @(*) begin
-    fv_queue_recs = 4'd0;
+    fv_queue_recs  = 4'd0;
     fv_recs_before = 4'd0;
     for (item = 0; item < EV_DEPTH; item = item + 1) begin
       fv_ipos = fv_it_rd + item[2:0];
@@ -678,8 +670,7 @@ module amb_instr_state_fv #(
 
       // Lemmas
       l_items : assert (fv_it_count == {1'b0, queue_count} && &fv_it_ok);
-      l_rows :
-      assert (fv_un_count == {1'b0, wait_count} + {3'd0, lk_valid_s3} && &fv_wait_ok);
+      l_rows : assert (fv_un_count == {1'b0, wait_count} + {3'd0, lk_valid_s3} && &fv_wait_ok);
       l_row_read :
       assert (!lk_valid_s3 || (lk_msg_s3 == fv_un_msg[fv_s3_pos] &&
           lk_hit_s3 == fv_un_hit[fv_s3_pos] && rd_idx_s3 == fv_un_idx[fv_s3_pos]));
@@ -718,8 +709,9 @@ module amb_instr_state_fv #(
   wire [VIEW_W-1:0] fv_host_view = fv_view(ta_wdata[COPY_W-1:0]);
   wire [VIEW_W-1:0] fv_base = fv_dirty ? fv_spec : fv_cmt;
   wire fv_apply_go = rec_go && head_hit && rec_kind == AMB_REC_NORMAL && fv_head_tracked;
-  wire [VIEW_W-1:0] fv_merged = (rec_kind == AMB_REC_NORMAL) ?
-      fv_apply(fv_base, rec_present, fv_s6_vals) : fv_base;
+  wire [VIEW_W-1:0] fv_merged = (rec_kind == AMB_REC_NORMAL) ? fv_apply(
+      fv_base, rec_present, fv_s6_vals
+  ) : fv_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -773,8 +765,7 @@ module amb_instr_state_fv #(
   endfunction
 
   wire fv_track_cmt = committed[fv_track];
-  wire [COPY_W-1:0] fv_copy_cmt = fv_track_cmt ? fv_row_now[COPY_W+:COPY_W] :
-      fv_row_now[0+:COPY_W];
+  wire [COPY_W-1:0] fv_copy_cmt = fv_track_cmt ? fv_row_now[COPY_W+:COPY_W] : fv_row_now[0+:COPY_W];
   wire [COPY_W-1:0] fv_copy_spec = fv_track_cmt ? fv_row_now[0+:COPY_W] :
       fv_row_now[COPY_W+:COPY_W];
 
@@ -816,8 +807,9 @@ module amb_instr_state_fv #(
   // Every host read returns the committed state
   assign fv_ok[2] = !host_rd_s3 || (ta_st_req && !ta_we && rd_idx_s3 == fv_host_idx);
   assign fv_ok[3] = !(host_rd_s3 && rd_idx_s3 == fv_track) || fv_view(host_rd_copy_s3) == fv_cmt;
-  assign fv_ok[4] = !(fv_rd_done && fv_read_tracked_s4) ||
-      (fv_rd_s4 && fv_view(st_ta_rdata[COPY_W-1:0]) == fv_read_s4);
+  assign fv_ok[4] = !(fv_rd_done && fv_read_tracked_s4) || (fv_rd_s4 && fv_view(
+      st_ta_rdata[COPY_W-1:0]
+  ) == fv_read_s4);
   assign fv_ok[5] = !fv_rd_done || fv_host_bits == 4'd0;
   assign fv_ok[6] = !host_wr_go || (ta_st_req && ta_we);
 
@@ -828,12 +820,16 @@ module amb_instr_state_fv #(
 
   // Waiting copies and a copy being read are as current as the stored row
   assign fv_ok[10] = &fv_wait_ok;
-  assign fv_ok[11] = !((lk_valid_s3 || host_rd_s3) && rd_idx_s3 == fv_track) ||
-      fv_row_view(ram_rdata_s3) == fv_row_view(ram_row[fv_track]);
+  assign fv_ok[11] = !((lk_valid_s3 || host_rd_s3) && rd_idx_s3 == fv_track) || fv_row_view(
+      ram_rdata_s3
+  ) == fv_row_view(
+      ram_row[fv_track]
+  );
 
   // Nothing moves before the sweep ends
-  assign fv_ok[12] = st_init_done || fv_track >= sweep_addr ||
-      fv_row_view(ram_row[fv_track]) == {(2 * VIEW_W) {1'b0}};
+  assign fv_ok[12] = st_init_done || fv_track >= sweep_addr || fv_row_view(
+      ram_row[fv_track]
+  ) == {(2 * VIEW_W) {1'b0}};
   assign fv_ok[13] = st_init_done ||
       (wait_count == 3'd0 && queue_count == 3'd0 && wb_count == 3'd0 && !last_valid &&
        !lk_valid_s3 && !host_rd_s3 && !host_busy && !st_ta_ack && !fv_track_cmt &&

@@ -102,11 +102,11 @@ module amb_instr_state_formal_chk #(
   // A record's update of one copy, in the STATE layout
   function automatic logic [COPY_W-1:0] apply(input logic [COPY_W-1:0] base,
                                               input logic [REC_W-1:0] rec);
-    logic [5:0] present;
+    logic [  5:0] present;
     logic [287:0] values;
     present = rec[REC_PRES_LSB+:6];
-    values = rec[REC_PRES_LSB-1-:288];
-    apply = base;
+    values  = rec[REC_PRES_LSB-1-:288];
+    apply   = base;
     if (present[0]) apply[63:0] = values[287-:64];
     if (present[1]) apply[95:64] = values[223-:32];
     if (present[2]) apply[159:96] = values[191-:64];
@@ -193,7 +193,7 @@ module amb_instr_state_formal_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      model_dirty <= '0;
+      model_dirty   <= '0;
       model_cleared <= 1'b0;
     end else if (!model_cleared) begin
       for (int row = 0; row < ROWS; row++) model_cmt[row] <= '0;
@@ -266,8 +266,7 @@ module amb_instr_state_formal_chk #(
     end
   end
 
-  wire [COPY_W-1:0] last_cmt = committed[last_idx] ? last_row[COPY_W+:COPY_W] :
-      last_row[0+:COPY_W];
+  wire [COPY_W-1:0] last_cmt = committed[last_idx] ? last_row[COPY_W+:COPY_W] : last_row[0+:COPY_W];
   wire [COPY_W-1:0] last_spec = committed[last_idx] ? last_row[0+:COPY_W] :
       last_row[COPY_W+:COPY_W];
 
@@ -303,8 +302,11 @@ module amb_instr_state_formal_chk #(
 
   // The rule engine sees every record and verdict once, in arrival order
   ap_out_steps :
-  assert property (@(posedge clk) disable iff (checks_off)
-      st_valid == $past(rec_go) && st_verdict_valid == $past(verdict_go));
+  assert property (@(posedge clk) disable iff (checks_off) st_valid == $past(
+      rec_go
+  ) && st_verdict_valid == $past(
+      verdict_go
+  ));
   ap_out_record :
   assert property (@(posedge clk) disable iff (checks_off)
       st_valid |-> st_msg == out_msg && st_hit == out_hit && st_eval == out_eval);
