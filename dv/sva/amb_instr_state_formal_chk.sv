@@ -75,7 +75,11 @@ module amb_instr_state_formal_chk #(
     input logic [INSTR_AW-1:0] wb_idx[4],
     input logic [581:0] wait_row[4],
     input logic [INSTR_AW-1:0] wait_idx[4],
-    input logic [581:0] ram_row[1<<INSTR_AW]
+    input logic [581:0] ram_rd_row,
+    input logic [581:0] ram_wait_row0,
+    input logic [581:0] ram_wait_row1,
+    input logic [581:0] ram_wait_row2,
+    input logic [581:0] ram_wait_row3
 );
 
   localparam int ROWS = 1 << INSTR_AW;
@@ -248,21 +252,29 @@ module amb_instr_state_formal_chk #(
   end
 
   // Youngest copy of a row below the merge write: write buffer, then RAM
-  function automatic logic [581:0] stored(input logic [INSTR_AW-1:0] idx);
+  // The RAM rows come in one port per waiting row, because a port with the whole RAM
+  // slows the top-level simulation down several times.
+  function automatic logic [581:0] stored(input logic [INSTR_AW-1:0] idx, input logic [581:0] ram);
     logic [1:0] pos;
-    stored = ram_row[idx];
+    stored = ram;
     for (int age = 0; age < 4; age++) begin
       pos = wb_rd_ptr + 2'(age);
       if (age < int'(wb_count) && wb_idx[pos] == idx) stored = wb_row[pos];
     end
   endfunction
 
+  logic [581:0] ram_wait_row[4];
+
+  assign ram_wait_row[0] = ram_wait_row0;
+  assign ram_wait_row[1] = ram_wait_row1;
+  assign ram_wait_row[2] = ram_wait_row2;
+  assign ram_wait_row[3] = ram_wait_row3;
   logic [3:0] wait_ok;
 
   always_comb begin
     for (int entry = 0; entry < 4; entry++) begin
       wait_ok[entry] = (3'(2'(entry) - wait_rd_ptr) >= wait_count) ||
-          wait_row[entry] == stored(wait_idx[entry]);
+          wait_row[entry] == stored(wait_idx[entry], ram_wait_row[entry]);
     end
   end
 
@@ -358,7 +370,7 @@ module amb_instr_state_formal_chk #(
           committed == '0 && dirty == '0);
   ap_row_reading :
   assert property (@(posedge clk) disable iff (checks_off)
-      lk_valid_s3 || host_rd_s3 |-> ram_rdata_s3 == ram_row[rd_idx_s3]);
+      lk_valid_s3 || host_rd_s3 |-> ram_rdata_s3 == ram_rd_row);
 
 endmodule
 
@@ -438,5 +450,9 @@ bind amb_instr_state amb_instr_state_formal_chk #(
     .wb_idx(st_wb_idx),
     .wait_row(st_wait_row),
     .wait_idx(st_wait_idx),
-    .ram_row(u_state_ram.g_flop.mem)
+    .ram_rd_row(u_state_ram.g_flop.mem[st_rd_idx_s3]),
+    .ram_wait_row0(u_state_ram.g_flop.mem[st_wait_idx[0]]),
+    .ram_wait_row1(u_state_ram.g_flop.mem[st_wait_idx[1]]),
+    .ram_wait_row2(u_state_ram.g_flop.mem[st_wait_idx[2]]),
+    .ram_wait_row3(u_state_ram.g_flop.mem[st_wait_idx[3]])
 );
