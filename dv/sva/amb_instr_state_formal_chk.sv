@@ -269,6 +269,7 @@ module amb_instr_state_formal_chk #(
   assign ram_wait_row[1] = ram_wait_row1;
   assign ram_wait_row[2] = ram_wait_row2;
   assign ram_wait_row[3] = ram_wait_row3;
+
   logic [3:0] wait_ok;
 
   always_comb begin
