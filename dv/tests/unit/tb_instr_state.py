@@ -872,3 +872,38 @@ async def early_records(dut):
             t += 8
     await run_and_check(env, stim, latency=False)
     env.finish()
+
+
+@cocotb.test()
+async def waiting_behind_other(dut):
+    """A row waits behind the row of another instrument while a message and host writes on
+    its own instrument merge, for short and 512-byte waits."""
+    env = Env(dut, 211, 300000)
+    await env.start()
+    rng = env.rng
+    stim = Stim(rng, 4096)
+    t = 0
+    x, y = 61, 62
+    for n in range(40):
+        a_key = t
+        b_key = a_key + 2
+        c_key = b_key + 2
+        a_rec = c_key + 1
+        b_wait = rng.randrange(120, 136) if n % 2 else rng.choice([4, 5, 6])
+        b_rec = c_key + b_wait
+        c_rec = b_rec + rng.choice([1, 2, 3])
+        stim.message(a_key, a_rec, x)
+        stim.message(b_key, b_rec, y)
+        stim.message(c_key, c_rec, x)
+        if n % 4 >= 2:
+            stim.host_write(rng.randrange(a_rec, b_rec), x)
+        verdict_at = c_rec + rng.choice([1, 2, 4])
+        stim.verdict(verdict_at, rng.random() < 0.6)
+        t = verdict_at + rng.choice([2, 5, 9])
+        if n % 8 == 7:
+            stim.host_read(t, x)
+            t += 10
+    stim.host_read(t + 20, x)
+    stim.host_read(t + 22, y)
+    await run_and_check(env, stim)
+    env.finish(["waiting row overtaken by a merge", "host write while a row waits"])

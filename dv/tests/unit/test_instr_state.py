@@ -12,7 +12,8 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
 TESTS = ["init_sweep", "random_streams", "back_to_back", "long_wait", "host_in_window",
-         "read_after_fail", "abandons", "join_rule", "early_records", "full_rate"]
+         "read_after_fail", "abandons", "join_rule", "early_records", "full_rate",
+         "waiting_behind_other"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
