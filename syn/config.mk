@@ -22,6 +22,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(AMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Instrument state's RAM is a plain array of equal tiles, which we place in rows because
+# the macro placer took over 20 minutes on it without finishing
+ifeq ($(DESIGN_NAME),amb_instr_state)
+export MACRO_PLACEMENT_TCL = $(AMB_ROOT)/syn/macro_rows.tcl
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
