@@ -1,0 +1,180 @@
+"""Build the synthesized netlist with the ASAP7 cell models on Icarus and run one gate test."""
+
+import argparse
+import filecmp
+import os
+import re
+import shutil
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+BUILD = ROOT / "build" / "gate"
+FAKERAM = ROOT / "rtl" / "common" / "fakeram"
+FLOW_HOME = Path(os.environ.get("FLOW_HOME", "/opt/orfs/flow"))
+CELL_MODELS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
+
+sys.path.insert(0, str(ROOT / "dv"))
+from tb.runner import read_filelist  # noqa: E402
+
+LAYOUT_PARAMS = {"FEED_AW": 3, "INSTR_AW": 8, "TMPL_AW": 4}
+
+# Host transmit RAM at the layout sizes, first of two 256-word tiles, for the X start check in RTL runs
+RTL_RAM_PATH = "u_tx_mac.u_htx_ram.g_macro.g_rows[0].g_cols[0].g_256x32.u_macro"
+
+
+def fail(text):
+    print("gate: " + text, file=sys.stderr)
+    sys.exit(1)
+
+
+def cell_models():
+    """The platform's RVT behavioural models and its empty physical cells, used in place."""
+    models = sorted(CELL_MODELS.glob("*RVT*.v"))
+    kinds = ("AO", "INVBUF", "OA", "SEQ", "SIMPLE")
+    for kind in kinds:
+        if not any("_%s_" % kind in m.name for m in models):
+            fail("no %s cell model in %s" % (kind, CELL_MODELS))
+    empty = CELL_MODELS / "empty.v"
+    if not empty.exists():
+        fail("missing %s" % empty)
+    return models + [empty]
+
+
+def ram_models():
+    models = sorted(FAKERAM.glob("fakeram7_*.v"))
+    if not models:
+        fail("no fakeram models in %s" % FAKERAM)
+
+    # Memories must start unknown, so no model may set them
+    for model in models:
+        if re.search(r"\binitial\b", strip_comments(model.read_text())):
+            fail("%s has an initial block" % model)
+    return models
+
+
+def strip_comments(text):
+    return re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+
+
+def defined_modules(paths):
+    names = set()
+    for path in paths:
+        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(errors="replace"), re.M))
+    return names
+
+
+def copy_netlist(source):
+    if not source.is_file():
+        fail("netlist %s not found" % source)
+    target = BUILD / "netlist" / "amb_t2t_reduced.v"
+    target.parent.mkdir(parents=True, exist_ok=True)
+    if not target.exists() or not filecmp.cmp(source, target, shallow=False):
+        shutil.copyfile(source, target)
+    return target
+
+
+def check_netlist(netlist, models):
+    """Every cell the netlist uses must have a model, and nothing may start known."""
+    text = netlist.read_text()
+    if not re.search(r"^\s*module\s+amb_t2t\b", text, re.M):
+        fail("%s holds no amb_t2t module" % netlist)
+    if re.search(r"\binitial\b", strip_comments(text)):
+        fail("%s has an initial block" % netlist)
+    instances = re.findall(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(", text, re.M)
+    used = {cell for cell, _ in instances} - {"module", "input", "output", "wire", "assign"}
+    missing = sorted(used - defined_modules(models))
+    if missing:
+        fail("no model for %s" % ", ".join(missing))
+    macros = [name for cell, name in instances if cell.startswith("fakeram7_")]
+    if not macros:
+        fail("%s instantiates no fakeram macro" % netlist)
+    counts = {}
+    for cell, _ in instances:
+        counts[cell] = counts.get(cell, 0) + 1
+    return macros, counts
+
+
+def vpi_name(name):
+    return name[1:] if name.startswith("\\") else name
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("test", choices=("smoke", "x_check"))
+    parser.add_argument("--netlist", type=Path)
+    parser.add_argument("--rtl", action="store_true",
+                        help="run the same test on the RTL at the layout sizes")
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    for tool in ("iverilog", "vvp"):
+        if shutil.which(tool) is None:
+            fail("%s not on PATH" % tool)
+    try:
+        from cocotb_tools.runner import get_results, get_runner
+    except ImportError:
+        fail("cocotb is not installed, run make setup")
+
+    rams = ram_models()
+    extra_env = {"PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv"),
+                                               os.environ.get("PYTHONPATH", "")])}
+    if args.rtl:
+        name = "rtl"
+        sources = read_filelist("amb_t2t") + rams
+        build_args = ["-DAMB_RAM_MACROS"]
+        parameters = LAYOUT_PARAMS
+        extra_env["GATE_RAM_PATH"] = RTL_RAM_PATH
+        print("gate: RTL at the layout sizes with the fakeram models")
+    else:
+        if args.netlist is None:
+            fail("no netlist given")
+        name = "netlist"
+        netlist = copy_netlist(args.netlist)
+        cells = cell_models()
+        macros, counts = check_netlist(netlist, cells + rams)
+        sources = cells + rams + [netlist]
+        build_args = []
+        parameters = {}
+        extra_env["GATE_RAM_PATH"] = vpi_name(macros[0])
+        stamp = time.strftime("%Y-%m-%d %H:%M", time.localtime(args.netlist.stat().st_mtime))
+        print("gate: netlist %s (%s), %d instances, %d macros" % (
+            args.netlist, stamp, sum(counts.values()), len(macros)))
+        print("gate: cell models %s" % ", ".join(c.name for c in cells))
+    print("gate: RAM models %s" % ", ".join(r.name for r in rams))
+
+    build_dir = BUILD / name
+    runner = get_runner("icarus")
+    runner.build(
+        sources=[str(s) for s in sources],
+        hdl_toplevel="amb_t2t",
+        build_dir=str(build_dir),
+        includes=[str(ROOT / "rtl" / "include")],
+        parameters=parameters,
+        build_args=build_args,
+        timescale=("1ns", "1ps"),
+        always=True,
+        waves=False,
+    )
+    results = runner.test(
+        hdl_toplevel="amb_t2t",
+        test_module="tb_gate",
+        test_dir=str(HERE),
+        build_dir=str(build_dir),
+        testcase=args.test,
+        seed=args.seed,
+        extra_env=extra_env,
+        results_xml=str(build_dir / ("%s.xml" % args.test)),
+    )
+    total, failed = get_results(results)
+    if total != 1:
+        fail("%d tests ran, expected %s alone" % (total, args.test))
+    if failed:
+        fail("%s failed on the %s" % (args.test, name))
+    print("gate: %s passed on the %s" % (args.test, name))
+
+
+if __name__ == "__main__":
+    main()
