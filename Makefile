@@ -49,3 +49,16 @@ coverage: setup
 
 clean:
 	rm -rf build
+
+# Gate-level checks of the layout-size netlist, kept out of the test command
+GATE_SYNTH_RESULT = asap7/amb_t2t_reduced/base/1_2_yosys.v
+GATE_NETLIST ?= $(firstword $(wildcard build/syn/reduced/results/$(GATE_SYNTH_RESULT)) \
+  /work/layout/build/syn/pnr/results/$(GATE_SYNTH_RESULT))
+
+.PHONY: gate gate-x
+
+gate: setup
+	$(PY) dv/gate/run_gate.py smoke --netlist $(GATE_NETLIST)
+
+gate-x: setup
+	$(PY) dv/gate/run_gate.py x_check --netlist $(GATE_NETLIST)

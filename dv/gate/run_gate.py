@@ -21,8 +21,9 @@ from tb.runner import read_filelist  # noqa: E402
 
 LAYOUT_PARAMS = {"FEED_AW": 3, "INSTR_AW": 8, "TMPL_AW": 4}
 
-# Host transmit RAM at the layout sizes, first of two 256-word tiles, for the X start check in RTL runs
-RTL_RAM_PATH = "u_tx_mac.u_htx_ram.g_macro.g_rows[0].g_cols[0].g_256x32.u_macro"
+# Host transmit RAM at the layout sizes, two 256-word tiles, for the X start check in RTL runs
+RTL_MACROS = ["u_tx_mac.u_htx_ram.g_macro.g_rows[%d].g_cols[0].g_256x32.u_macro" % row
+              for row in range(2)]
 
 
 def fail(text):
@@ -84,6 +85,9 @@ def check_netlist(netlist, models):
     if re.search(r"\binitial\b", strip_comments(text)):
         fail("%s has an initial block" % netlist)
     instances = re.findall(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(", text, re.M)
+    cells = re.findall(r"^\s*(DFF\w+)\s+(\\\S+|\w+)\s*\((.*?)\);", text, re.M | re.S)
+    power_up = ["%s %s" % (name, "QN" if ".QN(" in pins else "Q")
+                for _, name, pins in cells if ".RESETN(" not in pins and ".SETN(" not in pins]
     used = {cell for cell, _ in instances} - {"module", "input", "output", "wire", "assign"}
     missing = sorted(used - defined_modules(models))
     if missing:
@@ -94,11 +98,7 @@ def check_netlist(netlist, models):
     counts = {}
     for cell, _ in instances:
         counts[cell] = counts.get(cell, 0) + 1
-    return macros, counts
-
-
-def vpi_name(name):
-    return name[1:] if name.startswith("\\") else name
+    return macros, counts, power_up
 
 
 def main():
@@ -126,7 +126,7 @@ def main():
         sources = read_filelist("amb_t2t") + rams
         build_args = ["-DAMB_RAM_MACROS"]
         parameters = LAYOUT_PARAMS
-        extra_env["GATE_RAM_PATH"] = RTL_RAM_PATH
+        extra_env["GATE_MACROS"] = ";".join(RTL_MACROS)
         print("gate: RTL at the layout sizes with the fakeram models")
     else:
         if args.netlist is None:
@@ -134,18 +134,21 @@ def main():
         name = "netlist"
         netlist = copy_netlist(args.netlist)
         cells = cell_models()
-        macros, counts = check_netlist(netlist, cells + rams)
+        macros, counts, power_up = check_netlist(netlist, cells + rams)
+        power_up_file = BUILD / "power_up_flops.txt"
+        power_up_file.write_text("\n".join(power_up) + "\n")
+        extra_env["GATE_POWER_UP"] = str(power_up_file)
         sources = cells + rams + [netlist]
         build_args = []
         parameters = {}
-        extra_env["GATE_RAM_PATH"] = vpi_name(macros[0])
+        extra_env["GATE_MACROS"] = ";".join(macros)
         stamp = time.strftime("%Y-%m-%d %H:%M", time.localtime(args.netlist.stat().st_mtime))
-        print("gate: netlist %s (%s), %d instances, %d macros" % (
-            args.netlist, stamp, sum(counts.values()), len(macros)))
+        print("gate: netlist %s (%s), %d instances, %d macros, %d flops without reset" % (
+            args.netlist, stamp, sum(counts.values()), len(macros), len(power_up)))
         print("gate: cell models %s" % ", ".join(c.name for c in cells))
     print("gate: RAM models %s" % ", ".join(r.name for r in rams))
 
-    build_dir = BUILD / name
+    build_dir = BUILD / ("sim_" + name)
     runner = get_runner("icarus")
     runner.build(
         sources=[str(s) for s in sources],
@@ -155,7 +158,7 @@ def main():
         parameters=parameters,
         build_args=build_args,
         timescale=("1ns", "1ps"),
-        always=True,
+        always=False,
         waves=False,
     )
     results = runner.test(

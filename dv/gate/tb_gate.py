@@ -1,6 +1,7 @@
 """Gate-level tests of the synthesized amb_t2t netlist at the layout sizes."""
 
 import os
+import random
 import struct
 
 import cocotb
@@ -10,7 +11,8 @@ from tb import frames as F
 from tb import tables as T
 from tb.env import (REG_CNT_BASE, REG_CTRL, REG_CYCLE_LO, REG_HASH_SEED0, REG_ID,
                     REG_LAST_RX_TS_LO, REG_LAST_TX_TS_LO, REG_MAX_FRAME, REG_RATE_BURST,
-                    REG_STATUS, REG_TBL_STATUS, REG_VERSION, STATUS_INIT_DONE)
+                    REG_STATUS, REG_TBL_CMD, REG_TBL_DATA0, REG_TBL_INDEX, REG_TBL_STATUS,
+                    REG_VERSION, STATUS_INIT_DONE, TBL_CMD_WRITE)
 from tb.scenario import FEED_A, Instrument, always_rule, send_checked, standard
 from gate_env import GateEnv, start_gate_env
 
@@ -23,8 +25,33 @@ RESET_SYNC_EDGES = 2
 UNMAPPED = (0x05C, 0x0C0, 0x174, 0x200, 0xFFFC)
 
 
+def cell_pin(dut, instance, pin):
+    if instance.startswith("\\"):
+        return dut._id("%s .%s" % (instance, pin), extended=False)
+    return dut._id(instance, extended=False)._id(pin, extended=False)
+
+
+def power_up(dut, seed):
+    """Give every flop without reset a random value, as silicon powers up."""
+    path = os.environ.get("GATE_POWER_UP")
+    if not path:
+        return 0
+    rng = random.Random(seed)
+    count = 0
+    for line in open(path):
+        if line.strip():
+            instance, pin = line.split()
+            cell_pin(dut, instance, pin).value = rng.getrandbits(1)
+            count += 1
+    dut._log.info("%d flops without reset powered up at random, RAM contents left X", count)
+    return count
+
+
 @cocotb.test()
 async def smoke(dut):
+    # Gate models turn an unknown mux select into X even where both inputs agree, so the
+    # functional check starts flops without reset from random values instead of X
+    power_up(dut, seed=11)
     env = await start_gate_env(dut, seed=11, watchdog_cycles=60000)
     assert await env.reg_read(REG_ID) == 0x414D4254
     assert await env.reg_read(REG_VERSION) == 0x00010000
@@ -76,12 +103,18 @@ class XWatch:
         self.checked = 0
         self.accessed = False
         self.findings = {}
+        self.events = []
         self.done = False
 
     def _flag(self, name, value):
+        dut = self.dut
         if name not in self.findings:
             self.findings[name] = {"first": self.checked, "count": 0, "value": str(value)}
         self.findings[name]["count"] += 1
+        if len(self.events) < 40:
+            self.events.append("cycle %d: %s = %s with psel %s penable %s pwrite %s paddr %s" % (
+                self.checked, name, value, dut.psel.value, dut.penable.value, dut.pwrite.value,
+                dut.paddr.value))
 
     async def run(self):
         dut = self.dut
@@ -111,60 +144,153 @@ class XWatch:
             for name, f in sorted(self.findings.items())]
 
 
-def find_handle(dut, path):
-    """The RTL keeps the hierarchy, a netlist keeps flattened instance names whole."""
-    try:
-        handle = dut
-        for part in path.split("."):
-            name, _, index = part.partition("[")
-            handle = handle[name]
-            if index:
-                handle = handle[int(index.rstrip("]"))]
-        return handle
-    except (AttributeError, KeyError, IndexError):
-        return dut["\\%s\\" % path]
+class RawApb:
+    """APB transfers that hand back prdata and pslverr as read, X included."""
+
+    def __init__(self, env, max_wait=100):
+        self.env = env
+        self.dut = env.dut
+        self.max_wait = max_wait
+        self.log = []
+
+    async def transfer(self, addr, write=False, wdata=0):
+        dut = self.dut
+        apb = self.env.apb
+        async with apb.lock:
+            await RisingEdge(dut.clk)
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(write)
+            dut.paddr.value = addr
+            dut.pwdata.value = wdata if write else 0
+            await RisingEdge(dut.clk)
+            dut.penable.value = 1
+            for _ in range(self.max_wait):
+                await ReadOnly()
+                ready = dut.pready.value
+                if not ready.is_resolvable or int(ready):
+                    break
+                await RisingEdge(dut.clk)
+            rdata = dut.prdata.value
+            err = dut.pslverr.value
+            await RisingEdge(dut.clk)
+            apb.idle()
+        self.log.append((addr, write, str(rdata), str(err)))
+        if not ready.is_resolvable or not int(ready):
+            raise AssertionError("APB access to 0x%x: pready %s" % (addr, ready))
+        return rdata, err
+
+    async def read(self, addr):
+        return await self.transfer(addr)
+
+    async def write(self, addr, value):
+        _, err = await self.transfer(addr, True, value)
+        return err
+
+
+def known(value):
+    return int(value) if value.is_resolvable else None
+
+
+def find_memory(dut, instance):
+    """A netlist keeps a flattened macro name whole as an escaped identifier."""
+    if instance.startswith("\\"):
+        return dut._id(instance + " .mem", extended=False)
+    handle = dut
+    for part in instance.split("."):
+        name, _, index = part.partition("[")
+        handle = handle[name]
+        if index:
+            handle = handle[int(index.rstrip("]"))]
+    return handle.mem
+
+
+async def raw_table_read(apb, table, index, words, problems):
+    await apb.write(REG_TBL_INDEX, index)
+    await apb.write(REG_TBL_CMD, table)
+    for _ in range(200):
+        status, _ = await apb.read(REG_TBL_STATUS)
+        if status.is_resolvable and not int(status) & 1:
+            break
+    else:
+        problems.append("table %d[%d] read stayed busy (TBL_STATUS %s)" % (table, index, status))
+    if known(status) is not None and int(status) & 6:
+        problems.append("table %d[%d] read: TBL_STATUS %s" % (table, index, status))
+    entry = 0
+    for word in range(words):
+        value, _ = await apb.read(REG_TBL_DATA0 + 4 * word)
+        if not value.is_resolvable:
+            problems.append("table %d[%d] word %d reads %s" % (table, index, word, value))
+            entry = None
+        elif entry is not None:
+            entry |= int(value) << (32 * word)
+    return entry
 
 
 @cocotb.test()
 async def x_check(dut):
     env = GateEnv(dut, seed=5, watchdog_cycles=X_WINDOW + 2000)
 
-    # Contents of one macro must start unknown, or this test proves nothing
-    ram_path = os.environ.get("GATE_RAM_PATH")
-    assert ram_path, "GATE_RAM_PATH names no macro instance"
-    ram = find_handle(dut, ram_path)
-    assert not ram.mem[0].value.is_resolvable, "%s word 0 starts at %s, not X" % (
-        ram_path, ram.mem[0].value)
+    # Macro contents must start unknown, or this test proves little
+    macros = [m for m in os.environ.get("GATE_MACROS", "").split(";") if m]
+    assert macros, "GATE_MACROS names no macro instance"
+    for instance in macros:
+        word = find_memory(dut, instance)[0].value
+        assert not word.is_resolvable, "%s word 0 starts at %s" % (instance, word)
+    dut._log.info("word 0 of %d macros starts unknown", len(macros))
 
     await env.start()
     watch = XWatch(dut, X_WINDOW)
     watch_task = cocotb.start_soon(watch.run())
     await env.reset(wait_init=False)
+    apb = RawApb(env)
+    problems = []
 
     # Registers in the first cycles after reset, before initialization ends
-    for addr in (REG_ID, REG_VERSION, REG_CTRL, REG_MAX_FRAME, REG_HASH_SEED0, REG_CNT_BASE):
-        await env.reg_read(addr)
-    for addr in (REG_STATUS, REG_CYCLE_LO, REG_TBL_STATUS):
-        await env.apb.read(addr)
+    for addr in (REG_ID, REG_VERSION, REG_CTRL, REG_MAX_FRAME, REG_HASH_SEED0, REG_CNT_BASE,
+                 REG_STATUS, REG_CYCLE_LO, REG_TBL_STATUS):
+        value, err = await apb.read(addr)
+        want, want_err = env.model.reg_read(addr)
+        if addr in (REG_STATUS, REG_CYCLE_LO, REG_TBL_STATUS):
+            want = None
+        if known(err) != int(want_err) or (want is not None and known(value) != want):
+            problems.append("read 0x%03x: %s pslverr %s, model 0x%x pslverr %d" % (
+                addr, value, err, want or 0, want_err))
     for addr in UNMAPPED[:2]:
-        _, err = await env.apb.read(addr)
-        assert err == 1, "read of unmapped 0x%x gave no pslverr" % addr
-    await env.wait_init()
+        _, err = await apb.read(addr)
+        if known(err) != 1:
+            problems.append("read of unmapped 0x%x: pslverr %s" % (addr, err))
+
+    for _ in range(200):
+        status, _ = await apb.read(REG_STATUS)
+        if known(status) is not None and int(status) & STATUS_INIT_DONE:
+            break
+    else:
+        problems.append("INIT_DONE never read as 1 (STATUS %s)" % status)
 
     # State rows are cleared by initialization, and a written feed entry reads back whole
-    err, entry = await env.table_read(T.STATE, 17)
-    assert err == 0 and entry == 0, "state 17 after initialization: err %d, 0x%x" % (err, entry)
+    entry = await raw_table_read(apb, T.STATE, 17, T.ENTRY_WORDS[T.STATE], problems)
+    if entry not in (0, None):
+        problems.append("state 17 after initialization reads 0x%x" % entry)
     feed = T.feed_entry(0xE0000155, 30001, key_space=0x33, multiplier=7)
-    await env.table_write(T.FEED, 2, feed)
-    err, entry = await env.table_read(T.FEED, 2)
-    assert err == 0 and entry == feed, "feed 2 reads 0x%x" % entry
-    assert watch.checked < watch.window, "accesses ran past the X window"
+    for word in range(T.ENTRY_WORDS[T.FEED]):
+        await apb.write(REG_TBL_DATA0 + 4 * word, (feed >> (32 * word)) & 0xFFFFFFFF)
+    await apb.write(REG_TBL_INDEX, 2)
+    await apb.write(REG_TBL_CMD, T.FEED | TBL_CMD_WRITE)
+    entry = await raw_table_read(apb, T.FEED, 2, T.ENTRY_WORDS[T.FEED], problems)
+    if entry is not None and entry != feed:
+        problems.append("feed 2 reads 0x%x, written 0x%x" % (entry, feed))
+    if watch.done:
+        problems.append("accesses ran past the %d-cycle X window" % watch.window)
+    else:
+        dut._log.info("accesses ended %d cycles after reset", watch.checked)
 
     await watch_task
     assert watch.done and watch.checked == X_WINDOW
     assert watch.accessed, "no APB access seen in the X window"
-    findings = watch.report()
-    for line in findings:
+    findings = watch.report() + problems
+    for line in findings + watch.events:
         dut._log.error(line)
     assert not findings, "outputs not known after reset:\n" + "\n".join(findings)
-    dut._log.info("%d cycles after reset checked, every output known", watch.checked)
+    dut._log.info("%d cycles after reset checked in %d accesses, every output known",
+                  watch.checked, len(apb.log))
