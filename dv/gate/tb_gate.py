@@ -5,6 +5,8 @@ import random
 import struct
 
 import cocotb
+import cocotb.simulator
+from cocotb.handle import _make_sim_object
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from tb import frames as F
@@ -25,24 +27,27 @@ RESET_SYNC_EDGES = 2
 UNMAPPED = (0x05C, 0x0C0, 0x174, 0x200, 0xFFFC)
 
 
-def cell_pin(dut, instance, pin):
-    if instance.startswith("\\"):
-        return dut._id("%s .%s" % (instance, pin), extended=False)
-    return dut._id(instance, extended=False)._id(pin, extended=False)
-
-
 def power_up(dut, seed):
     """Give every flop without reset a random value, as silicon powers up."""
     path = os.environ.get("GATE_POWER_UP")
     if not path:
         return 0
+    pins = dict(line.split() for line in open(path) if line.strip())
     rng = random.Random(seed)
     count = 0
-    for line in open(path):
-        if line.strip():
-            instance, pin = line.split()
-            cell_pin(dut, instance, pin).value = rng.getrandbits(1)
-            count += 1
+
+    # Looking up 25,000 cells by name is slow on Icarus, so we walk the top scope once
+    for cell in dut._handle.iterate(cocotb.simulator.OBJECTS):
+        name = cell.get_name_string()
+        pin = pins.get("\\" + name, pins.get(name))
+        if pin is None:
+            continue
+        for port in cell.iterate(cocotb.simulator.OBJECTS):
+            if port.get_name_string() == pin:
+                _make_sim_object(port, "%s.%s" % (name, pin)).value = rng.getrandbits(1)
+                count += 1
+                break
+    assert count == len(pins), "%d of %d flops found" % (count, len(pins))
     dut._log.info("%d flops without reset powered up at random, RAM contents left X", count)
     return count
 
