@@ -84,7 +84,11 @@ def read_instances(path):
 
 
 def summarize(reports, logs, corners):
-    timing, (routed, unrouted) = read_corners(reports / "6_finish_corners.rpt", corners)
+    corner_report = reports / "6_finish_corners.rpt"
+    if not corner_report.is_file():
+        raise ReportError("missing %s, written when the flow runs with "
+                          "POST_FINAL_REPORT_TCL=scripts/pnr_corners.tcl" % corner_report)
+    timing, (routed, unrouted) = read_corners(corner_report, corners)
     drc = read_drc(logs / "5_2_route.log")
     cells, macros = read_instances(logs / "6_report.json")
     return timing, routed, unrouted, drc, cells, macros
