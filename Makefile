@@ -50,15 +50,17 @@ coverage: setup
 clean:
 	rm -rf build
 
-# Gate-level checks of the layout-size netlist, kept out of the test command
-GATE_SYNTH_RESULT = asap7/amb_t2t_reduced/base/1_2_yosys.v
-GATE_NETLIST ?= $(firstword $(wildcard build/syn/reduced/results/$(GATE_SYNTH_RESULT)) \
-  /work/layout/build/syn/pnr/results/$(GATE_SYNTH_RESULT))
+# Gate-level checks of the whole block synthesized at the layout sizes, kept out of the
+# test command. The netlist is made or brought up to date first.
+GATE_NETLIST ?= build/syn/reduced/results/asap7/amb_t2t_reduced/base/1_2_yosys.v
 
-.PHONY: gate gate-x
+.PHONY: gate gate-x gate-netlist
 
-gate: setup
+gate-netlist:
+	$(MAKE) -C syn synth-reduced
+
+gate: setup gate-netlist
 	$(PY) dv/gate/run_gate.py smoke --netlist $(GATE_NETLIST)
 
-gate-x: setup
+gate-x: setup gate-netlist
 	$(PY) dv/gate/run_gate.py x_check --netlist $(GATE_NETLIST)

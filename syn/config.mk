@@ -42,5 +42,8 @@ export PLACE_DENSITY ?= 0.55
 export GPL_TIMING_DRIVEN ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
 
+# Setup and hold per corner and the routed net count, written beside the final report
+export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl
+
 # Port budgets of a unit laid out alone, read by constraints.sdc
 export AMB_BUDGETS = $(AMB_ROOT)/syn/unit_budgets.sdc
