@@ -64,3 +64,9 @@ gate: setup gate-netlist
 
 gate-x: setup gate-netlist
 	$(PY) dv/gate/run_gate.py x_check --netlist $(GATE_NETLIST)
+
+# Deliberate test bugs in instrument state, each against its proof
+.PHONY: formal-mutants
+
+formal-mutants: setup
+	$(PY) dv/formal/mutants.py
