@@ -334,12 +334,27 @@ module amb_fx_fields #(
     end
   end
 
+  // Role presence and field selects, reset because they gate the key and record valids
+  integer role;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fx_cx_has <= {NR{1'b0}};
+      for (role = 0; role < NR; role = role + 1) begin
+        fx_cx_win[role] <= {AMB_FIELD_AW{1'b0}};
+      end
+    end else if (fx_cx_load_s1) begin
+      fx_cx_has <= dsc_has;
+      for (role = 0; role < NR; role = role + 1) begin
+        fx_cx_win[role] <= dsc_win[role];
+      end
+    end
+  end
+
   // Context contents
   integer h;
   always @(posedge clk) begin
     if (fx_cx_load_s1) begin
       fx_cx_need <= dsc_need;
-      fx_cx_has <= dsc_has;
       fx_cx_eval <= fx_desc_s1[AMB_DESC_EVAL];
       fx_cx_bid_code <= fx_desc_s1[AMB_DESC_BID_CODE_LSB+:AMB_SIDE_CODE_W];
       fx_cx_ask_code <= fx_desc_s1[AMB_DESC_ASK_CODE_LSB+:AMB_SIDE_CODE_W];
@@ -347,9 +362,6 @@ module amb_fx_fields #(
       fx_cx_key_wm1 <= dsc_wm1[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_le <= dsc_le[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_signed <= dsc_signed[dsc_win[AMB_ROLE_INSTR]];
-      for (h = 0; h < NR; h = h + 1) begin
-        fx_cx_win[h] <= dsc_win[h];
-      end
       for (h = 0; h < NF; h = h + 1) begin
         fx_cx_epos[h] <= dsc_epos[h];
         fx_cx_wm1[h] <= dsc_wm1[h];
