@@ -49,3 +49,24 @@ coverage: setup
 
 clean:
 	rm -rf build
+
+# Gate-level checks of the whole block synthesized at the layout sizes, kept out of the
+# test command. The netlist is made or brought up to date first.
+GATE_NETLIST ?= build/syn/reduced/results/asap7/amb_t2t_reduced/base/1_2_yosys.v
+
+.PHONY: gate gate-x gate-netlist
+
+gate-netlist:
+	$(MAKE) -C syn synth-reduced
+
+gate: setup gate-netlist
+	$(PY) dv/gate/run_gate.py smoke --netlist $(GATE_NETLIST)
+
+gate-x: setup gate-netlist
+	$(PY) dv/gate/run_gate.py x_check --netlist $(GATE_NETLIST)
+
+# Deliberate test bugs in instrument state, each against its proof
+.PHONY: formal-mutants
+
+formal-mutants: setup
+	$(PY) dv/formal/mutants.py

@@ -22,6 +22,12 @@ export ADDITIONAL_LIBS = $(foreach m,$(AMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
+# Instrument state's RAM is a plain array of equal tiles, which we place in rows because
+# the macro placer took over 20 minutes on it without finishing
+ifeq ($(DESIGN_NAME),amb_instr_state)
+export MACRO_PLACEMENT_TCL = $(AMB_ROOT)/syn/macro_rows.tcl
+endif
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -35,6 +41,9 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
 export GPL_TIMING_DRIVEN ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
+
+# Setup and hold per corner and the routed net count, written beside the final report
+export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl
 
 # Port budgets of a unit laid out alone, read by constraints.sdc
 export AMB_BUDGETS = $(AMB_ROOT)/syn/unit_budgets.sdc
