@@ -22,9 +22,9 @@ export ADDITIONAL_LIBS = $(foreach m,$(AMB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
-# Instrument state's RAM is a plain array of equal tiles, which we place in rows because
-# the macro placer took over 20 minutes on it without finishing
-ifeq ($(DESIGN_NAME),amb_instr_state)
+# The state and rule RAMs are plain arrays of equal tiles, which we place in rows because
+# the macro placer took over 10 minutes on each of them without finishing
+ifneq ($(filter amb_instr_state amb_rule_engine,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(AMB_ROOT)/syn/macro_rows.tcl
 endif
 
@@ -41,6 +41,12 @@ export CORE_UTILIZATION ?= 35
 export PLACE_DENSITY ?= 0.55
 export GPL_TIMING_DRIVEN ?= 0
 export GPL_ROUTABILITY_DRIVEN ?= 0
+
+# Table access carries every unit's 512-bit host read data, over 4,000 pins, so its die
+# is sized for the pins rather than for its cells
+ifeq ($(DESIGN_NAME),amb_table_access)
+export CORE_UTILIZATION = 7
+endif
 
 # Setup and hold per corner and the routed net count, written beside the final report
 export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl

@@ -21,9 +21,13 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
 } else {
   # A unit laid out alone gets its share of each cross-unit path from the budget table.
   # Its rst_n is the synchronized reset, so it is timed. A port with no path through it
-  # in the whole block keeps the block's own port delay.
+  # in the whole block keeps the block's own port delay. The flops at the far end of a
+  # port sit on the same clock tree as this unit's own, so every port delay is counted
+  # from a clock pin of this unit. With the clock propagated, an ideal port clock would
+  # ask for hold buffers worth the whole clock insertion delay on every input.
   source $::env(AMB_BUDGETS)
   set budgets [dict get $amb_unit_budgets $::env(DESIGN_NAME)]
+  set reference [lindex [all_registers -clock_pins] 0]
   set ports_done {}
   foreach {port direction delay} $budgets {
     set objects [get_ports -quiet $port]
@@ -31,9 +35,9 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
       set objects [get_ports -quiet "$port\[*\]"]
     }
     if {$direction eq "input"} {
-      set_input_delay -clock clk -max $delay $objects
+      set_input_delay -clock clk -max $delay -reference_pin $reference $objects
     } else {
-      set_output_delay -clock clk -max $delay $objects
+      set_output_delay -clock clk -max $delay -reference_pin $reference $objects
     }
     lappend ports_done $port
   }
@@ -41,12 +45,12 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
     set name [regsub {\[[0-9]+\]$} [get_name $port_object] ""]
     if {[lsearch -exact $ports_done $name] < 0} {
       if {[get_property $port_object direction] eq "input"} {
-        set_input_delay -clock clk -max $io_max $port_object
+        set_input_delay -clock clk -max $io_max -reference_pin $reference $port_object
       } else {
-        set_output_delay -clock clk -max $io_max $port_object
+        set_output_delay -clock clk -max $io_max -reference_pin $reference $port_object
       }
     }
   }
-  set_input_delay -clock clk -min $io_min $data_inputs
-  set_output_delay -clock clk -min $io_min [all_outputs]
+  set_input_delay -clock clk -min $io_min -reference_pin $reference $data_inputs
+  set_output_delay -clock clk -min $io_min -reference_pin $reference [all_outputs]
 }
