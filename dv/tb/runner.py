@@ -1,9 +1,13 @@
 """Build and run cocotb tests on Verilator with random initial state and assertions on."""
 
 import fcntl
+import hashlib
+import json
 import os
 import re
+import shutil
 import time
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -25,6 +29,16 @@ VERILATOR_BUILD_ARGS = [
     "--timescale", "1ns/1ps",
     "-O2",
 ]
+
+# Every build compiles the same Verilator runtime files, which take most of a small
+# unit's build time, so they go through ccache where it is installed.
+if shutil.which("ccache") and "OBJCACHE" not in os.environ:
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+
+
+class BuildError(RuntimeError):
+    """The Verilator build failed, so no test ran."""
 
 
 def coverage_on():
@@ -54,17 +68,50 @@ def read_filelist(name):
     return paths
 
 
+def build_dir_for(toplevel, sources, parameters, args):
+    """One folder per build configuration, whatever test module asks for it.
+
+    The folder is named by the configuration. Verilator itself checks the sources and
+    include files for changes and rebuilds in place when any of them differ.
+    """
+    config = {
+        "toplevel": toplevel,
+        "sources": [os.path.relpath(s, ROOT) for s in sources],
+        "parameters": {key: str(value) for key, value in sorted(parameters.items())},
+        "args": list(args),
+    }
+    text = json.dumps(config, indent=1)
+    digest = hashlib.sha256(text.encode()).hexdigest()[:12]
+    return BUILD / f"{toplevel}-{digest}", text
+
+
+def check_results(results, testcase):
+    """Fail unless the cocotb results name at least one test, the asked one, all passed."""
+    path = Path(results)
+    if not path.is_file():
+        raise AssertionError(f"no cocotb results file at {path}")
+    cases = list(ET.parse(path).getroot().iter("testcase"))
+    names = [case.get("name") for case in cases]
+    if not cases:
+        raise AssertionError("no cocotb test ran")
+    if testcase and testcase not in names:
+        raise AssertionError(f"cocotb test {testcase} did not run, ran {names}")
+    bad = [case.get("name") for case in cases
+           if any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))]
+    if bad:
+        raise AssertionError(f"cocotb tests failed or skipped: {bad}")
+
+
 def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
         seed=1, checkers=(), build_args=(), test_dir=None):
-    """Build once per name into build/sim/<name> and run the cocotb module there."""
+    """Build the configuration once into build/sim and run the cocotb module on it."""
     runner = get_runner("verilator")
-    build_dir = BUILD / name
+    parameters = parameters or {}
     args = VERILATOR_BUILD_ARGS + list(build_args)
     test_args = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
 
-    # Coverage runs build apart and leave one data file per run in build/coverage
+    # Coverage builds write one data file per run into build/coverage
     if coverage_on():
-        build_dir = BUILD / f"{name}_cov"
         args += ["--coverage-line", "--coverage-user"]
         COVERAGE.mkdir(parents=True, exist_ok=True)
         label = re.sub(r"[^A-Za-z0-9_.-]", "_", f"{name}-{testcase or 'all'}-{seed}")
@@ -76,21 +123,27 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
         checkers.append("amb_assert_arm.sv")
     checkers = list(dict.fromkeys(checkers + ["amb_cover.sv"]))
     srcs = [str(s) for s in sources] + [str(SVA / c) for c in checkers]
+    build_dir, config = build_dir_for(toplevel, srcs, parameters, args)
     build_dir.mkdir(parents=True, exist_ok=True)
 
     # Parallel pytest workers share build folders, so one builds while the rest wait
     with open(build_dir.parent / f"{build_dir.name}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=srcs,
-            hdl_toplevel=toplevel,
-            build_dir=str(build_dir),
-            includes=[str(RTL / "include"), str(SVA)],
-            parameters=parameters or {},
-            build_args=args,
-            always=False,
-            waves=False,
-        )
+        (build_dir / "config.json").write_text(config + "\n")
+        try:
+            runner.build(
+                sources=srcs,
+                hdl_toplevel=toplevel,
+                build_dir=str(build_dir),
+                includes=[str(RTL / "include"), str(SVA)],
+                parameters=parameters,
+                build_args=args,
+                always=False,
+                waves=False,
+            )
+        except RuntimeError as error:
+            raise BuildError(f"Verilator build of {name} in {build_dir} failed: {error}") from None
+
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -101,4 +154,5 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
         test_args=test_args,
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), os.environ.get("PYTHONPATH", "")])},
     )
+    check_results(results, testcase)
     return results
