@@ -10,6 +10,7 @@ import re
 import shutil
 import subprocess
 import sys
+import xml.etree.ElementTree as ET
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -18,6 +19,7 @@ WORK = ROOT / "build" / "mutants"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "result", "note"]
 SETTLED = ("equivalent", "waived")
+JOBS = int(os.environ.get("JOBS") or os.cpu_count() or 1)
 
 # Fixed operator list, tried in this order from a seeded start
 OPERATORS = [
@@ -196,21 +198,105 @@ def apply_mutant(row, dest):
     return True
 
 
+def child_env():
+    """Mutant copies build apart but share the compiler cache of this tree."""
+    env = dict(os.environ)
+    env.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+    return env
+
+
+def outcome_of(report):
+    """Killed only when a test ran on the built mutant and failed.
+
+    A build error, a collection or fixture error or a missing report is no kill. JUnit
+    puts failures of the test call under failure and the rest under error.
+    """
+    if not report.is_file():
+        return "no-report"
+    cases = list(ET.parse(report).getroot().iter("testcase"))
+    failed = [case.find("failure") for case in cases if case.find("failure") is not None]
+    if not failed:
+        return "error"
+    if any("BuildError" in (f.get("message") or "") for f in failed):
+        return "no-build"
+    return "killed"
+
+
 def run_one(row, timeout):
     dest = WORK / row["id"]
     if not apply_mutant(row, dest):
         return row["id"], "line-gone", ""
-    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider"] + row["test"].split()
+    report = dest / "mutant-results.xml"
+    cmd = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
+           f"--junitxml={report}"] + row["test"].split()
     try:
-        proc = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout)
+        proc = subprocess.run(cmd, cwd=dest, capture_output=True, text=True, timeout=timeout,
+                              env=child_env())
     except subprocess.TimeoutExpired:
         return row["id"], "timeout", ""
-    output = proc.stdout + proc.stderr
+    (dest / "mutant-run.log").write_text(proc.stdout + proc.stderr)
     if proc.returncode == 0:
         return row["id"], "survived", ""
-    if "Exiting due to" in output:
-        return row["id"], "no-build", ""
-    return row["id"], "killed", ""
+    return row["id"], outcome_of(report), ""
+
+
+def collected_nodes(test):
+    """Node ids that pytest selects for one row's test column."""
+    cmd = [sys.executable, "-m", "pytest", "-q", "--collect-only", "-p", "no:cacheprovider"]
+    proc = subprocess.run(cmd + test.split(), cwd=ROOT, capture_output=True, text=True)
+    if proc.returncode != 0:
+        return []
+    return [line.strip() for line in proc.stdout.splitlines() if "::" in line]
+
+
+def passed_in_report(report):
+    """Node ids that passed in a pytest JUnit report, or None if it can't be used.
+
+    The report only stands for this design if it is newer than every RTL and test file.
+    """
+    if not report.is_file():
+        return None
+    stamp = report.stat().st_mtime
+    for folder in ("rtl", "dv"):
+        for path in (ROOT / folder).rglob("*"):
+            if (path.is_file() and "__pycache__" not in path.parts
+                    and path.suffix != ".xml" and path.stat().st_mtime > stamp):
+                return None
+    passed = set()
+    for case in ET.parse(report).getroot().iter("testcase"):
+        if any(case.find(tag) is not None for tag in ("failure", "error", "skipped")):
+            continue
+        parts = case.get("classname", "").split(".")
+        # classname is the dotted module path, then any class names
+        for split in range(len(parts), 0, -1):
+            path = ROOT / ("/".join(parts[:split]) + ".py")
+            if path.is_file():
+                node = "::".join(["/".join(parts[:split]) + ".py"] + parts[split:]
+                                 + [case.get("name", "")])
+                passed.add(node)
+                break
+    return passed
+
+
+def baseline(tests, args):
+    """Each named test must pass on the unchanged design, or a kill means nothing."""
+    passed = passed_in_report(ROOT / args.baseline_from) if args.baseline_from else None
+    if args.baseline_from and passed is None:
+        print(f"baseline: {args.baseline_from} is missing or older than rtl/ or dv/, "
+              "running the tests", flush=True)
+    results = {}
+    for test in tests:
+        nodes = collected_nodes(test) if passed is not None else []
+        if nodes and all(node in passed for node in nodes):
+            results[test] = True
+            print(f"baseline pass: {test} ({len(nodes)} tests passed in {args.baseline_from})",
+                  flush=True)
+            continue
+        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-n",
+               str(args.jobs)] + test.split()
+        results[test] = subprocess.run(cmd, cwd=ROOT, capture_output=True).returncode == 0
+        print(f"baseline {'pass' if results[test] else 'FAIL'}: {test}", flush=True)
+    return results
 
 
 def run(args):
@@ -228,14 +314,7 @@ def run(args):
     if len(waived) > 2 or any(not r["note"] for r in waived):
         print("mutants: at most two rows may be waived, each with its reason in note")
         return 1
-    # Each test must pass on the unchanged design, or a kill means nothing
-    baseline = {}
-    for test in sorted({r["test"] for r in rows}):
-        cmd = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-n",
-               str(args.jobs)] + test.split()
-        baseline[test] = subprocess.run(cmd, cwd=ROOT, capture_output=True).returncode == 0
-        print(f"baseline {'pass' if baseline[test] else 'FAIL'}: {test}", flush=True)
-    if not all(baseline.values()):
+    if not all(baseline(sorted({r["test"] for r in rows}), args).values()):
         print("mutants: a named test fails on the unchanged design")
         return 1
     results = {}
@@ -324,11 +403,15 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ci", action="store_true", help="only rows marked for CI")
     run_parser.add_argument("--only", nargs="*")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=JOBS)
     run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--baseline-from", metavar="REPORT",
+                            help="JUnit report of a test run on this design, used for the "
+                                 "baseline when it is newer than rtl/ and dv/ and names "
+                                 "every selected test as passed")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("--only", nargs="*")
-    equiv_parser.add_argument("--jobs", type=int, default=3)
+    equiv_parser.add_argument("--jobs", type=int, default=min(JOBS, 3))
     equiv_parser.add_argument("--timeout", type=int, default=3600)
     args = parser.parse_args()
     if args.command == "draw":
