@@ -7,7 +7,12 @@ export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
 JOBS ?= $(shell nproc)
+export JOBS
 MUTANT_ARGS ?= run
+PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS)
+
+# A test run with AMB_COVERAGE=1 leaves its coverage data and this stamp for make coverage
+COVERAGE_DONE := build/coverage/complete
 
 .PHONY: all setup lint test elab mutants formal coverage synth pnr clean
 
@@ -27,8 +32,11 @@ elab:
 	sh scripts/elab.sh $(RTL_TOP)
 
 test: setup
-	$(PY) -m pytest -q -p no:cacheprovider -rxX -n $(JOBS) --junitxml=build/test-results.xml dv/tests
+	rm -f build/test-results.xml
+	if [ "$$AMB_COVERAGE" = 1 ]; then rm -rf build/coverage; fi
+	$(PYTEST) -rxX --durations=25 --junitxml=build/test-results.xml dv/tests
 	$(PY) scripts/summary.py build/test-results.xml
+	if [ "$$AMB_COVERAGE" = 1 ]; then touch $(COVERAGE_DONE); fi
 
 mutants: setup
 	$(PY) scripts/mutants.py $(MUTANT_ARGS)
@@ -42,9 +50,14 @@ pnr:
 formal: setup
 	$(PY) dv/formal/run.py
 
+# The data of a finished test run is used when no RTL or test file changed since
 coverage: setup
-	rm -rf build/coverage
-	AMB_COVERAGE=1 $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS) dv/tests
+	if [ -f $(COVERAGE_DONE) ] && [ -z "$$(find rtl dv -type f -newer $(COVERAGE_DONE) \
+	    ! -name '*.xml' ! -name '*.pyc' -print -quit)" ]; then \
+	  echo "coverage: using the data of the last test run"; \
+	else \
+	  rm -rf build/coverage && AMB_COVERAGE=1 $(PYTEST) dv/tests && touch $(COVERAGE_DONE); \
+	fi
 	$(PY) scripts/coverage.py
 
 clean:
