@@ -24,3 +24,23 @@ def pytest_collection_modifyitems(config, items):
         rel = item.nodeid.split("dv/tests/")[-1]
         if rel in known:
             item.add_marker(pytest.mark.xfail(reason=known[rel], strict=False))
+    items[:] = _interleave(items)
+
+
+def _interleave(items):
+    """Take one test from each module in turn, the top-level modules counting as one.
+
+    Parallel workers then start on different modules, so they build different
+    simulators at once instead of waiting on the lock of the same build.
+    """
+    groups = {}
+    for item in items:
+        module = item.nodeid.split("::")[0]
+        key = "top" if "/top/" in module else module
+        groups.setdefault(key, []).append(item)
+    order = []
+    queues = list(groups.values())
+    while queues:
+        order += [queue.pop(0) for queue in queues]
+        queues = [queue for queue in queues if queue]
+    return order
