@@ -84,10 +84,11 @@ frame starts with /S/ in lane 0, followed by six ``0x55`` bytes and the ``0xD5``
 destination MAC address always starts in lane 0 of the next word. The frame ends with /T/
 in any lane after the last FCS byte.
 
-The receiver accepts /S/ only in lane 0. A /S/ in another lane is ignored. The receiver
-needs no more than one /T/ column and one idle column (five bytes) between frames. The
-transmitter always puts /S/ in lane 0 and leaves at least 12 bytes, counting the /T/,
-between the last FCS byte and the next /S/.
+The receiver accepts /S/ only in lane 0. A /S/ in another lane starts no frame. Between
+frames it is ignored, and inside a frame it aborts that frame like any other control
+character. The receiver needs no more than one /T/ column and one idle column (five
+bytes) between frames. The transmitter always puts /S/ in lane 0 and leaves at least 12
+bytes, counting the /T/, between the last FCS byte and the next /S/.
 
 APB
 ~~~
@@ -153,7 +154,7 @@ ignores writes.
      - ``VERSION``
      - RO
      - 0x00010000
-     - interface version
+     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release (0x00010000 is 1.0)
    * - 0x008
      - ``CTRL``
      - RW
@@ -638,7 +639,13 @@ Fires are handled in order. A fire is dropped and counted in ``ORD_KILLED`` when
 and the bucket holds no token, otherwise in ``ORD_QUEUE_FULL`` when the 8-order queue is
 full. Otherwise it takes a token and the next order ID, which then increments, and it
 enters the queue (``ORD_QUEUED``). An order ID that is taken is never reused, even when
-its order is dropped later.
+its order is dropped later. An order leaves the queue when the order builder takes it, so
+the queue can hold 8 orders while a ninth is being sent.
+
+Every fire of a frame reaches commit control before that frame's verdict does. For
+example, a wait-for-check frame with twelve firing messages that finds the queue empty
+and the transmitter idle queues eight orders, counts four in ``ORD_QUEUE_FULL``, and then
+sends all eight on a pass or drops them on a fail.
 
 The token bucket holds up to ``RATE_BURST`` tokens and gains one every ``RATE_REFILL``
 cycles. A refill and a take in the same cycle both apply, so a full bucket stays full.
@@ -694,8 +701,10 @@ checksum is ``~(~C + P)`` in ones'-complement arithmetic. A UDP checksum that co
 inside the UDP payload and the IPID inside the IPv4 header, and no patch may overlap a
 checksum or another patch.
 
-A frame shorter than 60 bytes is padded with zero bytes to 60 before its FCS. Orders go
-ahead of host frames, but a frame that has started always finishes.
+A frame shorter than 60 bytes is padded with zero bytes to 60 before its FCS. An order
+that may start goes ahead of a waiting host frame, but a frame that has started always
+finishes. A wait-for-check order still waiting for its verdict does not hold back a host
+frame, and neither does the kill switch, which acts on orders only.
 
 Host frames
 ~~~~~~~~~~~
