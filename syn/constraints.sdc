@@ -27,7 +27,12 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
   # ask for hold buffers worth the whole clock insertion delay on every input.
   source $::env(AMB_BUDGETS)
   set budgets [dict get $amb_unit_budgets $::env(DESIGN_NAME)]
-  set reference [lindex [all_registers -clock_pins] 0]
+  # The reference is a flop, because the RAM macros are reached at other points of the tree
+  foreach reference [all_registers -clock_pins] {
+    if {[string match */CLK [get_full_name $reference]]} {
+      break
+    }
+  }
   set ports_done {}
   foreach {port direction delay} $budgets {
     set objects [get_ports -quiet $port]
