@@ -280,6 +280,7 @@ module amb_field_extract #(
   reg [AMB_DESC_ENTRY_W-1:0] desc_unpack;
   wire [DR_W-1:0] desc_rdata;
   integer f;
+  integer field;
 
   always @* begin
     desc_pack = {DR_W{1'b0}};
@@ -305,17 +306,17 @@ module amb_field_extract #(
     desc_unpack[AMB_DESC_EVAL] = desc_rdata[DR_EVAL];
     desc_unpack[AMB_DESC_BID_CODE_LSB+:AMB_SIDE_CODE_W] = desc_rdata[DR_BID_CODE+:AMB_SIDE_CODE_W];
     desc_unpack[AMB_DESC_ASK_CODE_LSB+:AMB_SIDE_CODE_W] = desc_rdata[DR_ASK_CODE+:AMB_SIDE_CODE_W];
-    for (f = 0; f < AMB_FIELDS; f = f + 1) begin
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:AMB_MOFF_W] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_OFF+:AMB_MOFF_W];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:AMB_FIELD_WM1_W] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_WM1+:AMB_FIELD_WM1_W];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_LE] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_LE];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_SIGNED] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_SIGNED];
-      desc_unpack[AMB_DESC_FIELD0_LSB+f*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:AMB_ROLE_W] =
-          desc_rdata[DR_FIELD0+f*DR_FIELD_W+DR_ROLE+:AMB_ROLE_W];
+    for (field = 0; field < AMB_FIELDS; field = field + 1) begin
+      desc_unpack[AMB_DESC_FIELD0_LSB+field*AMB_DESC_FIELD_STRIDE+AMB_DFLD_OFF_LSB+:AMB_MOFF_W] =
+          desc_rdata[DR_FIELD0+field*DR_FIELD_W+DR_OFF+:AMB_MOFF_W];
+      desc_unpack[AMB_DESC_FIELD0_LSB+field*AMB_DESC_FIELD_STRIDE+AMB_DFLD_WM1_LSB+:AMB_FIELD_WM1_W] =
+          desc_rdata[DR_FIELD0+field*DR_FIELD_W+DR_WM1+:AMB_FIELD_WM1_W];
+      desc_unpack[AMB_DESC_FIELD0_LSB+field*AMB_DESC_FIELD_STRIDE+AMB_DFLD_LE] =
+          desc_rdata[DR_FIELD0+field*DR_FIELD_W+DR_LE];
+      desc_unpack[AMB_DESC_FIELD0_LSB+field*AMB_DESC_FIELD_STRIDE+AMB_DFLD_SIGNED] =
+          desc_rdata[DR_FIELD0+field*DR_FIELD_W+DR_SIGNED];
+      desc_unpack[AMB_DESC_FIELD0_LSB+field*AMB_DESC_FIELD_STRIDE+AMB_DFLD_ROLE_LSB+:AMB_ROLE_W] =
+          desc_rdata[DR_FIELD0+field*DR_FIELD_W+DR_ROLE+:AMB_ROLE_W];
     end
   end
 

@@ -162,15 +162,16 @@ module amb_fx_fields #(
   reg [NR-1:0] dsc_has;
   reg [AMB_FIELD_AW-1:0] dsc_win[0:NR-1];
   integer r;
+  integer field;
 
   always @* begin
     for (r = 0; r < NR; r = r + 1) begin
       dsc_has[r] = 1'b0;
       dsc_win[r] = {AMB_FIELD_AW{1'b0}};
-      for (f = 0; f < NF; f = f + 1) begin
-        if (dsc_role[f] == r[AMB_ROLE_W-1:0]) begin
+      for (field = 0; field < NF; field = field + 1) begin
+        if (dsc_role[field] == r[AMB_ROLE_W-1:0]) begin
           dsc_has[r] = 1'b1;
-          dsc_win[r] = f[AMB_FIELD_AW-1:0];
+          dsc_win[r] = field[AMB_FIELD_AW-1:0];
         end
       end
     end
