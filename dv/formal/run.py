@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -176,10 +177,12 @@ def main():
         print("formal: no .sby files found")
         return 1
 
+    # Tasks are independent, so JOBS of them run at once
     results = []
-    for sby in files:
-        for task in tasks_of(sby):
-            name, ok, detail, seconds = run_task(sby, task)
+    jobs = int(os.environ.get("JOBS") or os.cpu_count() or 1)
+    work = [(sby, task) for sby in files for task in tasks_of(sby)]
+    with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        for name, ok, detail, seconds in pool.map(lambda item: run_task(*item), work):
             print(f"{'PASS' if ok else 'FAIL'}  {name:34s} {detail}  {seconds:.0f} s", flush=True)
             results.append(ok)
 
