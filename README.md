@@ -82,6 +82,9 @@ make lint elab test
 | `make pnr` | layout of every unit at the layout sizes, then the figures of each (see Layout) |
 | `make gate`, `make gate-x` | gate-level checks of the whole block synthesized at the layout sizes (see Gate-level checks) |
 
+To run single tests with pytest, put `build/venv/bin` first on `PATH` as the Makefile does,
+because Verilator's build scripts call `python3` and must get the virtual environment's.
+
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make formal`,
 `make coverage` and `make mutants`. With `JOBS=2` the whole run took 45 minutes on this
 machine while layout runs kept its load average above 20. Its stages used 2,660
