@@ -10,16 +10,7 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(HERE))
 
-from tb.runner import read_filelist, run  # noqa: E402
-
-CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
-
-# The checkers' arming block waits on rst_n, which needs timing support in Verilator
-
-
-def _run(module, testcase, seed):
-    run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"), test_module=module,
-        testcase=testcase, seed=seed, checkers=CHECKERS, build_args=["--timing"])
+from tb.runner import run_top  # noqa: E402
 
 
 @pytest.mark.parametrize("testcase,seed", [
@@ -33,7 +24,7 @@ def _run(module, testcase, seed):
     ("max_frame_cap", 84),
 ])
 def test_functional(testcase, seed):
-    _run("tb_top", testcase, seed)
+    run_top("tb_top", testcase, seed)
 
 
 @pytest.mark.parametrize("testcase,seed", [
@@ -42,7 +33,7 @@ def test_functional(testcase, seed):
     ("throughput_max_frames", 93),
 ])
 def test_performance(testcase, seed):
-    _run("tb_top_perf", testcase, seed)
+    run_top("tb_top_perf", testcase, seed)
 
 
 @pytest.mark.parametrize("testcase,seed", [
@@ -55,4 +46,4 @@ def test_performance(testcase, seed):
     ("kill_switch", 108),
 ])
 def test_control(testcase, seed):
-    _run("tb_top_control", testcase, seed)
+    run_top("tb_top_control", testcase, seed)

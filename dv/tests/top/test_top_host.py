@@ -15,14 +15,8 @@ from model import AmbModel  # noqa: E402
 from model import amb_layout as L  # noqa: E402
 from model import amb_scenario as S  # noqa: E402
 from model.amb_model import QueueTimingUndefined  # noqa: E402
-from tb.runner import read_filelist, run  # noqa: E402
+from tb.runner import run_top  # noqa: E402
 
-CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
-
-
-def _run(module, testcase, seed):
-    run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"), test_module=module,
-        testcase=testcase, seed=seed, checkers=CHECKERS, build_args=["--timing"])
 
 
 @pytest.mark.parametrize("testcase,seed", [
@@ -44,7 +38,7 @@ def _run(module, testcase, seed):
     ("kill_with_host_waiting", 155),
 ])
 def test_host(testcase, seed):
-    _run("tb_top_host", testcase, seed)
+    run_top("tb_top_host", testcase, seed)
 
 
 @pytest.mark.parametrize("testcase,seed", [
@@ -52,7 +46,7 @@ def test_host(testcase, seed):
     ("abort_after_order_start", 142),
 ])
 def test_corners(testcase, seed):
-    _run("tb_top_corners", testcase, seed)
+    run_top("tb_top_corners", testcase, seed)
 
 
 # Queue-full prediction and SEND refusal of the model, without a simulator

@@ -13,17 +13,12 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(HERE))
 
-from tb.runner import read_filelist, run  # noqa: E402
+from tb.runner import run_top  # noqa: E402
 from tb_top_latency import GROUPS, LATENCY_TARGET, summary  # noqa: E402
-
-CHECKERS = sorted(p.name for p in (ROOT / "dv" / "sva").glob("*.sv"))
-
 
 @pytest.mark.parametrize("group", range(GROUPS))
 def test_latency_sweep(group):
-    run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"),
-        test_module="tb_top_latency", testcase="latency_sweep_%d" % group, seed=140 + group,
-        checkers=CHECKERS, build_args=["--timing"])
+    run_top("tb_top_latency", "latency_sweep_%d" % group, 140 + group)
 
 
 def main():
