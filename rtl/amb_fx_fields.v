@@ -196,6 +196,8 @@ module amb_fx_fields #(
   reg [AMB_FIELD_WM1_W-1:0] fx_cx_key_wm1;
   reg fx_cx_key_le;
   reg fx_cx_key_signed;
+  reg [AMB_KEYSPACE_W-1:0] fx_cx_key_space;
+  reg fx_cx_key_bank;
   reg fx_cx_key_sent;
   reg [AMB_MSGNUM_W-1:0] fx_cx_num;
   reg [AMB_MSGNUM_W-1:0] fx_msg_next;
@@ -255,8 +257,8 @@ module amb_fx_fields #(
 
   assign fx_key_valid = key_cap_s2;
   assign fx_key_msg   = fx_msg_next;
-  assign fx_key_space = hp_ctx_keyspace;
-  assign fx_key_bank  = hp_ctx_bank;
+  assign fx_key_space = fx_cx_key_space;
+  assign fx_key_bank  = fx_cx_key_bank;
 
   // Role values
   function automatic [AMB_QTY_W-1:0] qty_saturate(input [AMB_KEY_W-1:0] raw, input is_signed);
@@ -363,6 +365,8 @@ module amb_fx_fields #(
       fx_cx_key_wm1 <= dsc_wm1[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_le <= dsc_le[dsc_win[AMB_ROLE_INSTR]];
       fx_cx_key_signed <= dsc_signed[dsc_win[AMB_ROLE_INSTR]];
+      fx_cx_key_space <= hp_ctx_keyspace;
+      fx_cx_key_bank <= hp_ctx_bank;
       for (h = 0; h < NF; h = h + 1) begin
         fx_cx_epos[h] <= dsc_epos[h];
         fx_cx_wm1[h] <= dsc_wm1[h];

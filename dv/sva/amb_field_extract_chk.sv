@@ -7,8 +7,12 @@ module amb_field_extract_chk (
     input wire hp_sop,
     input wire hp_eop,
     input wire hp_match,
+    input wire [7:0] hp_ctx_keyspace,
+    input wire hp_ctx_bank,
     input wire fx_key_valid,
     input wire [3:0] fx_key_msg,
+    input wire [7:0] fx_key_space,
+    input wire fx_key_bank,
     input wire fx_rec_valid,
     input wire [3:0] fx_rec_msg,
     input wire [1:0] fx_rec_kind,
@@ -89,6 +93,9 @@ module amb_field_extract_chk (
   a_key_number :
   assert property (@(posedge clk) disable iff (checks_off)
       fx_key_valid |-> fx_key_msg == chk_num_next + {3'd0, rec_nokey});
+  a_key_context :
+  assert property (@(posedge clk) disable iff (checks_off)
+      fx_key_valid |-> fx_key_space == hp_ctx_keyspace && fx_key_bank == hp_ctx_bank);
   a_record_kind :
   assert property (@(posedge clk) disable iff (checks_off)
       fx_rec_valid |-> fx_rec_kind inside {REC_NORMAL, REC_NOKEY, REC_ABANDON});
@@ -128,8 +135,12 @@ bind amb_field_extract amb_field_extract_chk u_amb_field_extract_chk (
     .hp_sop(hp_sop),
     .hp_eop(hp_eop),
     .hp_match(hp_match),
+    .hp_ctx_keyspace(hp_ctx_keyspace),
+    .hp_ctx_bank(hp_ctx_bank),
     .fx_key_valid(fx_key_valid),
     .fx_key_msg(fx_key_msg),
+    .fx_key_space(fx_key_space),
+    .fx_key_bank(fx_key_bank),
     .fx_rec_valid(fx_rec_valid),
     .fx_rec_msg(fx_rec_msg),
     .fx_rec_kind(fx_rec_kind),
