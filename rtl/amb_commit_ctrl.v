@@ -28,7 +28,7 @@ module amb_commit_ctrl #(
     rg_oid_value,
     cc_next_oid,
     cc_ord_valid,
-    ob_ord_ready,
+    tx_ord_ready,
     cc_ord_tmpl,
     cc_ord_bank,
     cc_ord_price,
@@ -80,7 +80,7 @@ module amb_commit_ctrl #(
   output reg [AMB_OID_W-1:0] cc_next_oid;
 
   output wire cc_ord_valid;
-  input wire ob_ord_ready;
+  input wire tx_ord_ready;
   output wire [TMPL_AW-1:0] cc_ord_tmpl;
   output wire cc_ord_bank;
   output wire [AMB_PX_W-1:0] cc_ord_price;
@@ -149,7 +149,7 @@ module amb_commit_ctrl #(
   wire cc_drop_failed = !rg_kill && cc_head_valid && cc_head_failed;
   assign cc_ord_valid = !rg_kill && cc_head_valid && !cc_head_failed && cc_head_cleared &&
       !cc_inflight;
-  wire cc_handover = cc_ord_valid && ob_ord_ready;
+  wire cc_handover = cc_ord_valid && tx_ord_ready;
   wire cc_pop = cc_discard || cc_drop_failed || cc_handover;
 
   assign cc_ord_tmpl = cc_q_tmpl[0];

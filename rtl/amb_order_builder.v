@@ -10,15 +10,13 @@ module amb_order_builder #(
     clk,
     rst_n,
     cc_ord_valid,
-    ob_ord_ready,
+    tx_ord_ready,
     cc_ord_tmpl,
     cc_ord_bank,
     cc_ord_price,
     cc_ord_qty,
     cc_ord_oid,
     cc_ord_ts,
-    ob_start,
-    tx_ob_ready,
     ob_valid,
     ob_data,
     ob_be,
@@ -41,7 +39,7 @@ module amb_order_builder #(
   input wire rst_n;
 
   input wire cc_ord_valid;
-  output wire ob_ord_ready;
+  input wire tx_ord_ready;
   input wire [TMPL_AW-1:0] cc_ord_tmpl;
   input wire cc_ord_bank;
   input wire [AMB_PX_W-1:0] cc_ord_price;
@@ -49,8 +47,6 @@ module amb_order_builder #(
   input wire [AMB_OID_W-1:0] cc_ord_oid;
   input wire [AMB_TS_W-1:0] cc_ord_ts;
 
-  output wire ob_start;
-  input wire tx_ob_ready;
   output reg ob_valid;
   output reg [AMB_DATA_W-1:0] ob_data;
   output reg [AMB_BE_W-1:0] ob_be;
@@ -154,8 +150,8 @@ module amb_order_builder #(
   wire ob_last_s1;
   wire ob_rd_go;
 
-  assign ob_ord_ready = !ob_rd_active && tx_ob_ready;
-  assign ob_start = cc_ord_valid && ob_ord_ready;
+  // The MAC stays busy until it has taken the last word, so a handover never meets an active read
+  wire ob_start = cc_ord_valid && tx_ord_ready;
   assign ob_rd_go = ob_start || (ob_rd_active && !(ob_valid_s1 && ob_last_s1));
 
   wire ob_rd_bank = ob_start ? cc_ord_bank : ob_bank_q;

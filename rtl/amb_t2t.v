@@ -177,7 +177,7 @@ module amb_t2t #(
   wire hp_ev_seq_gap;
   wire hp_ev_seq_repeat;
 
-  // Field extractor keys (capture stage, not registered) and records
+  // Field extractor keys and records
   wire fx_key_valid;
   wire [AMB_MSGNUM_W-1:0] fx_key_msg;
   wire [AMB_KEY_W-1:0] fx_key_value;
@@ -272,7 +272,6 @@ module amb_t2t #(
 
   // Commit control to order builder and transmit MAC
   wire cc_ord_valid;
-  wire ob_ord_ready;
   wire [TMPL_AW-1:0] cc_ord_tmpl;
   wire cc_ord_bank;
   wire [AMB_PX_W-1:0] cc_ord_price;
@@ -294,8 +293,6 @@ module amb_t2t #(
   wire cc_ev_poisoned;
 
   // Order builder to transmit MAC
-  wire ob_start;
-  wire tx_ob_ready;
   wire ob_valid;
   wire [AMB_DATA_W-1:0] ob_data;
   wire [AMB_BE_W-1:0] ob_be;
@@ -303,10 +300,10 @@ module amb_t2t #(
   wire [AMB_TS_W-1:0] ob_ts;
 
   // Transmit MAC status
+  wire tx_ord_ready;
   wire tx_ord_done;
   wire tx_htx_busy;
   wire tx_ts_valid;
-  wire [AMB_TS_W-1:0] tx_ts_rx;
   wire tx_ev_sent;
   wire tx_ev_poisoned;
   wire tx_ev_host;
@@ -383,7 +380,8 @@ module amb_t2t #(
       .cc_frame_retire_bank(cc_frame_retire_bank),
       .cc_bank_busy(cc_bank_busy),
       .tx_ts_valid(tx_ts_valid),
-      .tx_ts_rx(tx_ts_rx),
+      // The builder holds the order's receive timestamp from its handover to the next
+      .tx_ts_rx(ob_ts),
       .cnt_inc(cnt_inc),
       .rg_tbl_sel(rg_tbl_sel),
       .rg_tbl_write(rg_tbl_write),
@@ -807,7 +805,7 @@ module amb_t2t #(
       .rg_oid_value(rg_oid_value),
       .cc_next_oid(cc_next_oid),
       .cc_ord_valid(cc_ord_valid),
-      .ob_ord_ready(ob_ord_ready),
+      .tx_ord_ready(tx_ord_ready),
       .cc_ord_tmpl(cc_ord_tmpl),
       .cc_ord_bank(cc_ord_bank),
       .cc_ord_price(cc_ord_price),
@@ -836,15 +834,13 @@ module amb_t2t #(
       .clk(clk),
       .rst_n(rst_n_sync),
       .cc_ord_valid(cc_ord_valid),
-      .ob_ord_ready(ob_ord_ready),
+      .tx_ord_ready(tx_ord_ready),
       .cc_ord_tmpl(cc_ord_tmpl),
       .cc_ord_bank(cc_ord_bank),
       .cc_ord_price(cc_ord_price),
       .cc_ord_qty(cc_ord_qty),
       .cc_ord_oid(cc_ord_oid),
       .cc_ord_ts(cc_ord_ts),
-      .ob_start(ob_start),
-      .tx_ob_ready(tx_ob_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
@@ -866,13 +862,12 @@ module amb_t2t #(
       .rst_n(rst_n_sync),
       .xgmii_txd(xgmii_txd),
       .xgmii_txc(xgmii_txc),
-      .ob_start(ob_start),
-      .tx_ob_ready(tx_ob_ready),
+      .cc_ord_valid(cc_ord_valid),
+      .tx_ord_ready(tx_ord_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
       .ob_last(ob_last),
-      .ob_ts(ob_ts),
       .cc_inflight_known(cc_inflight_known),
       .cc_inflight_pass(cc_inflight_pass),
       .tx_ord_done(tx_ord_done),
@@ -880,7 +875,6 @@ module amb_t2t #(
       .rg_htx_len(rg_htx_len),
       .tx_htx_busy(tx_htx_busy),
       .tx_ts_valid(tx_ts_valid),
-      .tx_ts_rx(tx_ts_rx),
       .ta_tx_req(ta_tx_req),
       .ta_we(ta_we),
       .ta_index(ta_index),

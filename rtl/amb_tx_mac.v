@@ -10,13 +10,12 @@ module amb_tx_mac (
     rst_n,
     xgmii_txd,
     xgmii_txc,
-    ob_start,
-    tx_ob_ready,
+    cc_ord_valid,
+    tx_ord_ready,
     ob_valid,
     ob_data,
     ob_be,
     ob_last,
-    ob_ts,
     cc_inflight_known,
     cc_inflight_pass,
     tx_ord_done,
@@ -24,7 +23,6 @@ module amb_tx_mac (
     rg_htx_len,
     tx_htx_busy,
     tx_ts_valid,
-    tx_ts_rx,
     ta_tx_req,
     ta_we,
     ta_index,
@@ -45,8 +43,8 @@ module amb_tx_mac (
   output reg [AMB_DATA_W-1:0] xgmii_txd;
   output reg [AMB_BE_W-1:0] xgmii_txc;
 
-  input wire ob_start;
-  output wire tx_ob_ready;
+  input wire cc_ord_valid;
+  output reg tx_ord_ready;
   // The MAC takes the builder's words by position, and the checker watches ob_valid
   /* verilator lint_off UNUSEDSIGNAL */
   input wire ob_valid;
@@ -54,7 +52,6 @@ module amb_tx_mac (
   input wire [AMB_DATA_W-1:0] ob_data;
   input wire [AMB_BE_W-1:0] ob_be;
   input wire ob_last;
-  input wire [AMB_TS_W-1:0] ob_ts;
 
   input wire cc_inflight_known;
   input wire cc_inflight_pass;
@@ -68,7 +65,6 @@ module amb_tx_mac (
   output reg tx_htx_busy;
 
   output reg tx_ts_valid;
-  output wire [AMB_TS_W-1:0] tx_ts_rx;
 
   input wire ta_tx_req;
   input wire ta_we;
@@ -158,9 +154,9 @@ module amb_tx_mac (
     endcase
   end
 
-  assign tx_ob_ready = (tx_state == ST_IDLE) && (tx_gap == {GAP_W{1'b0}});
-  wire tx_start_order = tx_ob_ready && ob_start;
-  wire tx_start_host = tx_ob_ready && !ob_start && tx_htx_pending;
+  // Commit control and the builder form the same handover from these two signals
+  wire tx_start_order = tx_ord_ready && cc_ord_valid;
+  wire tx_start_host = tx_ord_ready && !cc_ord_valid && tx_htx_pending;
 
   // Source word
   wire tx_in_data = tx_state == ST_DATA;
@@ -315,12 +311,25 @@ module amb_tx_mac (
     endcase
   end
 
+  // Inter-frame gap
+  reg [GAP_W-1:0] tx_gap_next;
+
+  always @* begin
+    tx_gap_next = tx_gap;
+    if (tx_state == ST_TAIL) begin
+      tx_gap_next = (tx_tail_lane == {LANE_AW{1'b0}}) ? GAP_AFTER_LANE0 : GAP_AFTER_LANE;
+    end else if (tx_state == ST_IDLE && tx_gap != {GAP_W{1'b0}}) begin
+      tx_gap_next = tx_gap - 1'b1;
+    end
+  end
+
   // Frame state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xgmii_txd <= AMB_XGMII_IDLE_WORD;
       xgmii_txc <= {AMB_BE_W{1'b1}};
       tx_state <= ST_IDLE;
+      tx_ord_ready <= 1'b0;
       tx_order <= 1'b0;
       tx_gap <= GAP_RESET;
       tx_count <= {AMB_FOFF_W{1'b0}};
@@ -335,13 +344,15 @@ module amb_tx_mac (
       xgmii_txd <= tx_txd_next;
       xgmii_txc <= tx_txc_next;
       tx_state <= tx_state_next;
+      tx_gap <= tx_gap_next;
+      // Ready comes from the next state so that it leaves the unit from a flop
+      tx_ord_ready <= (tx_state_next == ST_IDLE) && (tx_gap_next == {GAP_W{1'b0}});
       tx_ts_valid <= tx_start_order;
       tx_ord_done <= 1'b0;
       tx_ev_sent <= 1'b0;
       tx_ev_poisoned <= 1'b0;
       tx_ev_host <= 1'b0;
 
-      if (tx_state == ST_IDLE && tx_gap != {GAP_W{1'b0}}) tx_gap <= tx_gap - 1'b1;
       if (tx_start_order || tx_start_host) tx_order <= tx_start_order;
       if (tx_state == ST_PRE) tx_count <= {AMB_FOFF_W{1'b0}};
       else if (!tx_end && (tx_state == ST_DATA || tx_state == ST_PAD || tx_state == ST_VERDICT))
@@ -352,9 +363,7 @@ module amb_tx_mac (
         tx_tail_poison <= tx_end_poison;
       end
 
-      // Inter-frame gap
       if (tx_state == ST_TAIL) begin
-        tx_gap <= (tx_tail_lane == {LANE_AW{1'b0}}) ? GAP_AFTER_LANE0 : GAP_AFTER_LANE;
         tx_ord_done <= tx_order;
         tx_ev_sent <= tx_order && !tx_tail_poison;
         tx_ev_poisoned <= tx_order && tx_tail_poison;
@@ -368,8 +377,6 @@ module amb_tx_mac (
     else tx_crc <= tx_crc4;
     if (tx_end) tx_tail_fcs <= tx_fcs[CRC_W-1:8] >> (8 * tx_end_rest);
   end
-
-  assign tx_ts_rx = ob_ts;
 
   // Host frame control
   wire tx_htx_rd = !tx_order && (tx_state == ST_PRE || (tx_in_data && !tx_htx_last));

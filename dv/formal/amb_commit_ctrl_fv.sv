@@ -21,7 +21,7 @@ module amb_commit_ctrl_fv #(
     input wire [63:0] rg_oid_value,
     input wire [63:0] cc_next_oid,
     input wire cc_ord_valid,
-    input wire ob_ord_ready,
+    input wire tx_ord_ready,
     input wire [TMPL_AW-1:0] cc_ord_tmpl,
     input wire cc_ord_bank,
     input wire [63:0] cc_ord_price,
@@ -175,7 +175,7 @@ module amb_commit_ctrl_fv #(
     if (!rst_n) begin
       fv_handed   <= 1'b0;
       fv_last_oid <= 64'd0;
-    end else if (cc_ord_valid && ob_ord_ready) begin
+    end else if (cc_ord_valid && tx_ord_ready) begin
       fv_handed   <= 1'b1;
       fv_last_oid <= cc_ord_oid;
     end
@@ -221,7 +221,7 @@ module amb_commit_ctrl_fv #(
       // One exit at a time
       a_exit_onehot : assert ((fv_exits & (fv_exits - 3'd1)) == 3'd0);
       a_pop_exit : assert (cc_pop == (cc_discard || cc_drop_failed || cc_handover));
-      a_handover_port : assert ((cc_ord_valid && ob_ord_ready) == cc_handover);
+      a_handover_port : assert ((cc_ord_valid && tx_ord_ready) == cc_handover);
 
       // Tracked order held in exactly one slot from push to exit
       a_id_fresh : assert (!(fv_push_target && fv_seen));
@@ -244,7 +244,7 @@ module amb_commit_ctrl_fv #(
 
       // Handed over IDs strictly increase
       a_oid_order :
-      assert (!(cc_ord_valid && ob_ord_ready && fv_handed) || cc_ord_oid > fv_last_oid);
+      assert (!(cc_ord_valid && tx_ord_ready && fv_handed) || cc_ord_oid > fv_last_oid);
       a_oid_sorted : assert (&fv_sorted);
       a_oid_behind : assert (!(fv_handed && cc_q_valid[0]) || fv_last_oid < cc_q_oid[0]);
       a_oid_next : assert (!fv_handed || fv_last_oid < cc_next_oid);
@@ -256,7 +256,7 @@ module amb_commit_ctrl_fv #(
       assert (fv_kill_run >= 4'd8 || {1'b0, cc_q_count} + {1'b0, fv_kill_run} <= 5'd8);
       a_ready_takes :
       assert (!(cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) &&
-          ob_ord_ready && !cc_inflight) || cc_pop);
+          tx_ord_ready && !cc_inflight) || cc_pop);
     end
   end
 
@@ -288,7 +288,7 @@ module amb_commit_ctrl_fv #(
     if (!rst_n) begin
       fv_out <= 1'b0;
       fv_out_age <= 4'd0;
-    end else if (cc_ord_valid && ob_ord_ready) begin
+    end else if (cc_ord_valid && tx_ord_ready) begin
       fv_out <= 1'b1;
       fv_out_age <= 4'd1;
     end else if (tx_ord_done) begin
@@ -300,7 +300,7 @@ module amb_commit_ctrl_fv #(
   end
 
   always @(*) begin
-    assume (ob_ord_ready);
+    assume (tx_ord_ready);
     if (!fv_out) assume (!tx_ord_done);
     if (fv_out && fv_out_age >= DONE_MAX[3:0]) assume (tx_ord_done);
   end
@@ -355,7 +355,7 @@ bind amb_commit_ctrl amb_commit_ctrl_fv #(
     .rg_oid_value(rg_oid_value),
     .cc_next_oid(cc_next_oid),
     .cc_ord_valid(cc_ord_valid),
-    .ob_ord_ready(ob_ord_ready),
+    .tx_ord_ready(tx_ord_ready),
     .cc_ord_tmpl(cc_ord_tmpl),
     .cc_ord_bank(cc_ord_bank),
     .cc_ord_price(cc_ord_price),

@@ -19,7 +19,7 @@ module amb_commit_ctrl_chk (
     input wire [7:0] cc_q_valid,
     input wire [3:0] cc_q_count,
     input wire cc_ord_valid,
-    input wire ob_ord_ready,
+    input wire tx_ord_ready,
     input wire [63:0] cc_ord_oid,
     input wire tx_ord_done,
     input wire cc_ev_fire,
@@ -74,7 +74,7 @@ module amb_commit_ctrl_chk (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_inflight <= 1'b0;
-    end else if (cc_ord_valid && ob_ord_ready) begin
+    end else if (cc_ord_valid && tx_ord_ready) begin
       chk_inflight <= 1'b1;
     end else if (tx_ord_done) begin
       chk_inflight <= 1'b0;
@@ -98,7 +98,7 @@ module amb_commit_ctrl_chk (
     end else begin
       chk_fires <= chk_fires + {31'd0, cc_ev_fire};
       chk_ended <= chk_ended + chk_ended_now;
-      chk_handover_s1 <= cc_ord_valid && ob_ord_ready;
+      chk_handover_s1 <= cc_ord_valid && tx_ord_ready;
     end
   end
 
@@ -131,7 +131,7 @@ module amb_commit_ctrl_chk (
   ));
   a_handover_pops :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cc_ord_valid && ob_ord_ready |-> cc_handover && cc_pop);
+      cc_ord_valid && tx_ord_ready |-> cc_handover && cc_pop);
 
   // One order in transmission at a time
   a_no_handover_inflight :
@@ -180,7 +180,7 @@ bind amb_commit_ctrl amb_commit_ctrl_chk u_commit_ctrl_chk (
     .cc_q_valid(cc_q_valid),
     .cc_q_count(cc_q_count),
     .cc_ord_valid(cc_ord_valid),
-    .ob_ord_ready(ob_ord_ready),
+    .tx_ord_ready(tx_ord_ready),
     .cc_ord_oid(cc_ord_oid),
     .tx_ord_done(tx_ord_done),
     .cc_ev_fire(cc_ev_fire),

@@ -15,7 +15,7 @@ module amb_commit_ctrl_formal_chk #(
     input wire [63:0] re_fire_ts,
     input wire rg_kill,
     input wire cc_ord_valid,
-    input wire ob_ord_ready,
+    input wire tx_ord_ready,
     input wire [TMPL_AW-1:0] cc_ord_tmpl,
     input wire cc_ord_bank,
     input wire [63:0] cc_ord_price,
@@ -99,7 +99,7 @@ module amb_commit_ctrl_formal_chk #(
       handed <= 1'b0;
       handed_run <= 1'b0;
       handed_oid <= '0;
-    end else if (cc_ord_valid && ob_ord_ready) begin
+    end else if (cc_ord_valid && tx_ord_ready) begin
       handed <= 1'b1;
       handed_run <= shadow_run[shadow_rd];
       handed_oid <= cc_ord_oid;
@@ -127,7 +127,7 @@ module amb_commit_ctrl_formal_chk #(
       cc_pop == (cc_discard || cc_drop_failed || cc_handover));
   ap_handover_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cc_ord_valid && ob_ord_ready) == cc_handover);
+      (cc_ord_valid && tx_ord_ready) == cc_handover);
 
   // Every order held once and leaving once, with its own fields
   ap_shadow_count :
@@ -155,7 +155,7 @@ module amb_commit_ctrl_formal_chk #(
   // Handed over IDs strictly increase inside a run
   ap_oid_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cc_ord_valid && ob_ord_ready && handed && handed_run == shadow_run[shadow_rd] |->
+      cc_ord_valid && tx_ord_ready && handed && handed_run == shadow_run[shadow_rd] |->
           cc_ord_oid > handed_oid);
 
   // A head that may leave does leave, and kill empties the queue in 8 cycles
@@ -165,7 +165,7 @@ module amb_commit_ctrl_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rg_kill [* 8] |=> cc_q_count == 4'd0);
   ap_ready_takes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) && ob_ord_ready && !cc_inflight |->
+      cc_q_valid[0] && (cc_q_known[0] || !cc_q_policy[0]) && tx_ord_ready && !cc_inflight |->
           cc_pop);
 
 endmodule
@@ -183,7 +183,7 @@ bind amb_commit_ctrl amb_commit_ctrl_formal_chk #(
     .re_fire_ts(re_fire_ts),
     .rg_kill(rg_kill),
     .cc_ord_valid(cc_ord_valid),
-    .ob_ord_ready(ob_ord_ready),
+    .tx_ord_ready(tx_ord_ready),
     .cc_ord_tmpl(cc_ord_tmpl),
     .cc_ord_bank(cc_ord_bank),
     .cc_ord_price(cc_ord_price),

@@ -3,12 +3,14 @@ module amb_order_builder_chk (
     input logic clk,
     input logic rst_n,
     input logic cc_ord_valid,
-    input logic ob_ord_ready,
+    input logic tx_ord_ready,
+    input logic [63:0] cc_ord_ts,
     input logic ob_start,
     input logic ob_rd_active,
     input logic ob_valid,
     input logic ob_last,
     input logic [3:0] ob_be,
+    input logic [63:0] ob_ts,
     input logic ta_ob_req,
     input logic ob_ta_ack,
     input logic ob_ta_go,
@@ -44,11 +46,15 @@ module amb_order_builder_chk (
   end
 
   // Handover
-  assert property (@(posedge clk) disable iff (!rst_n) ob_start == (cc_ord_valid && ob_ord_ready))
-  else $error("start without a handover");
+  assert property (@(posedge clk) disable iff (!rst_n) tx_ord_ready |-> !ob_rd_active && !streaming)
+  else $error("transmitter ready while an order is being built");
 
-  assert property (@(posedge clk) disable iff (!rst_n) ob_ord_ready |-> !ob_rd_active && !streaming)
-  else $error("ready while an order is being built");
+  // The registers take the order's receive timestamp while its /S/ goes out
+  assert property (@(posedge clk) disable iff (!rst_n) ob_start |=> ob_ts == $past(cc_ord_ts))
+  else $error("timestamp not the handed-over order's");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !ob_start |=> $stable(ob_ts))
+  else $error("timestamp changed without a handover");
 
   // Word stream
   assert property (@(posedge clk) disable iff (!rst_n) ob_start |=> ##1 ob_valid)
@@ -89,12 +95,14 @@ bind amb_order_builder amb_order_builder_chk u_order_builder_chk (
     .clk(clk),
     .rst_n(rst_n),
     .cc_ord_valid(cc_ord_valid),
-    .ob_ord_ready(ob_ord_ready),
+    .tx_ord_ready(tx_ord_ready),
+    .cc_ord_ts(cc_ord_ts),
     .ob_start(ob_start),
     .ob_rd_active(ob_rd_active),
     .ob_valid(ob_valid),
     .ob_last(ob_last),
     .ob_be(ob_be),
+    .ob_ts(ob_ts),
     .ta_ob_req(ta_ob_req),
     .ob_ta_ack(ob_ta_ack),
     .ob_ta_go(ob_ta_go),

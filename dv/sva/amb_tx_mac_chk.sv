@@ -4,8 +4,9 @@ module amb_tx_mac_chk (
     input logic rst_n,
     input logic [31:0] xgmii_txd,
     input logic [3:0] xgmii_txc,
-    input logic ob_start,
-    input logic tx_ob_ready,
+    input logic [2:0] tx_state,
+    input logic [1:0] tx_gap,
+    input logic tx_ord_ready,
     input logic ob_valid,
     input logic ob_last,
     input logic tx_in_data,
@@ -25,6 +26,7 @@ module amb_tx_mac_chk (
   localparam int MIN_GAP = 12;
   localparam int MIN_FRAME = 64;
   localparam int ORDER_CAP = 1518;
+  localparam logic [2:0] ST_IDLE = 3'd0;
 
   // Word decode
   logic start_word;
@@ -114,9 +116,10 @@ module amb_tx_mac_chk (
       in_frame && !in_preamble && !has_term |-> xgmii_txc == 4'h0)
   else $error("control character inside a frame");
 
-  // Builder stream
-  assert property (@(posedge clk) disable iff (!rst_n) ob_start |-> tx_ob_ready)
-  else $error("order started while the transmitter was busy");
+  // Handover and builder stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_ord_ready == (tx_state == ST_IDLE && tx_gap == 2'd0))
+  else $error("ready out of step with the idle state and the gap");
 
   assert property (@(posedge clk) disable iff (!rst_n) ob_valid |-> tx_in_data && tx_order)
   else $error("builder word lost");
@@ -155,8 +158,9 @@ bind amb_tx_mac amb_tx_mac_chk u_tx_mac_chk (
     .rst_n(rst_n),
     .xgmii_txd(xgmii_txd),
     .xgmii_txc(xgmii_txc),
-    .ob_start(ob_start),
-    .tx_ob_ready(tx_ob_ready),
+    .tx_state(tx_state),
+    .tx_gap(tx_gap),
+    .tx_ord_ready(tx_ord_ready),
     .ob_valid(ob_valid),
     .ob_last(ob_last),
     .tx_in_data(tx_in_data),

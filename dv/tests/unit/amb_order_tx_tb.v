@@ -6,7 +6,7 @@ module amb_order_tx_tb #(
     input wire rst_n,
 
     input wire cc_ord_valid,
-    output wire ob_ord_ready,
+    output wire tx_ord_ready,
     input wire [TMPL_AW-1:0] cc_ord_tmpl,
     input wire cc_ord_bank,
     input wire [63:0] cc_ord_price,
@@ -42,13 +42,13 @@ module amb_order_tx_tb #(
     output wire tx_ev_host
 );
 
-  wire ob_start;
-  wire tx_ob_ready;
   wire ob_valid;
   wire [31:0] ob_data;
   wire [3:0] ob_be;
   wire ob_last;
   wire [63:0] ob_ts;
+
+  assign tx_ts_rx = ob_ts;
 
   amb_order_builder #(
       .TMPL_AW(TMPL_AW)
@@ -56,15 +56,13 @@ module amb_order_tx_tb #(
       .clk(clk),
       .rst_n(rst_n),
       .cc_ord_valid(cc_ord_valid),
-      .ob_ord_ready(ob_ord_ready),
+      .tx_ord_ready(tx_ord_ready),
       .cc_ord_tmpl(cc_ord_tmpl),
       .cc_ord_bank(cc_ord_bank),
       .cc_ord_price(cc_ord_price),
       .cc_ord_qty(cc_ord_qty),
       .cc_ord_oid(cc_ord_oid),
       .cc_ord_ts(cc_ord_ts),
-      .ob_start(ob_start),
-      .tx_ob_ready(tx_ob_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
@@ -85,13 +83,12 @@ module amb_order_tx_tb #(
       .rst_n(rst_n),
       .xgmii_txd(xgmii_txd),
       .xgmii_txc(xgmii_txc),
-      .ob_start(ob_start),
-      .tx_ob_ready(tx_ob_ready),
+      .cc_ord_valid(cc_ord_valid),
+      .tx_ord_ready(tx_ord_ready),
       .ob_valid(ob_valid),
       .ob_data(ob_data),
       .ob_be(ob_be),
       .ob_last(ob_last),
-      .ob_ts(ob_ts),
       .cc_inflight_known(cc_inflight_known),
       .cc_inflight_pass(cc_inflight_pass),
       .tx_ord_done(tx_ord_done),
@@ -99,7 +96,6 @@ module amb_order_tx_tb #(
       .rg_htx_len(rg_htx_len),
       .tx_htx_busy(tx_htx_busy),
       .tx_ts_valid(tx_ts_valid),
-      .tx_ts_rx(tx_ts_rx),
       .ta_tx_req(ta_tx_req),
       .ta_we(ta_we),
       .ta_index(ta_index),

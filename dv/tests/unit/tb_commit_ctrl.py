@@ -171,7 +171,7 @@ class Bench:
                      "re_fire_price", "re_fire_qty", "re_fire_policy", "re_fire_ts",
                      "re_verdict_valid", "re_verdict_pass", "re_verdict_bank", "rg_kill",
                      "rg_rate_refill", "rg_rate_load", "rg_oid_load", "rg_oid_value",
-                     "ob_ord_ready", "tx_ord_done"):
+                     "tx_ord_ready", "tx_ord_done"):
             getattr(d, name).value = 0
         d.rg_rate_burst.value = BURST_RESET
         for _ in range(3):
@@ -230,7 +230,7 @@ class Bench:
         d.rg_rate_load.value = int(rate_load)
         d.rg_oid_load.value = int(oid_load is not None)
         d.rg_oid_value.value = oid_load or 0
-        d.ob_ord_ready.value = int(ready)
+        d.tx_ord_ready.value = int(ready)
         d.tx_ord_done.value = int(done)
         await ReadOnly()
         got = self.sample()

@@ -367,7 +367,7 @@ class Env:
 
     def drive(self):
         dut = self.dut
-        ready = int(dut.ob_ord_ready.value)
+        ready = int(dut.tx_ord_ready.value)
         valid = 0
         if self.orders and self.inflight is None and self.cycle >= self.orders[0].not_before:
             order = self.orders[0]
@@ -542,7 +542,7 @@ async def test_reset_idle(dut):
     for _ in range(200):
         await FallingEdge(dut.clk)
         assert int(dut.xgmii_txd.value) == IDLE_WORD and int(dut.xgmii_txc.value) == 0xF
-        assert int(dut.ob_ord_ready.value) == 0
+        assert int(dut.tx_ord_ready.value) == 0
         assert int(dut.tx_htx_busy.value) == 0
         for name, width in (("cc_ord_valid", 1), ("cc_ord_tmpl", 8), ("cc_ord_bank", 1),
                             ("cc_inflight_known", 1), ("cc_inflight_pass", 1),
@@ -555,7 +555,7 @@ async def test_reset_idle(dut):
     for _ in range(20):
         await FallingEdge(dut.clk)
         assert int(dut.xgmii_txd.value) == IDLE_WORD and int(dut.xgmii_txc.value) == 0xF
-    assert int(dut.ob_ord_ready.value) == 1
+    assert int(dut.tx_ord_ready.value) == 1
 
 
 @cocotb.test()
