@@ -121,8 +121,8 @@ Unit interfaces
 ---------------
 
 Every interface is a valid-qualified stream with no ready, except the order handshake
-between commit control and the order builder. Unless a group says otherwise, outputs are
-registered. Port names are those of ``rtl/amb_t2t.v``.
+between commit control, the order builder and the transmit MAC. Unless a group says
+otherwise, outputs are registered. Port names are those of ``rtl/amb_t2t.v``.
 
 Verdicts
 ~~~~~~~~
@@ -194,10 +194,12 @@ Extractor to lookup (``fx_key_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``fx_key_valid`` pulses in the capture cycle of a message's instrument field, with the
-64-bit value, the key space and the frame's bank. These outputs come straight from the
-capture multiplexer and are not registered, because lookup hashes them in the same cycle
-to address its key RAMs. ``fx_key_msg`` is the message number, a 4-bit count of keyed
-and unkeyed records per extractor.
+64-bit value, the key space and the frame's bank. The valid and the value come straight
+from the capture multiplexer and are not registered, because lookup hashes them in the
+same cycle to address its key RAMs. The key space and bank are copied from the frame
+context into the message's capture context along with its descriptor. They leave from
+flops and always belong to the message's own frame. ``fx_key_msg`` is the message number,
+a 4-bit count of keyed and unkeyed records per extractor.
 
 Extractor to scaler (``fx_rec_*``) and scaler to state (``ps_rec_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,11 +266,11 @@ for their records at the highest message rate.
 Commit to order builder and transmit MAC (``cc_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``cc_ord_valid`` and ``ob_ord_ready`` hand over the head order. The builder raises ready
-only when it can start the order at once. ``cc_inflight_known`` and ``cc_inflight_pass``
-give the verdict of the frame of the order in transmission, from its handover until
-``tx_ord_done``. ``cc_bank_busy`` has a bit per bank that is set while an order of that
-bank is queued or in transmission.
+``cc_ord_valid`` offers the head order, and it is handed over in every cycle in which
+``tx_ord_ready`` from the transmit MAC is also high. ``cc_inflight_known`` and
+``cc_inflight_pass`` give the verdict of the frame of the order in transmission, from its
+handover until ``tx_ord_done``. ``cc_bank_busy`` has a bit per bank that is set while an
+order of that bank is queued or in transmission.
 
 The queue head is held in flops, so a fire accepted with the queue empty is offered with
 ``cc_ord_valid`` in the next cycle. ``cc_ord_valid`` stays low while kill is active and
@@ -279,14 +281,20 @@ in place.
 Order builder to transmit MAC (``ob_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The MAC raises ``tx_ob_ready`` while it is idle with the gap met, and the builder raises
-``ob_ord_ready`` only then, so an order is started in the cycle of its handover.
-``ob_start`` is that handover, and it wins over a host frame that waits in the same cycle.
-The MAC puts /S/ in its output register at once, and two cycles after the handover it
-takes the builder's stream of ``ob_valid`` words, one per cycle with no stalls, up to
-``ob_last``. ``ob_be`` marks the bytes of the last word. ``ob_ts`` holds the order's
-receive timestamp from the cycle after the handover. The MAC adds padding to 60 bytes,
-the verdict padding and the FCS.
+The MAC raises ``tx_ord_ready`` while it is idle with the gap met. The flag is a flop,
+set from the MAC's next state. Commit control, the builder and the MAC each form the
+handover from ``cc_ord_valid`` and ``tx_ord_ready`` themselves. In that one cycle commit
+control pops the order, the builder reads its template and the MAC starts the frame. An
+order wins over a host frame that waits in the same cycle. The builder needs no ready of
+its own, because the MAC stays busy until it has taken the builder's last word. The MAC
+puts /S/ in its output register at once, and two cycles after the handover it takes the
+builder's stream of ``ob_valid`` words, one per cycle with no stalls, up to ``ob_last``.
+``ob_be`` marks the bytes of the last word. The MAC adds padding to 60 bytes, the verdict
+padding and the FCS.
+
+``ob_ts`` holds the order's receive timestamp from the cycle after the handover until the
+next handover. It goes straight to ``amb_regs``, which loads ``LAST_RX_TS`` from it when
+``tx_ts_valid`` marks the cycle that the order's /S/ is on ``xgmii_txd``.
 
 The builder reads the metadata and template word 0 in the handover cycle and registers
 each patched word, so word 0 is patched straight from the RAM outputs. The sums of the
@@ -314,6 +322,73 @@ request holds until the unit's one-cycle ``*_ta_ack``, which carries read data o
 free. Table ownership is: parser ``FEED`` and ``SEQ``, extractor ``TYPES`` and ``DESC``,
 lookup ``KEY0`` and ``KEY1``, state ``STATE``, rule engine ``RULE``, order builder
 ``TMPL`` and ``TMPL_META``, and transmit MAC ``HOST_TX``.
+
+Unit boundaries
+---------------
+
+Each unit is laid out alone against port budgets, so a path that enters a unit and leaves
+it without passing a flop is shared between three budgets and is hard to close. Every
+output therefore comes from a flop, a RAM or logic fed only by the unit's own flops and
+RAMs, except for the paths in the table below. The extractor's key value and lookup's
+compare results are outputs of the last kind.
+
+``make elab`` checks this. For each unit it reads the design, flattens the unit and
+follows the input cone of every output back to the input ports, stopping at flops and
+memories. It fails when a path is found that the table does not list, when a listed path
+is no longer in the design, and on a table row it cannot read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Inputs
+     - Reason
+   * - ``amb_commit_ctrl``
+     - ``cc_ord_valid``
+     - ``rg_kill``
+     - An order that has not started when kill becomes active is discarded, so kill must
+       hold back the handover in its first cycle. ``rg_kill`` is the OR of two flops in
+       ``amb_regs``.
+   * - ``amb_regs``
+     - ``prdata``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``rst_n``, ``cc_next_oid``,
+       ``init_done``, ``tx_htx_busy``, ``ta_tbl_rdata``
+     - Read data is decoded in the access cycle, because every APB access completes in
+       its first access cycle.
+   * - ``amb_regs``
+     - ``pslverr``
+     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``rst_n``, ``ta_busy``,
+       ``ta_tbl_err``, ``tx_htx_busy``
+     - The error is decoded in the access cycle, like the read data.
+   * - ``amb_regs``
+     - ``pready``
+     - ``rst_n``
+     - ``pready`` is the synchronized reset, which comes from a flop at the top level.
+   * - ``amb_regs``
+     - ``rg_tbl_sel``
+     - ``psel``, ``penable``, ``paddr``, ``rst_n``
+     - Table access registers are decoded in the access cycle, like the other registers.
+   * - ``amb_regs``
+     - ``rg_tbl_write``
+     - ``pwrite``
+     - As ``rg_tbl_sel``.
+   * - ``amb_regs``
+     - ``rg_tbl_addr``
+     - ``paddr``
+     - As ``rg_tbl_sel``.
+   * - ``amb_regs``
+     - ``rg_tbl_wdata``
+     - ``pwdata``
+     - As ``rg_tbl_sel``.
+   * - ``amb_table_access``
+     - ``ta_tbl_err``
+     - ``rg_tbl_sel``, ``rg_tbl_write``, ``rg_tbl_addr``
+     - A refused write is answered with ``pslverr`` in its access cycle.
+   * - ``amb_table_access``
+     - ``ta_tbl_rdata``
+     - ``rg_tbl_addr``
+     - Staging, index and command reads are answered in the access cycle.
 
 RAMs
 ----

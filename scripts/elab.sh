@@ -1,5 +1,6 @@
 #!/bin/sh
-# Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets.
+# Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets,
+# then checks each unit's combinational paths from input to output.
 set -eu
 list="$1"
 srcs=$(sed -e 's://.*::' "$list" | grep -v '^ *$' | tr '\n' ' ')
@@ -16,3 +17,10 @@ yosys -q -l "$log" -p "
   select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 " || { echo "elab: FAILED, see $log"; exit 1; }
 echo "elab: $top clean"
+
+# Every unit's input-to-output combinational paths against the list in the microarchitecture
+python3 scripts/unit_paths.py "$list" > build/elab/paths.log 2>&1 || {
+  cat build/elab/paths.log
+  exit 1
+}
+tail -n 1 build/elab/paths.log

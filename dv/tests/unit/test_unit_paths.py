@@ -1,0 +1,90 @@
+"""The unit path check: its table parser, its comparison and its Yosys cone search."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+sys.path.insert(0, str(ROOT / "scripts"))
+
+import unit_paths  # noqa: E402
+
+SAMPLE = ROOT / "dv" / "tests" / "cases" / "unit_paths_sample.v"
+
+GOOD = """Title
+=====
+
+Unit boundaries
+---------------
+
+Some words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Inputs
+     - Reason
+   * - ``amb_commit_ctrl``
+     - ``cc_ord_valid``
+     - ``rg_kill``
+     - kill acts in its first
+       cycle
+   * - ``amb_regs``
+     - ``prdata``
+     - ``paddr``, ``psel``
+     - decoded in the access cycle
+
+Next
+----
+"""
+
+
+def test_parse_good_table():
+    listed = unit_paths.parse_list(GOOD)
+    assert listed == {("amb_commit_ctrl", "cc_ord_valid"): {"rg_kill"},
+                      ("amb_regs", "prdata"): {"paddr", "psel"}}
+
+
+@pytest.mark.parametrize("old,new,message", [
+    ("     - ``rg_kill``\n", "     - rg_kill\n", "not a list of port names"),
+    ("   * - ``amb_regs``", "   * - ``amb_nothing``", "unknown unit"),
+    ("     - decoded in the access cycle\n", "", "row has 3 cells"),
+    ("       cycle\n", "    cycle\n", "unparsed table line"),
+    ("     - ``prdata``", "     - ``prdata``, ``pslverr``", "not one port name"),
+    ("   * - ``amb_regs``\n     - ``prdata``", "   * - ``amb_commit_ctrl``\n     - ``cc_ord_valid``",
+     "listed twice"),
+    ("Unit boundaries\n---", "Unit edges\n---", "no section"),
+    ("   :header-rows: 1\n", "", "header-rows"),
+])
+def test_parse_rejects(old, new, message):
+    text = GOOD.replace(old, new)
+    assert text != GOOD
+    with pytest.raises(unit_paths.TableError, match=message):
+        unit_paths.parse_list(text)
+
+
+def test_compare_both_ways():
+    listed = {("amb_regs", "prdata"): {"paddr", "psel"}}
+    found = {("amb_regs", "prdata"): {"paddr", "pwrite"},
+             ("amb_tx_mac", "tx_ord_ready"): {"cc_ord_valid"}}
+    problems = unit_paths.compare(listed, found, unit_paths.UNITS)
+    assert problems == [
+        "amb_tx_mac: cc_ord_valid to tx_ord_ready is not listed",
+        "amb_regs: pwrite to prdata is not listed",
+        "amb_regs: psel to prdata is listed but not in the design",
+    ]
+    assert unit_paths.compare(found, found, unit_paths.UNITS) == []
+
+
+def test_cones_stop_at_flops_and_memories(tmp_path):
+    found = unit_paths.find_paths("unit_paths_sample", [SAMPLE], "rtl/include", tmp_path)
+    assert found == {("unit_paths_sample", "y"): {"a", "b"}}
+
+
+def test_design_table_parses():
+    listed = unit_paths.parse_list(unit_paths.DOC.read_text())
+    assert ("amb_commit_ctrl", "cc_ord_valid") in listed
+    assert {unit for unit, _ in listed} <= set(unit_paths.UNITS)
