@@ -1,8 +1,8 @@
 // APB slave with control and status, counters, timestamps and the bank swap.
-// Every access completes in its first access cycle, so read data and pslverr are decoded
-// from the address in that cycle and writes take effect at its closing edge. Table
-// registers are passed to table access, which returns read data and a refusal flag
-// in the same cycle.
+// A transfer is decoded in its setup cycle, and its read data, pslverr and write strobes
+// are registered at the edge that ends that cycle. Writes take effect at the edge that ends
+// the access cycle. Every output comes from a flop, and the table registers are read
+// straight from table access's outputs, so the read path ends at prdata's flops.
 module amb_regs (
     clk,
     rst_n,
@@ -39,14 +39,17 @@ module amb_regs (
     tx_ts_valid,
     tx_ts_rx,
     cnt_inc,
-    rg_tbl_sel,
-    rg_tbl_write,
+    rg_tbl_wr,
     rg_tbl_addr,
     rg_tbl_wdata,
     rg_swap_pending,
-    ta_tbl_rdata,
-    ta_tbl_err,
-    ta_busy
+    ta_busy,
+    ta_err,
+    ta_we,
+    ta_table,
+    ta_bank,
+    ta_index,
+    ta_wdata
 );
 
   `include "amb_defs.vh"
@@ -55,12 +58,14 @@ module amb_regs (
   localparam integer FRAME_CNT_W = 6;
   localparam integer CNT_W = 32;
   localparam integer CNT_INDEX_W = 6;
+  localparam integer ERR_W = 2;
   localparam [AMB_HTX_LEN_W-1:0] HTX_LEN_MAX = AMB_HTX_BYTES[AMB_HTX_LEN_W-1:0];
   localparam [CNT_INDEX_W-1:0] CNT_COUNT = AMB_CNT_N[CNT_INDEX_W-1:0];
 
   // Address block sizes
   localparam integer LOW_BLOCK_AW = 7;
   localparam integer STAGE_BLOCK_AW = 6;
+  localparam integer STAGE_WORD_AW = 4;
   localparam integer CNT_BLOCK_AW = 8;
   localparam integer WORD_AW = 2;
   localparam integer HALF_W = AMB_APB_DW;
@@ -76,7 +81,7 @@ module amb_regs (
   input wire [AMB_APB_AW-1:0] paddr;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [AMB_APB_DW-1:0] pwdata;
-  output reg [AMB_APB_DW-1:0] prdata;
+  output wire [AMB_APB_DW-1:0] prdata;
   output wire pready;
   output wire pslverr;
 
@@ -108,14 +113,17 @@ module amb_regs (
   input wire [AMB_TS_W-1:0] tx_ts_rx;
   input wire [AMB_CNT_N*AMB_CNT_INC_W-1:0] cnt_inc;
 
-  output wire rg_tbl_sel;
-  output wire rg_tbl_write;
+  output wire rg_tbl_wr;
   output wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
   output wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   output wire rg_swap_pending;
-  input wire [AMB_APB_DW-1:0] ta_tbl_rdata;
-  input wire ta_tbl_err;
   input wire ta_busy;
+  input wire [ERR_W-1:0] ta_err;
+  input wire ta_we;
+  input wire [AMB_TBL_ID_W-1:0] ta_table;
+  input wire ta_bank;
+  input wire [AMB_TBL_IDX_W-1:0] ta_index;
+  input wire [AMB_TBL_DATA_W-1:0] ta_wdata;
 
   // Register state
   reg rg_ctrl_kill;
@@ -140,22 +148,40 @@ module amb_regs (
   reg [FRAME_CNT_W-1:0] rg_frames_bank1;
   reg [CNT_W-1:0] rg_cnt[0:AMB_CNT_N-1];
 
-  // The reset synchronizer output is a flop, so it can drive pready directly
-  assign pready = rst_n;
+  // Response and write strobes, registered in the setup cycle
+  reg rg_ready_q;
+  reg rg_err_q;
+  reg [AMB_APB_DW-1:0] rg_rdata_q;
+  reg [AMB_APB_DW-1:0] rg_wdata_q;
+  reg [AMB_TBL_REG_AW-1:0] rg_tbl_addr_q;
+  reg rg_tbl_wr_q;
+  reg rg_wr_ctrl;
+  reg rg_swap_accept;
+  reg rg_kill_clear;
+  reg rg_wr_max_frame;
+  reg rg_wr_refill;
+  reg rg_wr_burst;
+  reg rg_wr_oid_lo;
+  reg rg_wr_oid_hi;
+  reg rg_wr_seed0;
+  reg rg_wr_seed1;
+  reg rg_wr_htx;
 
-  // Access decode
-  wire rg_access = psel & penable & rst_n;
-  wire rg_wr = rg_access & pwrite;
-  wire rg_rd = rg_access & ~pwrite;
+  // Capture cycle
+  // This is the setup cycle, or the first access cycle of a transfer whose setup cycle
+  // fell in reset. pready is low in that access cycle, so the transfer waits one cycle.
+  wire rg_capture = psel & (~penable | ~rg_ready_q);
+  wire rg_wr = rg_capture & pwrite;
+  wire rg_rd = rg_capture & ~pwrite;
   wire [AMB_APB_AW-1:0] rg_addr = {paddr[AMB_APB_AW-1:WORD_AW], {WORD_AW{1'b0}}};
 
+  // Address decode
   wire rg_in_low = (paddr[AMB_APB_AW-1:LOW_BLOCK_AW] == {(AMB_APB_AW - LOW_BLOCK_AW) {1'b0}});
   wire rg_sel_tbl_cmd = (rg_addr == AMB_REG_TBL_CMD);
   wire rg_sel_tbl_index = (rg_addr == AMB_REG_TBL_INDEX);
-  wire rg_sel_tbl_status = (rg_addr == AMB_REG_TBL_STATUS);
   wire rg_sel_stage = (paddr[AMB_APB_AW-1:STAGE_BLOCK_AW] ==
       AMB_REG_TBL_DATA0[AMB_APB_AW-1:STAGE_BLOCK_AW]);
-  wire rg_sel_tbl = rg_sel_tbl_cmd | rg_sel_tbl_index | rg_sel_tbl_status | rg_sel_stage;
+  wire [STAGE_WORD_AW-1:0] rg_stage_word = paddr[STAGE_BLOCK_AW-1:WORD_AW];
   wire [CNT_INDEX_W-1:0] rg_cnt_index = paddr[CNT_BLOCK_AW-1:WORD_AW];
   wire rg_sel_cnt = (paddr[AMB_APB_AW-1:CNT_BLOCK_AW] ==
       AMB_REG_CNT_BASE[AMB_APB_AW-1:CNT_BLOCK_AW]) && (rg_cnt_index < CNT_COUNT);
@@ -174,14 +200,11 @@ module amb_regs (
   wire rg_sel_cycle_lo = (rg_addr == AMB_REG_CYCLE_LO);
   wire rg_sel_rx_ts_lo = (rg_addr == AMB_REG_LAST_RX_TS_LO);
   wire rg_sel_tx_ts_lo = (rg_addr == AMB_REG_LAST_TX_TS_LO);
-
-  // Table registers
-  assign rg_tbl_sel   = rg_access & rg_sel_tbl;
-  assign rg_tbl_write = pwrite;
-  assign rg_tbl_addr  = rg_addr[AMB_TBL_REG_AW-1:0];
-  assign rg_tbl_wdata = pwdata;
+  wire rg_sel_tbl_wr = rg_sel_tbl_cmd | rg_sel_tbl_index | rg_sel_stage;
 
   // Refused writes
+  // Refusals use the state of the setup cycle. Only an earlier write can raise one of
+  // their causes, so a write accepted there is still acceptable at its access edge.
   wire rg_htx_busy = tx_htx_busy | rg_htx_send;
   wire [AMB_HTX_LEN_W-1:0] rg_htx_wr_len = pwdata[AMB_HTX_LEN_W-1:0];
   wire rg_htx_wr_send = pwdata[AMB_HTX_CTRL_SEND];
@@ -190,20 +213,14 @@ module amb_regs (
       (rg_htx_wr_len == {AMB_HTX_LEN_W{1'b0}}) | (rg_htx_wr_len > HTX_LEN_MAX));
   wire rg_swap_refuse = ta_busy | rg_swap_pending_q;
 
-  // Write strobes
-  wire rg_wr_ctrl = rg_wr & rg_sel_ctrl;
-  wire rg_cnt_clear = rg_wr_ctrl & pwdata[AMB_CTRL_CNT_CLEAR];
-  wire rg_swap_accept = rg_wr & rg_sel_bank_swap & ~rg_swap_refuse;
-  wire rg_kill_clear = rg_wr & rg_sel_kill_clear & pwdata[0];
-  wire rg_wr_htx = rg_wr & rg_sel_htx_ctrl & ~rg_htx_refuse;
-  wire rg_wr_rate = rg_wr & (rg_sel_rate_refill | rg_sel_rate_burst);
-
   // Read mux
   reg [AMB_APB_DW-1:0] rg_rdata;
   reg rg_mapped;
   reg rg_read_only;
   reg [CNT_W-1:0] rg_cnt_rdata;
+  reg [AMB_APB_DW-1:0] rg_stage_rdata;
   integer cnt_i;
+  integer word_i;
 
   always @(*) begin
     rg_cnt_rdata = {CNT_W{1'b0}};
@@ -215,11 +232,19 @@ module amb_regs (
   end
 
   always @(*) begin
+    rg_stage_rdata = {AMB_APB_DW{1'b0}};
+    for (word_i = 0; word_i < AMB_TBL_WORDS; word_i = word_i + 1) begin
+      rg_stage_rdata = rg_stage_rdata | (ta_wdata[word_i*AMB_APB_DW+:AMB_APB_DW] &
+          {AMB_APB_DW{rg_stage_word == word_i[STAGE_WORD_AW-1:0]}});
+    end
+  end
+
+  always @(*) begin
     rg_rdata = {AMB_APB_DW{1'b0}};
     rg_mapped = 1'b1;
     rg_read_only = 1'b0;
-    if (rg_sel_tbl) begin
-      rg_rdata = ta_tbl_rdata;
+    if (rg_sel_stage) begin
+      rg_rdata = rg_stage_rdata;
     end else if (rg_sel_cnt) begin
       rg_rdata = rg_cnt_rdata;
       rg_read_only = 1'b1;
@@ -279,6 +304,17 @@ module amb_regs (
           rg_rdata = rg_tx_ts_hi_latch;
           rg_read_only = 1'b1;
         end
+        AMB_REG_TBL_CMD: begin
+          rg_rdata[AMB_TBL_CMD_TABLE_LSB+:AMB_TBL_ID_W] = ta_table;
+          rg_rdata[AMB_TBL_CMD_WRITE] = ta_we;
+          rg_rdata[AMB_TBL_CMD_BANK] = ta_bank;
+        end
+        AMB_REG_TBL_INDEX: rg_rdata[AMB_TBL_IDX_W-1:0] = ta_index;
+        AMB_REG_TBL_STATUS: begin
+          rg_rdata[AMB_TBL_STATUS_BUSY] = ta_busy;
+          rg_rdata[AMB_TBL_STATUS_ERR_LSB+:ERR_W] = ta_err;
+          rg_read_only = 1'b1;
+        end
         default: rg_mapped = 1'b0;
       endcase
     end
@@ -286,16 +322,64 @@ module amb_regs (
 
   // Response
   wire rg_refuse = (rg_sel_bank_swap & rg_swap_refuse) | (rg_sel_htx_ctrl & rg_htx_refuse) |
-      (rg_sel_tbl & ta_tbl_err);
+      (rg_sel_tbl_wr & ta_busy);
 
-  assign pslverr = rg_access & (~rg_mapped | (pwrite & (rg_read_only | rg_refuse)));
-
-  always @(*) begin
-    prdata = {AMB_APB_DW{1'b0}};
-    if (rg_rd && rg_mapped) begin
-      prdata = rg_rdata;
+  // pready is low in reset and in the cycle after it, and high from then on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_ready_q <= 1'b0;
+      rg_err_q   <= 1'b0;
+      rg_rdata_q <= {AMB_APB_DW{1'b0}};
+    end else begin
+      rg_ready_q <= 1'b1;
+      rg_err_q   <= rg_capture & (~rg_mapped | (pwrite & (rg_read_only | rg_refuse)));
+      rg_rdata_q <= (rg_rd & rg_mapped) ? rg_rdata : {AMB_APB_DW{1'b0}};
     end
   end
+
+  // Write strobes for the access cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_wr_ctrl <= 1'b0;
+      rg_swap_accept <= 1'b0;
+      rg_kill_clear <= 1'b0;
+      rg_wr_max_frame <= 1'b0;
+      rg_wr_refill <= 1'b0;
+      rg_wr_burst <= 1'b0;
+      rg_wr_oid_lo <= 1'b0;
+      rg_wr_oid_hi <= 1'b0;
+      rg_wr_seed0 <= 1'b0;
+      rg_wr_seed1 <= 1'b0;
+      rg_wr_htx <= 1'b0;
+      rg_tbl_wr_q <= 1'b0;
+    end else begin
+      rg_wr_ctrl <= rg_wr & rg_sel_ctrl;
+      rg_swap_accept <= rg_wr & rg_sel_bank_swap & ~rg_swap_refuse;
+      rg_kill_clear <= rg_wr & rg_sel_kill_clear & pwdata[0];
+      rg_wr_max_frame <= rg_wr & rg_sel_max_frame;
+      rg_wr_refill <= rg_wr & rg_sel_rate_refill;
+      rg_wr_burst <= rg_wr & rg_sel_rate_burst;
+      rg_wr_oid_lo <= rg_wr & rg_sel_oid_lo;
+      rg_wr_oid_hi <= rg_wr & rg_sel_oid_hi;
+      rg_wr_seed0 <= rg_wr & rg_sel_seed0;
+      rg_wr_seed1 <= rg_wr & rg_sel_seed1;
+      rg_wr_htx <= rg_wr & rg_sel_htx_ctrl & ~rg_htx_refuse;
+      rg_tbl_wr_q <= rg_wr & rg_sel_tbl_wr & ~ta_busy;
+    end
+  end
+
+  // Write data and table register address
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rg_wdata_q <= {AMB_APB_DW{1'b0}};
+      rg_tbl_addr_q <= {AMB_TBL_REG_AW{1'b0}};
+    end else if (rg_wr) begin
+      rg_wdata_q <= pwdata;
+      rg_tbl_addr_q <= rg_addr[AMB_TBL_REG_AW-1:0];
+    end
+  end
+
+  wire rg_cnt_clear = rg_wr_ctrl & rg_wdata_q[AMB_CTRL_CNT_CLEAR];
 
   // Control and configuration
   always @(posedge clk or negedge rst_n) begin
@@ -311,28 +395,28 @@ module amb_regs (
       rg_htx_send <= 1'b0;
     end else begin
       if (rg_wr_ctrl) begin
-        rg_ctrl_kill <= pwdata[AMB_CTRL_KILL];
+        rg_ctrl_kill <= rg_wdata_q[AMB_CTRL_KILL];
       end
-      if (rg_wr & rg_sel_max_frame) begin
-        rg_max_frame_q <= pwdata[AMB_FOFF_W-1:0];
+      if (rg_wr_max_frame) begin
+        rg_max_frame_q <= rg_wdata_q[AMB_FOFF_W-1:0];
       end
-      if (rg_wr & rg_sel_rate_refill) begin
-        rg_rate_refill_q <= pwdata[AMB_RATE_W-1:0];
+      if (rg_wr_refill) begin
+        rg_rate_refill_q <= rg_wdata_q[AMB_RATE_W-1:0];
       end
-      if (rg_wr & rg_sel_rate_burst) begin
-        rg_rate_burst_q <= pwdata[AMB_RATE_W-1:0];
+      if (rg_wr_burst) begin
+        rg_rate_burst_q <= rg_wdata_q[AMB_RATE_W-1:0];
       end
-      if (rg_wr & rg_sel_seed0) begin
-        rg_hash_seed0_q <= pwdata;
+      if (rg_wr_seed0) begin
+        rg_hash_seed0_q <= rg_wdata_q;
       end
-      if (rg_wr & rg_sel_seed1) begin
-        rg_hash_seed1_q <= pwdata;
+      if (rg_wr_seed1) begin
+        rg_hash_seed1_q <= rg_wdata_q;
       end
       if (rg_wr_htx) begin
-        rg_htx_len_q <= rg_htx_wr_len;
+        rg_htx_len_q <= rg_wdata_q[AMB_HTX_LEN_W-1:0];
       end
-      rg_rate_load <= rg_wr_rate;
-      rg_htx_send  <= rg_wr_htx & rg_htx_wr_send;
+      rg_rate_load <= rg_wr_refill | rg_wr_burst;
+      rg_htx_send  <= rg_wr_htx & rg_wdata_q[AMB_HTX_CTRL_SEND];
     end
   end
 
@@ -357,15 +441,15 @@ module amb_regs (
       rg_oid_load <= 1'b0;
       rg_oid_value <= {AMB_OID_W{1'b0}};
     end else begin
-      if (rg_wr & rg_sel_oid_lo) begin
-        rg_oid_lo_hold <= pwdata;
+      if (rg_wr_oid_lo) begin
+        rg_oid_lo_hold <= rg_wdata_q;
       end
       if (rg_rd & rg_sel_oid_lo) begin
         rg_oid_hi_latch <= cc_next_oid[AMB_OID_W-1:HALF_W];
       end
-      rg_oid_load <= rg_wr & rg_sel_oid_hi;
-      if (rg_wr & rg_sel_oid_hi) begin
-        rg_oid_value <= {pwdata, rg_oid_lo_hold};
+      rg_oid_load <= rg_wr_oid_hi;
+      if (rg_wr_oid_hi) begin
+        rg_oid_value <= {rg_wdata_q, rg_oid_lo_hold};
       end
     end
   end
@@ -456,6 +540,9 @@ module amb_regs (
   end
 
   // Outputs
+  assign prdata = rg_rdata_q;
+  assign pready = rg_ready_q;
+  assign pslverr = rg_err_q;
   assign rg_max_frame = rg_max_frame_q;
   assign rg_active_bank = rg_bank;
   assign rg_now = rg_cycle;
@@ -464,6 +551,9 @@ module amb_regs (
   assign rg_rate_refill = rg_rate_refill_q;
   assign rg_rate_burst = rg_rate_burst_q;
   assign rg_htx_len = rg_htx_len_q;
+  assign rg_tbl_wr = rg_tbl_wr_q;
+  assign rg_tbl_addr = rg_tbl_addr_q;
+  assign rg_tbl_wdata = rg_wdata_q;
   assign rg_swap_pending = rg_swap_pending_q;
 
 endmodule

@@ -82,14 +82,13 @@ module amb_t2t #(
   wire init_done;
 
   // Registers to table access
-  wire rg_tbl_sel;
-  wire rg_tbl_write;
+  localparam integer TBL_ERR_W = 2;
+  wire rg_tbl_wr;
   wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
   wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   wire rg_swap_pending;
-  wire [AMB_APB_DW-1:0] ta_tbl_rdata;
-  wire ta_tbl_err;
   wire ta_busy;
+  wire [TBL_ERR_W-1:0] ta_err;
 
   // Table access host ports
   wire ta_we;
@@ -385,14 +384,17 @@ module amb_t2t #(
       .tx_ts_valid(tx_ts_valid),
       .tx_ts_rx(tx_ts_rx),
       .cnt_inc(cnt_inc),
-      .rg_tbl_sel(rg_tbl_sel),
-      .rg_tbl_write(rg_tbl_write),
+      .rg_tbl_wr(rg_tbl_wr),
       .rg_tbl_addr(rg_tbl_addr),
       .rg_tbl_wdata(rg_tbl_wdata),
       .rg_swap_pending(rg_swap_pending),
-      .ta_tbl_rdata(ta_tbl_rdata),
-      .ta_tbl_err(ta_tbl_err),
-      .ta_busy(ta_busy)
+      .ta_busy(ta_busy),
+      .ta_err(ta_err),
+      .ta_we(ta_we),
+      .ta_table(ta_table),
+      .ta_bank(ta_bank),
+      .ta_index(ta_index),
+      .ta_wdata(ta_wdata)
   );
 
   // Table access
@@ -404,16 +406,14 @@ module amb_t2t #(
       .clk(clk),
       .rst_n(rst_n_sync),
       .init_done(init_done),
-      .rg_tbl_sel(rg_tbl_sel),
-      .rg_tbl_write(rg_tbl_write),
+      .rg_tbl_wr(rg_tbl_wr),
       .rg_tbl_addr(rg_tbl_addr),
       .rg_tbl_wdata(rg_tbl_wdata),
       .rg_active_bank(rg_active_bank),
       .rg_swap_pending(rg_swap_pending),
       .tx_htx_busy(tx_htx_busy),
-      .ta_tbl_rdata(ta_tbl_rdata),
-      .ta_tbl_err(ta_tbl_err),
       .ta_busy(ta_busy),
+      .ta_err(ta_err),
       .ta_we(ta_we),
       .ta_table(ta_table),
       .ta_bank(ta_bank),

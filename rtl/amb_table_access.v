@@ -2,7 +2,8 @@
 // A TBL_CMD write is checked in the next cycle for table, index and bank, and a bad
 // command ends there with its error code. A good one waits for initialization, then
 // holds the owning unit's request until its ack, which also loads the staging words on
-// a read. Staging, index and command writes are refused while a command is busy.
+// a read. The registers read the command, index, status and staging words from the
+// outputs, and staging, index and command writes are ignored while a command is busy.
 module amb_table_access #(
     parameter integer FEED_AW  = 6,
     parameter integer INSTR_AW = 12,
@@ -11,16 +12,14 @@ module amb_table_access #(
     clk,
     rst_n,
     init_done,
-    rg_tbl_sel,
-    rg_tbl_write,
+    rg_tbl_wr,
     rg_tbl_addr,
     rg_tbl_wdata,
     rg_active_bank,
     rg_swap_pending,
     tx_htx_busy,
-    ta_tbl_rdata,
-    ta_tbl_err,
     ta_busy,
+    ta_err,
     ta_we,
     ta_table,
     ta_bank,
@@ -100,16 +99,14 @@ module amb_table_access #(
   input wire rst_n;
   input wire init_done;
 
-  input wire rg_tbl_sel;
-  input wire rg_tbl_write;
+  input wire rg_tbl_wr;
   input wire [AMB_TBL_REG_AW-1:0] rg_tbl_addr;
   input wire [AMB_APB_DW-1:0] rg_tbl_wdata;
   input wire rg_active_bank;
   input wire rg_swap_pending;
   input wire tx_htx_busy;
-  output reg [AMB_APB_DW-1:0] ta_tbl_rdata;
-  output wire ta_tbl_err;
   output wire ta_busy;
+  output wire [ERR_W-1:0] ta_err;
 
   output wire ta_we;
   output wire [AMB_TBL_ID_W-1:0] ta_table;
@@ -152,32 +149,13 @@ module amb_table_access #(
   // Register decode
   wire ta_sel_cmd = (rg_tbl_addr == AMB_REG_TBL_CMD[AMB_TBL_REG_AW-1:0]);
   wire ta_sel_index = (rg_tbl_addr == AMB_REG_TBL_INDEX[AMB_TBL_REG_AW-1:0]);
-  wire ta_sel_status = (rg_tbl_addr == AMB_REG_TBL_STATUS[AMB_TBL_REG_AW-1:0]);
   wire ta_sel_stage = (rg_tbl_addr[AMB_TBL_REG_AW-1:STAGE_BLOCK_AW] ==
       AMB_REG_TBL_DATA0[AMB_TBL_REG_AW-1:STAGE_BLOCK_AW]);
   wire [STAGE_WORD_AW-1:0] ta_stage_word = rg_tbl_addr[STAGE_BLOCK_AW-1:WORD_AW];
 
-  wire ta_wr = rg_tbl_sel & rg_tbl_write;
-  wire ta_wr_ok = ta_wr & ~ta_busy;
+  // The registers refuse these writes while busy, and the unit ignores them on its own too
+  wire ta_wr_ok = rg_tbl_wr & ~ta_busy;
   wire ta_start = ta_wr_ok & ta_sel_cmd;
-
-  assign ta_tbl_err = ta_wr & (ta_sel_status | ta_busy);
-
-  always @(*) begin
-    ta_tbl_rdata = {AMB_APB_DW{1'b0}};
-    if (ta_sel_cmd) begin
-      ta_tbl_rdata[AMB_TBL_CMD_TABLE_LSB+:AMB_TBL_ID_W] = ta_cmd_table;
-      ta_tbl_rdata[AMB_TBL_CMD_WRITE] = ta_cmd_write;
-      ta_tbl_rdata[AMB_TBL_CMD_BANK] = ta_cmd_bank;
-    end else if (ta_sel_index) begin
-      ta_tbl_rdata[AMB_TBL_IDX_W-1:0] = ta_cmd_index;
-    end else if (ta_sel_status) begin
-      ta_tbl_rdata[AMB_TBL_STATUS_BUSY] = ta_busy;
-      ta_tbl_rdata[AMB_TBL_STATUS_ERR_LSB+:ERR_W] = ta_err_q;
-    end else if (ta_sel_stage) begin
-      ta_tbl_rdata = ta_stage[ta_stage_word*AMB_APB_DW+:AMB_APB_DW];
-    end
-  end
 
   // Command check
   reg [ENTRIES_W-1:0] ta_entries;
@@ -360,6 +338,7 @@ module amb_table_access #(
   end
 
   // Host port
+  assign ta_err = ta_err_q;
   assign ta_we = ta_cmd_write;
   assign ta_table = ta_cmd_table;
   assign ta_bank = ta_cmd_bank;

@@ -18,7 +18,7 @@ cover: smtbmc yices
 prove: read_slang -D FORMAL -I rtl/include -G FEED_AW=2 -G INSTR_AW=3 -G TMPL_AW=2 --top amb_table_access rtl/amb_table_access.v dv/formal/amb_table_access_fv.sv
 cover: read_slang -D FORMAL -D FV_COVER -I rtl/include -G FEED_AW=2 -G INSTR_AW=3 -G TMPL_AW=2 --top amb_table_access rtl/amb_table_access.v dv/formal/amb_table_access_fv.sv
 prep -top amb_table_access
-# The staging word read mux has x bits out of range, which become free values
+# The staging word write leaves x bits outside the word, which become free values
 flatten
 techmap t:$shiftx
 setundef -anyseq

@@ -3,10 +3,10 @@ module amb_table_access_fv (
     input wire clk,
     input wire rst_n,
     input wire init_done,
-    input wire rg_tbl_sel,
-    input wire rg_tbl_write,
-    input wire ta_tbl_err,
+    input wire rg_tbl_wr,
+    input wire [7:0] rg_tbl_addr,
     input wire ta_busy,
+    input wire [1:0] ta_err,
     input wire ta_we,
     input wire [3:0] ta_table,
     input wire ta_bank,
@@ -15,6 +15,8 @@ module amb_table_access_fv (
     input wire [6:0] ta_reqs,
     input wire [6:0] ta_acks
 );
+
+  `include "amb_regmap.vh"
 
   // Cycles from a request to its ack that the units are allowed
   localparam integer ACK_MAX = 3;
@@ -59,6 +61,7 @@ module amb_table_access_fv (
   reg fv_held_s1;
   reg fv_acked_s1;
   reg fv_check_s1;
+  reg fv_start_s1;
   reg [6:0] fv_reqs_s1;
   reg fv_we_s1;
   reg [3:0] fv_table_s1;
@@ -74,6 +77,7 @@ module amb_table_access_fv (
       fv_held_s1 <= 1'b0;
       fv_acked_s1 <= 1'b0;
       fv_check_s1 <= 1'b0;
+      fv_start_s1 <= 1'b0;
       fv_reqs_s1 <= 7'd0;
       fv_we_s1 <= 1'b0;
       fv_table_s1 <= 4'd0;
@@ -85,6 +89,7 @@ module amb_table_access_fv (
       fv_held_s1 <= (ta_reqs != 7'd0) && !fv_acked;
       fv_acked_s1 <= fv_acked;
       fv_check_s1 <= ta_busy && (ta_reqs == 7'd0) && init_done;
+      fv_start_s1 <= rg_tbl_wr && !ta_busy && (rg_tbl_addr == AMB_REG_TBL_CMD[7:0]);
       fv_reqs_s1 <= ta_reqs;
       fv_we_s1 <= ta_we;
       fv_table_s1 <= ta_table;
@@ -123,7 +128,10 @@ module amb_table_access_fv (
       // Command and staging words never change while busy
       a_cmd_stable : assert (!(fv_busy_s1 && ta_busy) || fv_cmd_same);
       a_stage_stable : assert (!ta_busy || ta_wdata == fv_wdata_s1);
-      a_write_refused : assert (!(rg_tbl_sel && rg_tbl_write && ta_busy) || ta_tbl_err);
+
+      // A TBL_CMD write while idle starts a command, and ERR reads 0 until it ends
+      a_cmd_starts : assert (!fv_start_s1 || ta_busy);
+      a_err_clear_busy : assert (!ta_busy || ta_err == 2'd0);
 
       // A command ends within the bound once initialization is done
       a_check_moves : assert (!fv_check_s1 || !ta_busy || ta_reqs != 7'd0);
@@ -148,10 +156,10 @@ bind amb_table_access amb_table_access_fv u_table_access_fv (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
-    .rg_tbl_sel(rg_tbl_sel),
-    .rg_tbl_write(rg_tbl_write),
-    .ta_tbl_err(ta_tbl_err),
+    .rg_tbl_wr(rg_tbl_wr),
+    .rg_tbl_addr(rg_tbl_addr),
     .ta_busy(ta_busy),
+    .ta_err(ta_err),
     .ta_we(ta_we),
     .ta_table(ta_table),
     .ta_bank(ta_bank),

@@ -276,11 +276,16 @@ module amb_regs_cover (
     input wire clk,
     input wire rst_n,
     input wire rg_swap_pending_q,
-    input wire [5:0] rg_old_frames
+    input wire [5:0] rg_old_frames,
+    input wire rg_wr,
+    input wire rg_sel_stage,
+    input wire ta_busy
 );
 
   c_rg_swap_held_by_frame :
   cover property (@(posedge clk) disable iff (!rst_n) rg_swap_pending_q && rg_old_frames != 6'd0);
+  c_rg_stage_refused_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) rg_wr && rg_sel_stage && ta_busy);
 
 endmodule
 
@@ -288,10 +293,7 @@ module amb_table_access_cover (
     input wire clk,
     input wire rst_n,
     input wire [1:0] ta_state,
-    input wire [1:0] ta_check_err,
-    input wire ta_wr,
-    input wire ta_busy,
-    input wire ta_sel_stage
+    input wire [1:0] ta_check_err
 );
 
   `include "amb_regmap.vh"
@@ -301,8 +303,6 @@ module amb_table_access_cover (
   c_ta_write_refused :
   cover property (@(posedge clk) disable iff (!rst_n)
       ta_state == TA_CHECK && ta_check_err == AMB_TBL_ERR_REFUSED);
-  c_ta_stage_refused_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) ta_wr && ta_busy && ta_sel_stage);
 
 endmodule
 
@@ -402,15 +402,15 @@ bind amb_regs amb_regs_cover u_regs_cover (
     .clk(clk),
     .rst_n(rst_n),
     .rg_swap_pending_q(rg_swap_pending_q),
-    .rg_old_frames(rg_old_frames)
+    .rg_old_frames(rg_old_frames),
+    .rg_wr(rg_wr),
+    .rg_sel_stage(rg_sel_stage),
+    .ta_busy(ta_busy)
 );
 
 bind amb_table_access amb_table_access_cover u_table_access_cover (
     .clk(clk),
     .rst_n(rst_n),
     .ta_state(ta_state),
-    .ta_check_err(ta_check_err),
-    .ta_wr(ta_wr),
-    .ta_busy(ta_busy),
-    .ta_sel_stage(ta_sel_stage)
+    .ta_check_err(ta_check_err)
 );

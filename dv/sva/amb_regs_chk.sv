@@ -6,8 +6,11 @@ module amb_regs_chk #(
     input wire rst_n,
     input wire psel,
     input wire penable,
+    input wire pwrite,
+    input wire [31:0] prdata,
     input wire pready,
     input wire pslverr,
+    input wire [11:0] rg_strobes,
     input wire kill_sync,
     input wire rg_kill,
     input wire rg_kill_pin,
@@ -31,11 +34,20 @@ module amb_regs_chk #(
     input wire rg_oid_load
 );
 
-  // APB
+  // APB: pready is low only in the first cycle after reset, and responses and write
+  // strobes come only in the access cycle
   ap_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |=> pready);
   ap_err_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+  ap_rdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(psel && penable && pready && !pwrite) |-> prdata == 0);
+  ap_strobe_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rg_strobes != 0 |-> psel && penable && pready && pwrite);
+  ap_strobe_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rg_strobes));
 
   // Kill
   ap_kill_pin_set :
@@ -116,8 +128,24 @@ bind amb_regs amb_regs_chk #(
     .rst_n(rst_n),
     .psel(psel),
     .penable(penable),
+    .pwrite(pwrite),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
+    .rg_strobes({
+      rg_wr_ctrl,
+      rg_swap_accept,
+      rg_kill_clear,
+      rg_wr_max_frame,
+      rg_wr_refill,
+      rg_wr_burst,
+      rg_wr_oid_lo,
+      rg_wr_oid_hi,
+      rg_wr_seed0,
+      rg_wr_seed1,
+      rg_wr_htx,
+      rg_tbl_wr_q
+    }),
     .kill_sync(kill_sync),
     .rg_kill(rg_kill),
     .rg_kill_pin(rg_kill_pin),

@@ -5,10 +5,10 @@ module amb_table_access_formal_chk (
     input wire clk,
     input wire rst_n,
     input wire init_done,
-    input wire rg_tbl_sel,
-    input wire rg_tbl_write,
-    input wire ta_tbl_err,
+    input wire rg_tbl_wr,
+    input wire [7:0] rg_tbl_addr,
     input wire ta_busy,
+    input wire [1:0] ta_err,
     input wire ta_we,
     input wire [3:0] ta_table,
     input wire ta_bank,
@@ -17,6 +17,8 @@ module amb_table_access_formal_chk (
     input wire [6:0] ta_reqs,
     input wire [6:0] ta_acks
 );
+
+  `include "amb_regmap.vh"
 
   wire acked = (ta_reqs & ta_acks) != 7'd0;
 
@@ -55,9 +57,13 @@ module amb_table_access_formal_chk (
   ));
   ap_stage_stable :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 ta_busy |-> $stable(ta_wdata));
-  ap_write_refused :
+
+  // A TBL_CMD write while idle starts a command, and ERR reads 0 until it ends
+  ap_cmd_starts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rg_tbl_sel && rg_tbl_write && ta_busy |-> ta_tbl_err);
+      rg_tbl_wr && !ta_busy && rg_tbl_addr == AMB_REG_TBL_CMD[7:0] |=> ta_busy);
+  ap_err_clear_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ta_busy |-> ta_err == 2'd0);
 
   // A checked command raises its request or ends in the next cycle
   ap_check_moves :
@@ -70,10 +76,10 @@ bind amb_table_access amb_table_access_formal_chk u_table_access_formal_chk (
     .clk(clk),
     .rst_n(rst_n),
     .init_done(init_done),
-    .rg_tbl_sel(rg_tbl_sel),
-    .rg_tbl_write(rg_tbl_write),
-    .ta_tbl_err(ta_tbl_err),
+    .rg_tbl_wr(rg_tbl_wr),
+    .rg_tbl_addr(rg_tbl_addr),
     .ta_busy(ta_busy),
+    .ta_err(ta_err),
     .ta_we(ta_we),
     .ta_table(ta_table),
     .ta_bank(ta_bank),

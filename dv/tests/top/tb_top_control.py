@@ -52,21 +52,21 @@ async def reset_mid_traffic(dut):
     await env.cycles(6)
     assert rx.done.is_set() is False, "frame ended before the reset"
 
-    # An access started in reset waits and completes in the first cycle after it
+    # An access started in reset waits and completes in the second cycle after it
     release = await _pulse_reset(env)
     value, err, access = await env.apb._transfer(REG_ID, False, 0, setup_now=True)
     assert value == 0x414D4254 and not err
-    assert access == release + 2, "access completed in cycle %d, reset ended at %d" % (
+    assert access == release + 3, "access completed in cycle %d, reset ended at %d" % (
         access, release + 2)
     env.monitor.enabled = True
 
-    # An access set up in the last reset cycle completes in the first cycle after it
+    # An access set up in the last reset cycle completes in the second cycle after it
     await env.driver.wait_idle()
     release = await _pulse_reset(env)
     await RisingEdge(dut.clk)
     _, err, access = await env.apb._transfer(REG_MAX_FRAME, True, 1600, setup_now=True)
-    assert not err and access == release + 2, "write completed in cycle %d, not %d" % (
-        access, release + 2)
+    assert not err and access == release + 3, "write completed in cycle %d, not %d" % (
+        access, release + 3)
     env.model.reg_write(REG_MAX_FRAME, 1600)
     assert await env.reg_read(REG_MAX_FRAME) == 1600
     env.monitor.enabled = True

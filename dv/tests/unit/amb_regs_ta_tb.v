@@ -51,12 +51,10 @@ module amb_regs_ta_tb (
     output wire [6:0] tb_ack
 );
 
-  wire rg_tbl_sel;
-  wire rg_tbl_write;
+  wire rg_tbl_wr;
   wire [7:0] rg_tbl_addr;
   wire [31:0] rg_tbl_wdata;
-  wire [31:0] ta_tbl_rdata;
-  wire ta_tbl_err;
+  wire [1:0] ta_err;
   wire [511:0] tb_rdata[7];
 
   amb_regs u_regs (
@@ -95,30 +93,31 @@ module amb_regs_ta_tb (
       .tx_ts_valid(tx_ts_valid),
       .tx_ts_rx(tx_ts_rx),
       .cnt_inc(cnt_inc),
-      .rg_tbl_sel(rg_tbl_sel),
-      .rg_tbl_write(rg_tbl_write),
+      .rg_tbl_wr(rg_tbl_wr),
       .rg_tbl_addr(rg_tbl_addr),
       .rg_tbl_wdata(rg_tbl_wdata),
       .rg_swap_pending(rg_swap_pending),
-      .ta_tbl_rdata(ta_tbl_rdata),
-      .ta_tbl_err(ta_tbl_err),
-      .ta_busy(ta_busy)
+      .ta_busy(ta_busy),
+      .ta_err(ta_err),
+      .ta_we(ta_we),
+      .ta_table(ta_table),
+      .ta_bank(ta_bank),
+      .ta_index(ta_index),
+      .ta_wdata(ta_wdata)
   );
 
   amb_table_access u_table_access (
       .clk(clk),
       .rst_n(rst_n),
       .init_done(init_done),
-      .rg_tbl_sel(rg_tbl_sel),
-      .rg_tbl_write(rg_tbl_write),
+      .rg_tbl_wr(rg_tbl_wr),
       .rg_tbl_addr(rg_tbl_addr),
       .rg_tbl_wdata(rg_tbl_wdata),
       .rg_active_bank(rg_active_bank),
       .rg_swap_pending(rg_swap_pending),
       .tx_htx_busy(tx_htx_busy),
-      .ta_tbl_rdata(ta_tbl_rdata),
-      .ta_tbl_err(ta_tbl_err),
       .ta_busy(ta_busy),
+      .ta_err(ta_err),
       .ta_we(ta_we),
       .ta_table(ta_table),
       .ta_bank(ta_bank),

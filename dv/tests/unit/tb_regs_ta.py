@@ -266,8 +266,13 @@ async def test_reset_and_map(dut):
     cocotb.start_soon(watchdog(dut, WATCHDOG_CYCLES))
     bench = Bench(dut)
 
-    # An access started in reset waits and ends in the first cycle out of reset
-    bench.schedule(6, "rst_n", 1)
+    # An access set up in reset waits, is decoded in the first cycle out of reset and ends
+    # in the second
+    def release(b):
+        if b.cycle == 6:
+            b.levels["rst_n"] = 1
+
+    bench.hooks.append(release)
     bench.levels["rst_n"] = 0
     await bench.cyc()
     bench.levels.update(psel=1, paddr=ID)
@@ -280,10 +285,11 @@ async def test_reset_and_map(dut):
             break
         assert not bench.snap["pslverr"]
         waited += 1
-    assert bench.cycle == 6, "access ended in cycle %d" % bench.cycle
-    assert waited > 0
+    assert bench.cycle == 7, "access ended in cycle %d" % bench.cycle
+    assert waited == 4
     assert bench.snap["prdata"] == 0x414D4254
-    bench.levels.update(rst_n=1, psel=0, penable=0)
+    bench.hooks.remove(release)
+    bench.levels.update(psel=0, penable=0)
     bench.in_reset = False
 
     expected = {
@@ -491,13 +497,15 @@ async def test_counters(dut):
     bench.hooks.append(drive)
     bench.monitors.append(model)
 
+    # A read returns the count of its setup cycle, the one before the access cycle
     for _ in range(3):
         await bench.cyc(random.randrange(20, 200))
         for index in random.sample(range(CNT_N), CNT_N):
             access = await bench.apb(CNT_BASE + 4 * index, False)
             assert access.err == 0
-            assert access.rdata == before[access.cycle][index], "counter %d: %d, expected %d" % (
-                index, access.rdata, before[access.cycle][index])
+            want = before[access.cycle - 1][index]
+            assert access.rdata == want, "counter %d: %d, expected %d" % (
+                index, access.rdata, want)
 
     # Clear in a cycle where every counter has an event
     enable["force"] = True
@@ -533,10 +541,13 @@ async def test_counters(dut):
 async def test_cycle_and_timestamps(dut):
     """CYCLE counts from the end of reset, timestamps latch on tx_ts_valid, low half first."""
     bench = await start(dut, 15)
+
+    # A read returns the count of its setup cycle
     for _ in range(5):
         await bench.cyc(random.randrange(1, 30))
         access = await bench.apb(CYCLE_LO, False)
-        assert access.rdata == access.now == access.cycle - bench.release_cycle
+        assert access.now == access.cycle - bench.release_cycle
+        assert access.rdata == access.now - 1
         assert await bench.read(CYCLE_HI) == 0
 
     rx_first = random.getrandbits(64)
@@ -571,6 +582,17 @@ async def test_cycle_and_timestamps(dut):
     assert await bench.read(LAST_RX_TS_LO) == rx_third & 0xFFFFFFFF
     assert await bench.read(LAST_TX_TS_LO) == access.now
     assert await bench.read(LAST_RX_TS_HI) == rx_third >> 32
+
+    # tx_ts_valid in the setup cycle of a low read: the pair loads at the same edge that
+    # takes the read data, so the read still sees the old pair
+    rx_fourth = random.getrandbits(64)
+    bench.schedule(bench.cycle + 1, "tx_ts_valid", 1)
+    bench.schedule(bench.cycle + 1, "tx_ts_rx", rx_fourth)
+    access = await bench.apb(LAST_RX_TS_LO, False)
+    assert access.rdata == rx_third & 0xFFFFFFFF
+    assert await bench.read(LAST_RX_TS_HI) == rx_third >> 32
+    assert await bench.read(LAST_RX_TS_LO) == rx_fourth & 0xFFFFFFFF
+    assert await bench.read(LAST_RX_TS_HI) == rx_fourth >> 32
 
 
 @cocotb.test()
@@ -748,6 +770,19 @@ async def test_busy_refusals(dut):
     await bench.write(TBL_INDEX, 9)
     assert await bench.read(TBL_INDEX) == 9
 
+    # Refusal follows BUSY in the setup cycle: a write set up in the command's last busy
+    # cycle is refused although BUSY clears at its access edge
+    bench.levels["tb_hold"] = 1 << 3
+    await bench.write(TBL_CMD, 5)
+    await bench.cyc(5)
+    bench.levels["tb_hold"] = 0
+    await bench.cyc()
+    access = await bench.apb(TBL_INDEX, True, 11)
+    assert access.err == 1
+    assert not bench.snap["ta_busy"]
+    assert await bench.read(TBL_INDEX) == 9
+    assert await bench.read(TBL_STATUS) == 0
+
 
 @cocotb.test()
 async def test_init_wait(dut):
@@ -873,6 +908,9 @@ async def test_bank_swap(dut):
     bench.levels["tb_hold"] = 0
     assert await bench.wait_idle() == ERR_NONE
     await bench.write(BANK_SWAP, 0)
+
+    # A read right behind the swap has its setup cycle while SWAP_PENDING is still set
+    assert await bench.read(STATUS) == INIT_DONE | ACTIVE_BANK | SWAP_PENDING
     assert await bench.read(STATUS) == INIT_DONE | ACTIVE_BANK
 
 
@@ -976,9 +1014,12 @@ async def test_random_commands(dut):
             want = ERR_TABLE
         errors[want] += 1
 
-        # With every port stalled a good command stays busy, so writes must be refused
+        # With every port stalled a good command stays busy, so writes must be refused. A
+        # failed command may end in the access cycle of the status read that saw it busy.
         rate = stalls["rate"]
         probes = random.randrange(4)
+        if want != ERR_NONE:
+            probes = 0
         if probes:
             stalls["rate"] = 1.0
         bench.requests.clear()

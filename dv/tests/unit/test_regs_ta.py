@@ -1,5 +1,7 @@
 """Registers and table access unit tests on Verilator."""
 
+import shutil
+import subprocess
 import sys
 from pathlib import Path
 
@@ -63,3 +65,30 @@ def test_random_registers():
 
 def test_random_commands():
     _run("test_random_commands")
+
+
+def _port_to_port(source, top, work):
+    """Input ports of top with a combinational path to one of its output ports."""
+    yosys = shutil.which("yosys")
+    assert yosys, "yosys not found"
+    listing = work / ("%s.paths" % top)
+    script = ("read_verilog -sv -I %s %s; hierarchy -top %s; proc; flatten; memory; opt -fast; "
+              "opt_clean; tee -q -o %s select -list o:* %%a %%cie* %%a i:* %%i" % (
+                  ROOT / "rtl" / "include", source, top, listing))
+    subprocess.run([yosys, "-q", "-p", script], check=True, capture_output=True)
+    return sorted(line.strip().split("/", 1)[1] for line in listing.read_text().splitlines()
+                  if line.strip())
+
+
+def test_no_port_to_port_path(tmp_path):
+    """Every output of the register and table access units comes from a flop."""
+    # A module with one such path shows that the check finds them
+    probe = tmp_path / "probe.v"
+    probe.write_text("module probe (input clk, input a, input b, output y, output z);\n"
+                     "  reg q;\n  always @(posedge clk) q <= b;\n"
+                     "  assign y = ~a;\n  assign z = q;\nendmodule\n")
+    assert _port_to_port(probe, "probe", tmp_path) == ["a"]
+    for source, top in ((ROOT / "rtl/amb_regs.v", "amb_regs"),
+                        (ROOT / "rtl/amb_table_access.v", "amb_table_access")):
+        paths = _port_to_port(source, top, tmp_path)
+        assert not paths, "%s: inputs with a path to an output: %s" % (top, ", ".join(paths))
