@@ -55,7 +55,7 @@ Units
    * - ``amb_table_access``
      - staging registers, one table command at a time to the owning unit's host port
    * - ``amb_regs``
-     - APB slave, control and status, counters, timestamps, bank swap
+     - APB slave and read multiplexer, control and status, counters, timestamps, bank swap
    * - ``amb_ram_sp``, ``amb_sync``, ``amb_reset_sync``
      - wrappers for single-port RAM, synchronizer and reset synchronizer
 
@@ -296,6 +296,19 @@ ahead of the checksums of any IPv4 frame (bytes 24 and 40 without a VLAN tag).
 Registers (``rg_*``)
 ~~~~~~~~~~~~~~~~~~~~
 
+``amb_regs`` decodes an APB transfer in its setup cycle. Its read multiplexer covers every
+register, the table registers included, which it reads from table access's ``ta_table``,
+``ta_we``, ``ta_bank``, ``ta_index``, ``ta_busy``, ``ta_err`` and ``ta_wdata`` (the staging
+words). The multiplexer output, ``pslverr`` and one write strobe per writable register are
+registered at the end of the setup cycle, and the strobes apply the held write data at the
+end of the access cycle. So the read path runs from ``paddr`` and the register flops to the
+``prdata`` flops inside ``amb_regs``, and neither ``amb_regs`` nor ``amb_table_access`` has
+a combinational path from an input port to an output port. ``pready`` is a flop that is low
+in reset and in the cycle after it, which gives a transfer set up in reset the one cycle it
+needs to be decoded. A table register write reaches table access in its access cycle as the
+one-cycle ``rg_tbl_wr`` with ``rg_tbl_addr`` and ``rg_tbl_wdata``, only when ``BUSY`` was
+clear in the setup cycle.
+
 ``rg_rate_load``, ``rg_oid_load`` and ``rg_htx_send`` pulse for one cycle, in the cycle
 after the access cycle of the APB write, and ``rg_rate_refill``, ``rg_rate_burst``,
 ``rg_oid_value`` and ``rg_htx_len`` already hold the written values in that cycle.
@@ -429,11 +442,13 @@ Table commands
 
 ``amb_table_access`` holds the 512-bit staging vector, the index and the command. A
 command checks the table, index and bank at once and ends with an error in two cycles when
-one is wrong. Otherwise it raises the owning unit's request and waits for its ack. While
-``BUSY`` is set, APB writes to the staging words, index and command are refused, so a
-command that waits for a RAM port always writes the entry that was staged when it was
-issued. A host frame ``SEND`` is refused too while ``BUSY`` is set, because a ``HOST_TX``
-write that still waits for the buffer's port would otherwise land in the frame being sent.
+one is wrong. Otherwise it raises the owning unit's request and waits for its ack. APB
+writes to the staging words, index and command that are set up while ``BUSY`` is set are
+refused by the registers, and table access also ignores any write that reaches it while
+busy, so a command that waits for a RAM port always writes the entry that was staged when
+it was issued. A host frame ``SEND`` is refused too while ``BUSY`` is set, because a
+``HOST_TX`` write that still waits for the buffer's port would otherwise land in the frame
+being sent.
 
 Changes from the agreed architecture
 ------------------------------------

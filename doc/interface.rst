@@ -93,10 +93,39 @@ bytes, counting the /T/, between the last FCS byte and the next /S/.
 APB
 ~~~
 
-Every APB transfer completes in its first access cycle (``pready`` high with ``psel`` and
-``penable``), except while the block is in reset. ``pslverr`` is high with ``pready`` for
-an access to an unmapped address, a write to a read-only register, and the refused writes
-listed with each register.
+The block decodes every APB transfer in its setup cycle and registers the response at the
+edge that ends it, so ``prdata``, ``pready`` and ``pslverr`` come straight from flops. Reads
+and writes both complete in their first access cycle, with no wait states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transfer
+     - Wait states
+     - ``prdata`` and ``pslverr``
+   * - Read
+     - 0
+     - valid in the access cycle, with ``pready``
+   * - Write
+     - 0
+     - ``pslverr`` valid in the access cycle, with ``pready``
+   * - Read or write set up while the internal reset is asserted
+     - 1 after reset ends
+     - valid in the second cycle after reset ends
+
+A read returns the value that the register had in the setup cycle, and the reads that
+latch a high half (see the register notes) latch it at the end of the setup cycle too. For
+example, a read of ``CYCLE_LO`` returns the cycle count of its setup cycle, which is one
+less than the count in its access cycle. A write takes effect at the edge that ends its
+access cycle, as the registers below describe.
+
+``pslverr`` is high with ``pready`` for an access to an unmapped address, a write to a
+read-only register, and the refused writes listed with each register. Whether a write is
+refused is decided from the state in its setup cycle. Only an earlier write can raise a
+cause of refusal, so a write that is accepted in its setup cycle always takes effect. A
+write set up while ``TBL_STATUS.BUSY`` is still set is refused, even when ``BUSY`` clears
+at the edge that starts its access cycle. Outside the access cycle of a read
+``prdata`` is zero, and outside an access cycle ``pslverr`` is low.
 
 Kill
 ~~~~
@@ -111,7 +140,8 @@ Reset and initialization
 internal reset ends at the second rising edge of ``clk`` after ``rst_n`` rises. While the
 internal reset is asserted:
 
-- ``pready`` is low, so an APB access waits and then completes normally,
+- ``pready`` is low, so an APB access waits, then completes with one wait state after
+  reset (see APB),
 - ``xgmii_txd`` is ``0x07070707`` and ``xgmii_txc`` is ``0xF`` (idle),
 - ``xgmii_rxd`` is ignored.
 
@@ -976,9 +1006,9 @@ Where two requests meet on one resource, the outcome is as follows.
      - the clear wins and the event is not counted
    * - Token refill and take in the same cycle
      - both apply
-   * - Table staging or command write while a command is busy
+   * - Table staging or command write set up while a command is busy
      - refused with ``pslverr``, nothing changes
-   * - ``BANK_SWAP`` while a command is busy or a swap is pending
+   * - ``BANK_SWAP`` set up while a command is busy or a swap is pending
      - refused with ``pslverr``
    * - Host frame ``SEND`` while a table command is busy
      - refused with ``pslverr``, so a waiting ``HOST_TX`` write never lands under the frame

@@ -86,6 +86,14 @@ Features
        ``test_table_commands``, ``test_busy_refusals``, ``test_random_registers``,
        ``test_random_commands``; ``test_regs_header.py``; top ``smoke``,
        ``busy_refusals``
+   * - APB timing: no wait states, read data and refusals of the setup cycle, one wait
+       state for a transfer set up in reset, every register and table access output
+       driven from a flop
+     - every ``regs_ta`` access, which fails on a wait state after reset; ``regs_ta``
+       ``test_reset_and_map``, ``test_counters``, ``test_cycle_and_timestamps``,
+       ``test_busy_refusals``, ``test_bank_swap``, ``test_no_port_to_port_path`` (Yosys
+       finds no combinational path from an input port to an output port of ``amb_regs``
+       or ``amb_table_access``); ``amb_regs_prove``; top ``reset_mid_traffic``
    * - Counters
      - ``regs_ta`` ``test_counters``; the counter comparison at the end of every top case
    * - Timestamps
@@ -212,10 +220,10 @@ by name over every run.
      - a host frame started right behind an order
    * - ``c_rg_swap_held_by_frame``
      - ``SWAP_PENDING`` held while a frame of the old bank is in flight
+   * - ``c_rg_stage_refused_busy``
+     - a staging write refused while a command is busy
    * - ``c_ta_write_refused``
      - a table write refused with ``ERR`` 3
-   * - ``c_ta_stage_refused_busy``
-     - a staging write refused while a command is busy
 
 Results
 -------

@@ -8,6 +8,14 @@
  * an entry is bit AMB_ENTRY_BIT(b) of TBL_DATA word AMB_ENTRY_WORD(b).
  */
 
+/*
+ * Reads and writes complete with no APB wait states, except an access set up during reset,
+ * which gets one. A read returns the register's value in its setup cycle. Whether a write
+ * is refused (PSLVERR) is decided in its setup cycle too, so wait for TBL_STATUS.BUSY to
+ * read 0 before writing TBL_DATA, TBL_INDEX or TBL_CMD. Read the low half of ORDER_ID,
+ * CYCLE, LAST_RX_TS and LAST_TX_TS first, because that read latches the high half.
+ */
+
 /* Register byte addresses */
 #define AMB_REG_ID 0x000u
 #define AMB_REG_VERSION 0x004u
