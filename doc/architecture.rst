@@ -342,8 +342,9 @@ Unit boundaries
 Each unit is laid out alone against port budgets, so a path that enters a unit and leaves
 it without passing a flop is shared between three budgets and is hard to close. Every
 output therefore comes from a flop, a RAM or logic fed only by the unit's own flops and
-RAMs, except for the paths in the table below. The extractor's key value and lookup's
-compare results are outputs of the last kind.
+RAMs, except for the one path in the table below. The extractor's key value and lookup's
+compare results are outputs of the last kind. The APB response leaves ``amb_regs`` from
+flops, since the registers decode a transfer in its setup cycle.
 
 ``make elab`` checks this. For each unit it reads the design, flattens the unit and
 follows the input cone of every output back to the input ports, stopping at flops and
@@ -363,45 +364,6 @@ is no longer in the design, and on a table row it cannot read.
      - An order that has not started when kill becomes active is discarded, so kill must
        hold back the handover in its first cycle. ``rg_kill`` is the OR of two flops in
        ``amb_regs``.
-   * - ``amb_regs``
-     - ``prdata``
-     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``rst_n``, ``cc_next_oid``,
-       ``init_done``, ``tx_htx_busy``, ``ta_tbl_rdata``
-     - Read data is decoded in the access cycle, because every APB access completes in
-       its first access cycle.
-   * - ``amb_regs``
-     - ``pslverr``
-     - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``rst_n``, ``ta_busy``,
-       ``ta_tbl_err``, ``tx_htx_busy``
-     - The error is decoded in the access cycle, like the read data.
-   * - ``amb_regs``
-     - ``pready``
-     - ``rst_n``
-     - ``pready`` is the synchronized reset, which comes from a flop at the top level.
-   * - ``amb_regs``
-     - ``rg_tbl_sel``
-     - ``psel``, ``penable``, ``paddr``, ``rst_n``
-     - Table access registers are decoded in the access cycle, like the other registers.
-   * - ``amb_regs``
-     - ``rg_tbl_write``
-     - ``pwrite``
-     - As ``rg_tbl_sel``.
-   * - ``amb_regs``
-     - ``rg_tbl_addr``
-     - ``paddr``
-     - As ``rg_tbl_sel``.
-   * - ``amb_regs``
-     - ``rg_tbl_wdata``
-     - ``pwdata``
-     - As ``rg_tbl_sel``.
-   * - ``amb_table_access``
-     - ``ta_tbl_err``
-     - ``rg_tbl_sel``, ``rg_tbl_write``, ``rg_tbl_addr``
-     - A refused write is answered with ``pslverr`` in its access cycle.
-   * - ``amb_table_access``
-     - ``ta_tbl_rdata``
-     - ``rg_tbl_addr``
-     - Staging, index and command reads are answered in the access cycle.
 
 RAMs
 ----
