@@ -35,7 +35,7 @@ HIER_RESULT = $(HIER_WORK)/results/asap7/amb_t2t_hier/base
 UNIT_WORK = $(ROOT)/build/syn/units
 LIB_FILES_OF = $$($(ORFS) WORK_HOME=$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
-.PHONY: synth sta synth-reduced budgets pnr units $(UNITS) clean
+.PHONY: synth sta synth-reduced budgets place-block place-block-run pnr units $(UNITS) clean
 
 # Full size, timed before placement
 synth:
@@ -65,6 +65,50 @@ budgets:
 	  NETLIST=$(HIER_RESULT)/1_2_yosys.v TOP_SDC=$(ROOT)/syn/constraints.sdc \
 	  BUDGETS_OUT=$(ROOT)/syn/unit_budgets.sdc DESIGN_NAME=amb_t2t \
 	  sta -exit -no_init budgets.tcl
+
+# Whole block at the layout sizes through global placement, on the synth-reduced netlist,
+# then the worst setup paths between units. BLOCK=<unit> places one unit instead,
+# and its submodules count as the units.
+BLOCK ?= amb_t2t
+PLACE_LIMIT ?= 2h
+ifeq ($(BLOCK),amb_t2t)
+BLOCK_WORK = $(ROOT)/build/syn/reduced
+BLOCK_NICKNAME = amb_t2t_reduced
+BLOCK_PARAMS = $(PNR_PARAMS)
+else
+BLOCK_WORK = $(ROOT)/build/syn/block
+BLOCK_NICKNAME = $(BLOCK)
+BLOCK_PARAMS = $(PARAMS_$(BLOCK))
+endif
+# The floorplan's setup repair is turned off with a large negative margin, because the
+# synchronized reset is one unbuffered net until placement and fails every recovery check.
+BLOCK_FLOW = $(ORFS) WORK_HOME=$(BLOCK_WORK) DESIGN_NAME=$(BLOCK) \
+  DESIGN_NICKNAME=$(BLOCK_NICKNAME) VERILOG_TOP_PARAMS="$(BLOCK_PARAMS)" \
+  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl SETUP_SLACK_MARGIN=-1000000 \
+  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0
+BLOCK_VAR = $$($(BLOCK_FLOW) print-$(1) | sed -n 's/^$(1): //p')
+BLOCK_RESULT = $(BLOCK_WORK)/results/asap7/$(BLOCK_NICKNAME)/base
+BLOCK_REPORT = $(BLOCK_WORK)/reports/asap7/$(BLOCK_NICKNAME)/base/3_3_unit_paths.rpt
+
+place-block:
+	@nice timeout -k 1m $(PLACE_LIMIT) $(MAKE) place-block-run; status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo "place-block: stopped after $(PLACE_LIMIT) of run time, no unit path report" >&2; \
+	elif [ $$status -ne 0 ]; then \
+	  echo "place-block: failed, see the messages above" >&2; \
+	fi; \
+	exit $$status
+
+place-block-run:
+	rm -f $(BLOCK_REPORT)
+	$(BLOCK_FLOW) 3_3_place_gp
+	test -f $(BLOCK_RESULT)/3_3_place_gp.odb || { echo "place-block: no placement" >&2; exit 1; }
+	LIB_FILES="$(call BLOCK_VAR,LIB_FILES)" DONT_USE_CELLS="$(call BLOCK_VAR,DONT_USE_CELLS)" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 PLACED_ODB=$(BLOCK_RESULT)/3_3_place_gp.odb \
+	  PLACED_SDC=$(BLOCK_RESULT)/2_floorplan.sdc REPORT=$(BLOCK_REPORT) \
+	  openroad -exit -no_init unit_paths.tcl
+	grep -q "^Worst slack per unit pair" $(BLOCK_REPORT) || \
+	  { echo "place-block: unit path report incomplete" >&2; exit 1; }
 
 # Layout of every unit at the layout sizes, then the figures of each
 pnr: units
