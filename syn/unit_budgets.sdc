@@ -11,326 +11,326 @@ set amb_unit_budgets {
     pready output 640
     pslverr output 640
     kill_sync input 1977
-    init_done input 938
-    rg_max_frame output 2694
-    rg_active_bank output 2272
-    rg_now output 2691
-    rg_hash_seed0 output 2571
-    rg_hash_seed1 output 2695
-    rg_kill output 2726
-    rg_rate_refill output 2789
-    rg_rate_burst output 2739
-    rg_rate_load output 2199
-    rg_oid_load output 2898
-    rg_oid_value output 2891
-    rg_htx_send output 2827
-    rg_htx_len output 1137
-    cc_next_oid input 373
-    tx_htx_busy input 383
-    rxm_frame_start input 1387
-    rxm_frame_bank input 861
-    cc_frame_retire input 1051
-    cc_frame_retire_bank input 1039
-    cc_bank_busy input 2067
+    init_done input 1673
+    rg_max_frame output 2619
+    rg_active_bank output 2266
+    rg_now output 2033
+    rg_hash_seed0 output 2564
+    rg_hash_seed1 output 2568
+    rg_kill output 2668
+    rg_rate_refill output 2760
+    rg_rate_burst output 2428
+    rg_rate_load output 2456
+    rg_oid_load output 2857
+    rg_oid_value output 2815
+    rg_htx_send output 2167
+    rg_htx_len output 2241
+    cc_next_oid input 840
+    tx_htx_busy input 779
+    rxm_frame_start input 1420
+    rxm_frame_bank input 889
+    cc_frame_retire input 888
+    cc_frame_retire_bank input 830
+    cc_bank_busy input 1857
     tx_ts_valid input 1098
-    tx_ts_rx input 2172
-    cnt_inc input 618
-    rg_tbl_sel output 1593
-    rg_tbl_write output 1858
-    rg_tbl_addr output 2000
-    rg_tbl_wdata output 659
-    rg_swap_pending output 2786
-    ta_tbl_rdata input 1877
-    ta_tbl_err input 1744
-    ta_busy input 470
+    cnt_inc input 585
+    rg_tbl_wr output 2587
+    rg_tbl_addr output 2469
+    rg_tbl_wdata output 1983
+    rg_swap_pending output 2248
+    ta_busy input 897
+    ta_err input 885
+    ta_we input 556
+    ta_table input 879
+    ta_bank input 571
+    ta_index input 568
+    ta_wdata input 1491
   }
   amb_table_access {
-    init_done input 938
-    rg_tbl_sel input 1607
-    rg_tbl_write input 1342
-    rg_tbl_addr input 1200
-    rg_tbl_wdata input 2541
-    rg_active_bank input 928
-    rg_swap_pending input 414
-    tx_htx_busy input 383
-    ta_tbl_rdata output 1323
-    ta_tbl_err output 1456
-    ta_busy output 2730
-    ta_we output 2666
-    ta_table output 2635
-    ta_bank output 2669
-    ta_index output 2578
-    ta_wdata output 2255
-    ta_hp_req output 2036
-    ta_fx_req output 1865
-    ta_lk_req output 1869
-    ta_st_req output 2522
-    ta_re_req output 2173
-    ta_ob_req output 1922
-    ta_tx_req output 1108
-    hp_ta_ack input 707
-    fx_ta_ack input 757
-    lk_ta_ack input 705
-    st_ta_ack input 677
-    re_ta_ack input 695
-    ob_ta_ack input 702
-    tx_ta_ack input 742
-    hp_ta_rdata input 1103
+    init_done input 1673
+    rg_tbl_wr input 613
+    rg_tbl_addr input 731
+    rg_tbl_wdata input 1217
+    rg_active_bank input 934
+    rg_swap_pending input 952
+    tx_htx_busy input 779
+    ta_busy output 2303
+    ta_err output 2315
+    ta_we output 2644
+    ta_table output 2321
+    ta_bank output 2629
+    ta_index output 2632
+    ta_wdata output 1709
+    ta_hp_req output 2166
+    ta_fx_req output 1987
+    ta_lk_req output 1993
+    ta_st_req output 2529
+    ta_re_req output 2168
+    ta_ob_req output 1960
+    ta_tx_req output 1078
+    hp_ta_ack input 623
+    fx_ta_ack input 689
+    lk_ta_ack input 642
+    st_ta_ack input 619
+    re_ta_ack input 620
+    ob_ta_ack input 644
+    tx_ta_ack input 673
+    hp_ta_rdata input 1081
     fx_ta_rdata input 1932
-    lk_ta_rdata input 2452
-    st_ta_rdata input 1121
-    re_ta_rdata input 1955
-    ob_ta_rdata input 2191
-    tx_ta_rdata input 756
+    lk_ta_rdata input 2411
+    st_ta_rdata input 1023
+    re_ta_rdata input 1852
+    ob_ta_rdata input 2109
+    tx_ta_rdata input 735
   }
   amb_rx_mac {
     xgmii_rxd input 640
     xgmii_rxc input 640
-    rg_max_frame input 506
-    rg_active_bank input 928
-    rg_now input 509
-    init_done input 938
-    rxm_valid output 2703
-    rxm_data output 2818
-    rxm_be output 2689
-    rxm_sof output 2560
-    rxm_offset output 2821
-    rxm_bank output 1433
+    rg_max_frame input 581
+    rg_active_bank input 934
+    rg_now input 1167
+    init_done input 1673
+    rxm_valid output 2691
+    rxm_data output 2762
+    rxm_be output 2714
+    rxm_sof output 2589
+    rxm_offset output 2781
+    rxm_bank output 1531
     rxm_ts output 1394
-    rxm_verdict_valid output 2405
-    rxm_verdict_pass output 2224
+    rxm_verdict_valid output 2452
+    rxm_verdict_pass output 2074
     rxm_verdict_bank output 884
-    rxm_frame_start output 1813
-    rxm_frame_bank output 2339
+    rxm_frame_start output 1780
+    rxm_frame_bank output 2311
   }
   amb_hdr_parser {
-    rxm_valid input 497
-    rxm_data input 382
-    rxm_be input 511
-    rxm_sof input 640
-    rxm_offset input 379
-    rxm_bank input 1767
+    rxm_valid input 509
+    rxm_data input 438
+    rxm_be input 486
+    rxm_sof input 611
+    rxm_offset input 419
+    rxm_bank input 1669
     rxm_ts input 1806
-    rxm_verdict_valid input 795
-    rxm_verdict_pass input 976
+    rxm_verdict_valid input 748
+    rxm_verdict_pass input 1126
     rxm_verdict_bank input 2316
-    hp_valid output 2938
-    hp_data output 2949
-    hp_be output 2902
-    hp_sop output 2358
-    hp_eop output 2403
+    hp_valid output 2955
+    hp_data output 2957
+    hp_be output 2906
+    hp_sop output 2265
+    hp_eop output 2529
     hp_match output 2322
-    hp_ctx_feed output 2554
-    hp_ctx_bank output 1300
-    hp_ctx_policy output 1306
+    hp_ctx_feed output 2553
+    hp_ctx_bank output 1301
+    hp_ctx_policy output 1307
     hp_ctx_ts output 1306
-    hp_ctx_mult output 1306
-    hp_ctx_keyspace output 2744
-    hp_ctx_hdr_len output 2779
-    hp_ctx_len_off output 2974
-    hp_ctx_len_w2 output 2969
-    hp_ctx_len_le output 2979
-    hp_ctx_type_off output 2988
-    hp_ctx_type_w2 output 2964
-    hp_ctx_type_le output 2947
-    hp_ctx_len_adj output 2925
-    hp_ctx_type_valid output 2829
-    hp_ctx_plen output 2760
+    hp_ctx_mult output 1307
+    hp_ctx_keyspace output 1307
+    hp_ctx_hdr_len output 2764
+    hp_ctx_len_off output 2979
+    hp_ctx_len_w2 output 2959
+    hp_ctx_len_le output 2974
+    hp_ctx_type_off output 2991
+    hp_ctx_type_w2 output 2978
+    hp_ctx_type_le output 2955
+    hp_ctx_len_adj output 2930
+    hp_ctx_type_valid output 2832
+    hp_ctx_plen output 2767
     hp_verdict_valid output 884
     hp_verdict_pass output 884
     hp_verdict_bank output 884
-    ta_hp_req input 1164
-    ta_we input 534
-    ta_table input 565
-    ta_index input 622
-    ta_wdata input 945
-    hp_ta_ack output 2493
-    hp_ta_rdata output 2097
+    ta_hp_req input 1034
+    ta_we input 556
+    ta_table input 879
+    ta_index input 568
+    ta_wdata input 1491
+    hp_ta_ack output 2577
+    hp_ta_rdata output 2119
   }
   amb_field_extract {
-    hp_valid input 262
-    hp_data input 251
-    hp_be input 298
-    hp_sop input 842
-    hp_eop input 797
+    hp_valid input 245
+    hp_data input 243
+    hp_be input 294
+    hp_sop input 935
+    hp_eop input 671
     hp_match input 878
-    hp_ctx_feed input 646
-    hp_ctx_bank input 1900
-    hp_ctx_policy input 1894
+    hp_ctx_feed input 647
+    hp_ctx_bank input 1899
+    hp_ctx_policy input 1893
     hp_ctx_ts input 1894
-    hp_ctx_mult input 1894
-    hp_ctx_keyspace input 456
-    hp_ctx_hdr_len input 421
-    hp_ctx_len_off input 226
-    hp_ctx_len_w2 input 231
-    hp_ctx_len_le input 221
-    hp_ctx_type_off input 212
-    hp_ctx_type_w2 input 236
-    hp_ctx_type_le input 253
-    hp_ctx_len_adj input 275
-    hp_ctx_type_valid input 371
-    hp_ctx_plen input 440
+    hp_ctx_mult input 1893
+    hp_ctx_keyspace input 1893
+    hp_ctx_hdr_len input 436
+    hp_ctx_len_off input 221
+    hp_ctx_len_w2 input 241
+    hp_ctx_len_le input 226
+    hp_ctx_type_off input 209
+    hp_ctx_type_w2 input 222
+    hp_ctx_type_le input 245
+    hp_ctx_len_adj input 270
+    hp_ctx_type_valid input 368
+    hp_ctx_plen input 433
     hp_verdict_valid input 2316
     hp_verdict_pass input 2316
     hp_verdict_bank input 2316
-    fx_key_valid output 1281
-    fx_key_msg output 1174
-    fx_key_value output 1629
-    fx_key_space output 2573
-    fx_key_bank output 406
+    fx_key_valid output 1253
+    fx_key_msg output 1173
+    fx_key_value output 1616
+    fx_key_space output 2698
+    fx_key_bank output 995
     fx_rec_valid output 884
-    fx_rec_msg output 1052
-    fx_rec_kind output 1339
-    fx_rec_eval output 1306
+    fx_rec_msg output 1053
+    fx_rec_kind output 1416
+    fx_rec_eval output 995
     fx_rec_present output 1374
-    fx_rec_bid_px output 2963
-    fx_rec_bid_qty output 1191
-    fx_rec_ask_px output 2965
+    fx_rec_bid_px output 2948
+    fx_rec_bid_qty output 1337
+    fx_rec_ask_px output 2962
     fx_rec_ask_qty output 1191
-    fx_rec_trade_px output 2962
-    fx_rec_trade_qty output 1092
-    fx_rec_mult output 2967
-    fx_rec_feed output 1306
-    fx_rec_bank output 1306
-    fx_rec_policy output 1306
-    fx_rec_ts output 1306
+    fx_rec_trade_px output 2958
+    fx_rec_trade_qty output 1089
+    fx_rec_mult output 2964
+    fx_rec_feed output 995
+    fx_rec_bank output 995
+    fx_rec_policy output 994
+    fx_rec_ts output 995
     fx_verdict_valid output 884
     fx_verdict_pass output 565
     fx_verdict_bank output 565
-    ta_fx_req input 1335
-    ta_we input 534
-    ta_table input 565
-    ta_index input 622
-    ta_wdata input 945
-    fx_ta_ack output 2443
+    ta_fx_req input 1213
+    ta_we input 556
+    ta_table input 879
+    ta_index input 568
+    ta_wdata input 1491
+    fx_ta_ack output 2511
     fx_ta_rdata output 1268
   }
   amb_price_scale {
     fx_rec_valid input 2316
-    fx_rec_msg input 2148
-    fx_rec_kind input 1861
-    fx_rec_eval input 1894
+    fx_rec_msg input 2147
+    fx_rec_kind input 1784
+    fx_rec_eval input 2205
     fx_rec_present input 1826
-    fx_rec_bid_px input 237
-    fx_rec_bid_qty input 2009
-    fx_rec_ask_px input 235
+    fx_rec_bid_px input 252
+    fx_rec_bid_qty input 1863
+    fx_rec_ask_px input 238
     fx_rec_ask_qty input 2009
-    fx_rec_trade_px input 238
-    fx_rec_trade_qty input 2108
-    fx_rec_mult input 233
-    fx_rec_feed input 1894
-    fx_rec_bank input 1894
-    fx_rec_policy input 1894
-    fx_rec_ts input 1894
+    fx_rec_trade_px input 242
+    fx_rec_trade_qty input 2111
+    fx_rec_mult input 236
+    fx_rec_feed input 2205
+    fx_rec_bank input 2205
+    fx_rec_policy input 2206
+    fx_rec_ts input 2205
     fx_verdict_valid input 2316
     fx_verdict_pass input 2635
     fx_verdict_bank input 2635
-    ps_rec_valid output 2733
-    ps_rec_msg output 1374
+    ps_rec_valid output 2681
+    ps_rec_msg output 1373
     ps_rec_kind output 2691
-    ps_rec_eval output 1370
-    ps_rec_present output 2546
-    ps_rec_bid_px output 2109
-    ps_rec_bid_qty output 1905
-    ps_rec_ask_px output 2111
-    ps_rec_ask_qty output 1900
-    ps_rec_trade_px output 1936
-    ps_rec_trade_qty output 1938
-    ps_rec_feed output 1374
-    ps_rec_bank output 1374
-    ps_rec_policy output 1374
-    ps_rec_ts output 1374
-    ps_verdict_valid output 2646
-    ps_verdict_pass output 2451
-    ps_verdict_bank output 1375
+    ps_rec_eval output 1368
+    ps_rec_present output 2506
+    ps_rec_bid_px output 2096
+    ps_rec_bid_qty output 1851
+    ps_rec_ask_px output 2019
+    ps_rec_ask_qty output 1851
+    ps_rec_trade_px output 1899
+    ps_rec_trade_qty output 1898
+    ps_rec_feed output 1373
+    ps_rec_bank output 1373
+    ps_rec_policy output 1373
+    ps_rec_ts output 1373
+    ps_verdict_valid output 2596
+    ps_verdict_pass output 2445
+    ps_verdict_bank output 1373
   }
   amb_instr_lookup {
-    fx_key_valid input 1919
-    fx_key_msg input 2026
-    fx_key_value input 1571
-    fx_key_space input 627
-    fx_key_bank input 2794
-    rg_hash_seed0 input 629
-    rg_hash_seed1 input 505
-    lk_valid output 2862
-    lk_hit output 1528
-    lk_index output 1641
-    lk_bank output 2770
-    lk_init_done output 2444
-    ta_lk_req input 1331
-    ta_we input 534
-    ta_table input 565
-    ta_index input 622
-    ta_wdata input 945
-    lk_ta_ack output 2495
-    lk_ta_rdata output 748
+    fx_key_valid input 1947
+    fx_key_msg input 2027
+    fx_key_value input 1584
+    fx_key_space input 502
+    fx_key_bank input 2205
+    rg_hash_seed0 input 636
+    rg_hash_seed1 input 632
+    lk_valid output 2830
+    lk_hit output 1541
+    lk_index output 1637
+    lk_bank output 2769
+    lk_init_done output 1918
+    ta_lk_req input 1207
+    ta_we input 556
+    ta_table input 879
+    ta_index input 568
+    ta_wdata input 1491
+    lk_ta_ack output 2558
+    lk_ta_rdata output 789
   }
   amb_instr_state {
-    lk_valid input 338
-    lk_hit input 1672
-    lk_index input 1559
-    ps_rec_valid input 467
-    ps_rec_msg input 1826
+    lk_valid input 370
+    lk_hit input 1659
+    lk_index input 1563
+    ps_rec_valid input 519
+    ps_rec_msg input 1827
     ps_rec_kind input 509
-    ps_rec_eval input 1830
-    ps_rec_present input 654
-    ps_rec_bid_px input 1091
-    ps_rec_bid_qty input 1295
-    ps_rec_ask_px input 1089
-    ps_rec_ask_qty input 1300
-    ps_rec_trade_px input 1264
-    ps_rec_trade_qty input 1262
-    ps_rec_feed input 1826
-    ps_rec_bank input 1826
-    ps_rec_policy input 1826
-    ps_rec_ts input 1826
-    ps_verdict_valid input 554
-    ps_verdict_pass input 749
-    ps_verdict_bank input 1825
-    st_valid output 1931
-    st_hit output 1909
-    st_eval output 1326
-    st_bid_px output 2812
-    st_bid_qty output 2632
-    st_bid_valid output 2175
-    st_ask_px output 2823
-    st_ask_qty output 2621
-    st_ask_valid output 2183
+    ps_rec_eval input 1832
+    ps_rec_present input 694
+    ps_rec_bid_px input 1104
+    ps_rec_bid_qty input 1349
+    ps_rec_ask_px input 1181
+    ps_rec_ask_qty input 1349
+    ps_rec_trade_px input 1301
+    ps_rec_trade_qty input 1302
+    ps_rec_feed input 1827
+    ps_rec_bank input 1827
+    ps_rec_policy input 1827
+    ps_rec_ts input 1827
+    ps_verdict_valid input 604
+    ps_verdict_pass input 755
+    ps_verdict_bank input 1827
+    st_valid output 1898
+    st_hit output 1856
+    st_eval output 1309
+    st_bid_px output 2603
+    st_bid_qty output 2516
+    st_bid_valid output 2336
+    st_ask_px output 2610
+    st_ask_qty output 2478
+    st_ask_valid output 2319
     st_bank output 521
     st_policy output 521
     st_ts output 521
     st_verdict_valid output 884
     st_verdict_pass output 826
     st_verdict_bank output 826
-    st_init_done output 2448
-    ta_st_req input 678
-    ta_we input 534
-    ta_index input 622
-    ta_wdata input 945
-    st_ta_ack output 2523
-    st_ta_rdata output 2079
+    st_init_done output 1765
+    ta_st_req input 671
+    ta_we input 556
+    ta_index input 568
+    ta_wdata input 1491
+    st_ta_ack output 2581
+    st_ta_rdata output 2177
   }
   amb_rule_engine {
-    lk_valid input 338
-    lk_hit input 1672
-    lk_index input 1559
-    lk_bank input 430
-    st_valid input 1269
-    st_hit input 1291
-    st_eval input 1874
-    st_bid_px input 388
-    st_bid_qty input 568
-    st_bid_valid input 1025
-    st_ask_px input 377
-    st_ask_qty input 579
-    st_ask_valid input 1017
+    lk_valid input 370
+    lk_hit input 1659
+    lk_index input 1563
+    lk_bank input 431
+    st_valid input 1302
+    st_hit input 1344
+    st_eval input 1891
+    st_bid_px input 597
+    st_bid_qty input 684
+    st_bid_valid input 864
+    st_ask_px input 590
+    st_ask_qty input 722
+    st_ask_valid input 881
     st_bank input 2679
     st_policy input 2679
     st_ts input 2679
     st_verdict_valid input 2316
     st_verdict_pass input 2374
     st_verdict_bank input 2374
-    re_fire_valid output 2808
+    re_fire_valid output 2768
     re_fire_tmpl output 1359
     re_fire_bank output 1178
     re_fire_price output 1359
@@ -340,17 +340,17 @@ set amb_unit_budgets {
     re_verdict_valid output 2335
     re_verdict_pass output 1562
     re_verdict_bank output 884
-    re_init_done output 2842
-    ta_re_req input 1027
-    ta_we input 534
-    ta_bank input 531
-    ta_index input 622
-    ta_wdata input 945
-    re_ta_ack output 2505
-    re_ta_rdata output 1245
+    re_init_done output 2430
+    ta_re_req input 1032
+    ta_we input 556
+    ta_bank input 571
+    ta_index input 568
+    ta_wdata input 1491
+    re_ta_ack output 2580
+    re_ta_rdata output 1348
   }
   amb_commit_ctrl {
-    re_fire_valid input 392
+    re_fire_valid input 432
     re_fire_tmpl input 1841
     re_fire_bank input 2022
     re_fire_price input 1841
@@ -360,84 +360,80 @@ set amb_unit_budgets {
     re_verdict_valid input 865
     re_verdict_pass input 1638
     re_verdict_bank input 2316
-    rg_kill input 474
-    rg_rate_refill input 411
-    rg_rate_burst input 461
-    rg_rate_load input 1001
-    rg_oid_load input 302
-    rg_oid_value input 309
-    cc_next_oid output 2827
-    cc_ord_valid output 2256
-    ob_ord_ready input 1008
+    rg_kill input 532
+    rg_rate_refill input 440
+    rg_rate_burst input 772
+    rg_rate_load input 744
+    rg_oid_load input 343
+    rg_oid_value input 385
+    cc_next_oid output 2360
+    cc_ord_valid output 2287
+    tx_ord_ready input 563
     cc_ord_tmpl output 2436
-    cc_ord_bank output 2518
-    cc_ord_price output 1131
-    cc_ord_qty output 1130
-    cc_ord_oid output 1130
-    cc_ord_ts output 1267
-    cc_inflight_known output 2690
-    cc_inflight_pass output 2520
-    tx_ord_done input 1721
-    cc_frame_retire output 2149
-    cc_frame_retire_bank output 2161
-    cc_bank_busy output 1133
-    cc_ev_fire output 2682
-    cc_ev_queued output 2643
-    cc_ev_killed output 2647
-    cc_ev_rate_limited output 2716
-    cc_ev_queue_full output 2666
-    cc_ev_check_failed output 2749
-    cc_ev_poisoned output 2762
+    cc_ord_bank output 2517
+    cc_ord_price output 1209
+    cc_ord_qty output 1209
+    cc_ord_oid output 1209
+    cc_ord_ts output 1350
+    cc_inflight_known output 2688
+    cc_inflight_pass output 2585
+    tx_ord_done input 1719
+    cc_frame_retire output 2312
+    cc_frame_retire_bank output 2370
+    cc_bank_busy output 1343
+    cc_ev_fire output 2796
+    cc_ev_queued output 2700
+    cc_ev_killed output 2697
+    cc_ev_rate_limited output 2670
+    cc_ev_queue_full output 2813
+    cc_ev_check_failed output 2711
+    cc_ev_poisoned output 2786
   }
   amb_order_builder {
-    cc_ord_valid input 944
-    ob_ord_ready output 2192
+    cc_ord_valid input 913
+    tx_ord_ready input 563
     cc_ord_tmpl input 764
-    cc_ord_bank input 682
-    cc_ord_price input 2069
-    cc_ord_qty input 2070
-    cc_ord_oid input 2070
-    cc_ord_ts input 1933
-    ob_start output 1107
-    tx_ob_ready input 862
-    ob_valid output 2931
-    ob_data output 2885
-    ob_be output 2855
-    ob_last output 2910
-    ob_ts output 1514
-    ta_ob_req input 1278
-    ta_we input 534
-    ta_table input 565
-    ta_bank input 531
-    ta_index input 622
-    ta_wdata input 945
-    ob_ta_ack output 2498
-    ob_ta_rdata output 1009
+    cc_ord_bank input 683
+    cc_ord_price input 1991
+    cc_ord_qty input 1991
+    cc_ord_oid input 1991
+    cc_ord_ts input 1850
+    ob_valid output 2929
+    ob_data output 2901
+    ob_be output 2818
+    ob_last output 2906
+    ob_ts output 1265
+    ta_ob_req input 1240
+    ta_we input 556
+    ta_table input 879
+    ta_bank input 571
+    ta_index input 568
+    ta_wdata input 1491
+    ob_ta_ack output 2556
+    ob_ta_rdata output 1091
   }
   amb_tx_mac {
     xgmii_txd output 640
     xgmii_txc output 640
-    ob_start input 2093
-    tx_ob_ready output 2338
-    ob_valid input 269
-    ob_data input 315
-    ob_be input 345
-    ob_last input 290
-    ob_ts input 1686
-    cc_inflight_known input 510
-    cc_inflight_pass input 680
-    tx_ord_done output 1479
-    rg_htx_send input 373
-    rg_htx_len input 2063
-    tx_htx_busy output 2817
+    cc_ord_valid input 913
+    tx_ord_ready output 2637
+    ob_valid input 271
+    ob_data input 299
+    ob_be input 382
+    ob_last input 294
+    cc_inflight_known input 512
+    cc_inflight_pass input 615
+    tx_ord_done output 1481
+    rg_htx_send input 1033
+    rg_htx_len input 959
+    tx_htx_busy output 2421
     tx_ts_valid output 2102
-    tx_ts_rx output 1028
-    ta_tx_req input 2092
-    ta_we input 534
-    ta_index input 622
-    ta_wdata input 945
-    tx_ta_ack output 2458
-    tx_ta_rdata output 2444
-    tx_ev_poisoned output 2758
+    ta_tx_req input 2122
+    ta_we input 556
+    ta_index input 568
+    ta_wdata input 1491
+    tx_ta_ack output 2527
+    tx_ta_rdata output 2465
+    tx_ev_poisoned output 2782
   }
 }
