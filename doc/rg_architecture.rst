@@ -560,7 +560,8 @@ One result per message record, registered, in E + 8.
      - 5
      - first failing cumulative check (codes 23 to 25), else 0
 
-An abandoned record gives a result with both reasons 0. Its frame always carries a
+An abandoned record gives a result with both reasons 0 and still takes a pending token,
+so ``rv_tok_count`` is simply the frame's record count. Its frame always carries a
 ``FRAMING`` reason from extraction.
 
 Verdict to delay line, state and check

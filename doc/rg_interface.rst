@@ -322,7 +322,9 @@ MAC's verdict is known:
 The verdict cycle of frame F is ``V(F) = max(M + 3, E + 9, V(F - 1) + 1)``, where E is the
 cycle in which the frame's last checked message leaves message extraction, normally
 L + 4 (L as above). When two messages have their last role field bytes in the same word,
-the second leaves one cycle later (E = L + 5). ``rej_valid`` is high in cycle V(F) for a
+the second leaves one cycle later (E = L + 5). A message that the frame's end cuts short
+after its instrument field arrived leaves in the fourth cycle after the frame's last word
+was on ``xgmii_rxd``. ``rej_valid`` is high in cycle V(F) for a
 rejected frame. Verdicts of pass and inbound failure are not visible at a port, but their
 cycle follows the same rule, because it decides when charges leave (see Exposure and
 pending charges).
@@ -491,8 +493,8 @@ unsigned, saturating at 2^48 - 1) and a net position (48-bit signed, saturating 
 -2^47 and 2^47 - 1). Charges change only the open quantities, and fills change the
 position.
 
-A checked message whose key was found, whose side is valid and whose quantity is in
-range makes a charge of ``q`` on its side of its instrument, whatever the results of its
+A checked message that the frame's end did not cut short, whose key was found, whose
+side is valid and whose quantity is in range makes a charge of ``q`` on its side of its instrument, whatever the results of its
 checks. The charge is made in its read cycle R = E + 2 and counts for every later check.
 It leaves when its frame's verdict is made:
 
@@ -527,7 +529,8 @@ Each session has a token bucket of up to ``RATE_BURST`` tokens that gains one to
 then its messages take no tokens and never fail ``RATE``. A session write fills the
 bucket to ``RATE_BURST`` and restarts its refill count. Reset empties every bucket.
 
-Each checked message adds one pending token to its session in cycle E + 5 and fails
+Each checked message, also one cut short by the frame's end, adds one pending token to
+its session in cycle E + 5 and fails
 ``RATE`` when the bucket held no more tokens than pending ones at the start of that
 cycle. At its frame's verdict the frame's pending tokens are released, and on commit the
 same number of tokens is taken from the bucket, never below zero. A refill and a take in
