@@ -580,7 +580,10 @@ All registered, in the verdict cycle V.
      - one action per frame record, in order: pass, poison or abort
    * - ``rd_late``
      - 1
-     - from the delay line: the oldest frame without an action has been poisoned as late
+     - from the delay line, not registered: the oldest frame without an action is poisoned
+       as late in this cycle, because its first FCS byte is at the output mux and no
+       action has arrived (an action on ``rv_dl_valid`` in this cycle counts as arrived).
+       It applies to the next verdict the verdict unit forms, in this cycle or later
    * - ``rv_commit_valid``, ``rv_commit_pass``, ``rv_commit_frame``
      - 1, 1, 2
      - for a frame that sent records: commit (pass) or discard of its charges
