@@ -223,12 +223,15 @@ module amb_rg_delay #(
   wire fcs_late = mux_fcs_first && !cur_have;
   wire fcs_poison = mux_fcs_first && (!cur_have || cur_poison);
 
-  // Late level for the verdict unit: the oldest frame still owed an action, after this
-  // cycle's action is taken, has already had its FCS poisoned.
+  // Late pulse for the verdict unit, once per late frame
+  // The pulse waits until the late frame is the oldest one still owed an action, after
+  // this cycle's action is taken. With a short DELAY an earlier aborted or short frame can
+  // still be owed one, and the verdict unit would otherwise mark that frame.
   wire [PTR_W-1:0] owed_ptr = rd_act_ptr + {{(PTR_W - 1) {1'b0}}, rv_dl_valid};
   wire [AMB_RG_FRAME_Q_AW-1:0] owed_slot = owed_ptr[AMB_RG_FRAME_Q_AW-1:0];
   wire owed_waiting = owed_ptr != rd_wr_ptr;
-  assign rd_late = owed_waiting && (rd_late_mark[owed_slot] || (fcs_late && (owed_ptr == cur_ptr)));
+  wire late_now_owed = fcs_late && (owed_ptr == cur_ptr);
+  assign rd_late = owed_waiting && (rd_late_mark[owed_slot] || late_now_owed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,8 +247,11 @@ module amb_rg_delay #(
         rd_act_have[act_slot] <= 1'b1;
         rd_act_poison[act_slot] <= rv_dl_action == AMB_RG_ACT_POISON;
       end
-      if (fcs_late) begin
+      if (fcs_late && !late_now_owed) begin
         rd_late_mark[cur_slot] <= 1'b1;
+      end
+      if (rd_late) begin
+        rd_late_mark[owed_slot] <= 1'b0;
       end
       if (mux_sof) begin
         rd_out_ptr <= rd_out_ptr + 1'b1;
