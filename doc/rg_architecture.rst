@@ -583,6 +583,8 @@ All registered, in the verdict cycle V.
      - from the delay line, not registered: the oldest frame without an action is poisoned
        as late in this cycle, because its first FCS byte is at the output mux and no
        action has arrived (an action on ``rv_dl_valid`` in this cycle counts as arrived).
+       A frame poisoned while an older frame still waits for its action gets its pulse
+       once that older action has arrived, so there is one pulse per late frame.
        It applies to the next verdict the verdict unit forms, in this cycle or later
    * - ``rv_commit_valid``, ``rv_commit_pass``, ``rv_commit_frame``
      - 1, 1, 2
