@@ -6,6 +6,8 @@ rtl/amb_instr_lookup.v
 rtl/amb_price_scale.v
 rtl/amb_rg_delay.v
 rtl/amb_rg_parser.v
+rtl/amb_rg_extract_capture.v
+rtl/amb_rg_extract_fields.v
 rtl/amb_rg_extract.v
 rtl/amb_rg_state.v
 rtl/amb_rg_check.v
