@@ -6,6 +6,7 @@ export PATH := $(abspath $(VENV))/bin:$(PATH)
 export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
+RG_TOP := rtl/amb_rg.f
 JOBS ?= $(shell nproc)
 export JOBS
 MUTANT_ARGS ?= run
@@ -14,7 +15,7 @@ PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS)
 # A test run with AMB_COVERAGE=1 leaves its coverage data and this stamp for make coverage
 COVERAGE_DONE := build/coverage/complete
 
-.PHONY: all setup lint test elab mutants formal coverage synth pnr clean
+.PHONY: all setup lint test elab mutants formal coverage synth synth-rg pnr clean
 
 all: lint elab test
 
@@ -27,9 +28,11 @@ $(VENV)/.stamp: dv/requirements.txt
 
 lint:
 	sh scripts/lint.sh $(RTL_TOP)
+	sh scripts/lint.sh $(RG_TOP)
 
 elab:
 	sh scripts/elab.sh $(RTL_TOP)
+	sh scripts/elab.sh $(RG_TOP)
 
 test: setup
 	rm -f build/test-results.xml
@@ -43,6 +46,9 @@ mutants: setup
 
 synth:
 	$(MAKE) -C syn synth
+
+synth-rg:
+	$(MAKE) -C syn synth-rg
 
 pnr:
 	$(MAKE) -C syn pnr

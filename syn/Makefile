@@ -35,7 +35,7 @@ HIER_RESULT = $(HIER_WORK)/results/asap7/amb_t2t_hier/base
 UNIT_WORK = $(ROOT)/build/syn/units
 LIB_FILES_OF = $$($(ORFS) WORK_HOME=$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
-.PHONY: synth sta synth-reduced budgets pnr units $(UNITS) clean
+.PHONY: synth sta synth-rg sta-rg synth-reduced budgets pnr units $(UNITS) clean
 
 # Full size, timed before placement
 synth:
@@ -49,6 +49,25 @@ sta:
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(SYNTH_RESULT) \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth.log
 	grep -q "^worst slack max" $(ROOT)/build/sta/synth.log
+
+# The risk gate at full size, with its own file list and top-level constraints, timed the
+# same way as Amber-T2T
+RG_WORK = $(ROOT)/build/syn/rg
+RG_RESULT = $(RG_WORK)/results/asap7/amb_rg/base
+RG_FILES = $(addprefix $(ROOT)/,$(shell sed -e 's://.*::' $(ROOT)/rtl/amb_rg.f))
+RG_ORFS = $(ORFS) WORK_HOME=$(RG_WORK) DESIGN_NAME=amb_rg DESIGN_NICKNAME=amb_rg \
+  VERILOG_FILES="$(RG_FILES)" SDC_FILE=$(ROOT)/syn/constraints_rg.sdc
+
+synth-rg:
+	$(RG_ORFS) synth synth-report
+	$(MAKE) sta-rg
+
+sta-rg:
+	mkdir -p $(ROOT)/build/sta
+	LIB_FILES="$(call LIB_FILES_OF,$(RG_WORK))" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(RG_RESULT) \
+	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_rg.log
+	grep -q "^worst slack max" $(ROOT)/build/sta/synth_rg.log
 
 # Whole block at the layout sizes, flat, for the gate-level checks
 synth-reduced:
