@@ -617,10 +617,11 @@ module amb_rg_regs #(
   assign rr_tbl_index = rr_tbl_index_q;
   assign rr_tbl_wdata = rr_stage_q;
 
-  // Reject log. A pop and a new entry in one cycle both apply, even into a full log.
+  // Reject log. An entry that meets a full log is dropped even when a pop is in the same
+  // cycle, because the pop is only seen from the next cycle.
   wire rr_log_full = (rr_log_count_q == LOG_FULL);
-  wire rr_log_push = rej_valid && (!rr_log_full || rr_log_pop);
-  wire rr_log_overflow = rej_valid && rr_log_full && !rr_log_pop;
+  wire rr_log_push = rej_valid && !rr_log_full;
+  wire rr_log_overflow = rej_valid && rr_log_full;
   wire [LE_W-1:0] rr_log_entry = {
     rej_ts,
     rej_seq,
