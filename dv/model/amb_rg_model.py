@@ -1223,8 +1223,10 @@ class RgModel:
                          "OVERSIZE": "RX_OVERSIZE"}[frame.mac])
         if frame.poisoned:
             self._count("TX_POISONED")
-        if frame.late:
+        if frame.late and reason == R["LATE"]:
             self._count("LATE_VERDICT")
+        elif frame.late:
+            self.loose_counters.add("LATE_VERDICT")
 
         # Frame counters and commit
         if frame.outcome == "reject":

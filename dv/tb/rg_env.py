@@ -35,11 +35,15 @@ KEY_SPACE = 0x21
 BUY = 0x42
 SELL = 0x53
 
+FIRST_PORT = 9400
+
 # Sessions of the standard setup
-S_UDP, S_TCP, S_ANY, S_TCP_B = 0, 1, 2, 3
+S_UDP, S_TCP, S_ANY, S_TCP_B, S_FIRST = 0, 1, 2, 3, 4
 
 # Message type codes of the test layout
-T_NEW, T_REPLACE, T_CANCEL, T_PASS, T_BLOCK, T_UNKNOWN = 1, 2, 3, 4, 5, 0x7F
+T_NEW, T_REPLACE, T_CANCEL, T_PASS, T_BLOCK = 1, 2, 3, 4, 5
+T_PRICE_LAST, T_NO_PRICE, T_PAST_END, T_SIDE3, T_FIXED_SELL, T_CLASS6 = 6, 7, 8, 9, 10, 11
+T_UNKNOWN = 0x7F
 ORDER_SIZE = 16
 SHORT_SIZE = 8
 
@@ -115,6 +119,13 @@ def replace(instr, side=BUY, price=10000, qty=10):
     return order(instr, side, price, qty, type_code=T_REPLACE)
 
 
+def price_last(instr, side=BUY, price=10000, qty=10):
+    """A NEW order whose price is its last field."""
+    return (bytes([ORDER_SIZE, T_PRICE_LAST]) + (instr & MASK32).to_bytes(4, "big")
+            + bytes([side, 0]) + (qty & MASK32).to_bytes(4, "big")
+            + (price & MASK32).to_bytes(4, "big"))
+
+
 def cancel(instr=0):
     return bytes([SHORT_SIZE, T_CANCEL]) + (instr & MASK32).to_bytes(4, "big") + bytes(2)
 
@@ -150,10 +161,18 @@ def order_descriptor(type_code, cls, side_mode=0, **roles):
 
 
 def standard_descriptors():
+    """Descriptors 0 to 10 of every standard session."""
     return [order_descriptor(T_NEW, NEW), order_descriptor(T_REPLACE, REPLACE),
             Descriptor(type_code=T_CANCEL, valid=True, cls=CANCEL, fields=[RoleField()] * 4),
             Descriptor(type_code=T_PASS, valid=True, cls=PASS, fields=[RoleField()] * 4),
-            Descriptor(type_code=T_BLOCK, valid=True, cls=BLOCK, fields=[RoleField()] * 4)]
+            Descriptor(type_code=T_BLOCK, valid=True, cls=BLOCK, fields=[RoleField()] * 4),
+            order_descriptor(T_PRICE_LAST, NEW, qty=RoleField(8, 4, enable=True),
+                             price=RoleField(12, 4, signed=True, enable=True)),
+            order_descriptor(T_NO_PRICE, NEW, price=RoleField(8, 4, signed=True)),
+            order_descriptor(T_PAST_END, NEW, qty=RoleField(14, 4, enable=True)),
+            order_descriptor(T_SIDE3, NEW, side_mode=3),
+            order_descriptor(T_FIXED_SELL, NEW, side_mode=2),
+            Descriptor(type_code=T_CLASS6, valid=True, cls=6, fields=[RoleField()] * 4)]
 
 
 def standard_sessions():
@@ -163,6 +182,7 @@ def standard_sessions():
         S_ANY: layout_session(dst_port=ANY_PORT, src_port=0, any_src_port=True,
                               unknown_pass=True),
         S_TCP_B: layout_session(dst_port=TCP_PORT, src_port=TCP_SOURCE_PORT_B, tcp=True),
+        S_FIRST: layout_session(dst_port=FIRST_PORT, first_offset=2),
     }
 
 
@@ -177,6 +197,11 @@ def open_limit(**changes):
 
 # Instruments of the standard setup: message value 1000 + i, index 10 + i
 INSTRUMENTS = [(1000 + i, 10 + i) for i in range(8)]
+
+
+def instrument(k):
+    """Extra instruments for tests that need one per case: value 3000 + k, index 200 + k."""
+    return 3000 + k, 200 + k
 
 
 # APB
@@ -261,6 +286,7 @@ class RgEnv:
         self.reset_windows = []
         self.awaiting_override = []
         self.by_start = {}
+        self.allowed_reasons = None
 
     # Clock, reset and background tasks
     async def start(self):
@@ -386,6 +412,7 @@ class RgEnv:
                 if rx.register and not cut:
                     rx.result = self.model.rx_frame(
                         rx.data, rx.start_cycle, preamble=rx.preamble, abort_at=rx.abort_at)
+                    rx.result.allowed_reasons = self.allowed_reasons
                     self.awaiting_override.append(rx.result)
                     self.by_start[rx.start_cycle] = rx.result
                 continue
@@ -548,6 +575,25 @@ class RgEnv:
         self.last_access = done
         return value
 
+    async def send_wait(self, data, margin=40, **kwargs):
+        """Send one frame and return the model's result once its verdict is past."""
+        rx = self.send(data, **kwargs)
+        return await self.wait_done(rx, margin)
+
+    async def send_all(self, frames, gap_words=2):
+        """Send frames back to back and return their results once all are decided."""
+        sent = [self.send(data, gap_words=gap_words) for data in frames]
+        for rx in sent:
+            await rx.done.wait()
+        await self.cycles(40)
+        self.model.settle(cycle_now() - 2)
+        return [rx.result for rx in sent]
+
+    async def set_kill_pin(self, level):
+        """Drive kill from this cycle on."""
+        self.dut.kill.value = int(level)
+        self.model.kill_pin(level, cycle_now())
+
     async def counter(self, name):
         return await self.reg_read(M.REG_CNT_BASE + 4 * M.COUNTER_INDEX[name])
 
@@ -590,9 +636,9 @@ class RgEnv:
                 self.error("refused table command still busy in cycle %d" % first)
         raise AssertionError("table command never finished")
 
-    async def table_write(self, table, index, entry, expect_err=0):
+    async def table_write(self, table, index, entry, expect_err=0, wait=True):
         await self._stage(entry)
-        return await self.command(table, index, True, expect_err)
+        return await self.command(table, index, True, expect_err, wait)
 
     async def table_read(self, table, index, expect_err=0):
         await self.command(table, index, False, expect_err)

@@ -1,0 +1,37 @@
+"""Risk gate top built with DELAY 13, one cycle short of the worst-case verdict."""
+
+import cocotb
+
+from model import amb_rg_model as M
+from model.amb_rg_model import R
+from tb import rg_env as E
+from tb.rg_env import start_env
+
+X, XI = E.INSTRUMENTS[0]
+
+
+@cocotb.test()
+async def late_verdicts(dut):
+    env = await start_env(dut)
+    assert env.delay == 13
+    await env.reg_read(M.REG_DELAY)
+    await env.setup()
+
+    # A last field in the last payload byte is one cycle late, a word earlier is in time
+    last = E.udp_frame(bytes(2) + E.order(X, qty=1), dport=E.FIRST_PORT)
+    price_last = E.udp_frame(bytes(2) + E.price_last(X, qty=1), dport=E.FIRST_PORT)
+    early = E.udp_frame(E.order(X, qty=1))
+    results = await env.send_all([last, price_last, early, last])
+    assert [r.late for r in results] == [True, True, False, True]
+    assert [r.reason for r in results] == [R["LATE"], R["LATE"], 0, R["LATE"]]
+
+    # LATE is reported only for a frame that would otherwise pass
+    blocked = await env.send_wait(E.udp_frame(bytes(2) + E.order(X, qty=0),
+                                              dport=E.FIRST_PORT))
+    assert blocked.late and blocked.reason == R["QTY"]
+
+    # Frames without orders are in time
+    arp = await env.send_wait(E.arp_frame())
+    assert not arp.late and arp.outcome == "pass"
+    assert (await env.exposure(XI)).open_buy == 1
+    await env.finish()
