@@ -297,8 +297,11 @@ module amb_rg_parser (
   wire [3:0] tcp_doff = rxm_data[23:20];
   wire [5:0] tcp_hdr_bytes = {tcp_doff, 2'b00};
   wire doff_bad = (tcp_doff < DOFF_MIN) || ({10'd0, tcp_hdr_bytes} > rp_rest);
-  wire send_udp = at_ports && rp_fr_udp && ip_clean && !udp_len_bad && csum_ok && hit_seen;
-  wire send_tcp = at_offset && rp_fr_tcp && ip_clean && !doff_bad && csum_ok && rp_hit_any;
+  // A field counts only when the MAC delivered its lanes
+  wire udp_len_here = at_ports && rp_fr_udp && rxm_be[3];
+  wire doff_here = at_offset && rp_fr_tcp && rxm_be[2];
+  wire send_udp = udp_len_here && ip_clean && !udp_len_bad && csum_ok && hit_seen;
+  wire send_tcp = doff_here && rxm_be[3] && ip_clean && !doff_bad && csum_ok && rp_hit_any;
   wire send = send_udp || send_tcp;
   // A segment or datagram without payload opens no stream, and the fact ends the frame
   wire send_payload = send_udp ? (rp_rest != UDP_HDR_BYTES) : ({10'd0, tcp_hdr_bytes} != rp_rest);
@@ -488,7 +491,7 @@ module amb_rg_parser (
           rp_fr_l4_bad <= 1'b1;
         end
       end
-      if ((at_ports && rp_fr_udp && udp_len_bad) || (at_offset && rp_fr_tcp && doff_bad)) begin
+      if ((udp_len_here && udp_len_bad) || (doff_here && doff_bad)) begin
         rp_fr_l4_bad <= 1'b1;
       end
       if (send) begin
