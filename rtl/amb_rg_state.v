@@ -564,10 +564,11 @@ module amb_rg_state (
     end
   end
 
-  wire rs_host_read_s1 = rs_dr_host_s1 && rs_tbl_exposure && !rr_tbl_we;
-  wire rs_host_write_s1 = rs_dr_host_s1 && rs_tbl_exposure && rr_tbl_we;
-  wire rs_host_fill_s1 = rs_dr_host_s1 && rs_tbl_fill;
-  wire rs_host_release_s1 = rs_dr_host_s1 && (rs_tbl_release || rs_tbl_fill);
+  wire rs_host_s1 = rs_dr_valid_s1 && rs_dr_host_s1;
+  wire rs_host_read_s1 = rs_host_s1 && rs_tbl_exposure && !rr_tbl_we;
+  wire rs_host_write_s1 = rs_host_s1 && rs_tbl_exposure && rr_tbl_we;
+  wire rs_host_fill_s1 = rs_host_s1 && rs_tbl_fill;
+  wire rs_host_release_s1 = rs_host_s1 && (rs_tbl_release || rs_tbl_fill);
   wire rs_side_buy_s1 = rs_dr_host_s1 ? !rr_tbl_wdata[AMB_RG_CMD_SIDE] : rs_dr_buy_s1;
   wire [QTY_W-1:0] rs_side_qty_s1 = rs_dr_host_s1 ? rr_tbl_wdata[AMB_RG_CMD_QTY_LSB+:QTY_W] :
       rs_dr_qty_s1;
@@ -705,7 +706,7 @@ module amb_rg_state (
     end else begin
       rs_tbl_ack <= rs_exp_ack || rs_lim_ack;
       rs_lim_rd_s1 <= rs_lim_issue && !rr_tbl_we;
-      rs_ev_release_underflow <= rs_dr_valid_s1 && rs_host_release_s1 && rs_underflow_s1;
+      rs_ev_release_underflow <= rs_host_release_s1 && rs_underflow_s1;
       if (rs_host_accept) begin
         rs_host_busy <= 1'b1;
       end else if (rs_tbl_ack) begin
