@@ -332,6 +332,10 @@ Parser to extract
    * - ``rp_sess_entry``
      - 208
      - the matched session entry in the ``SESSION`` layout, held with the index
+   * - ``rp_sess_pl_len``
+     - 11
+     - the frame's L4 payload length (the value ``rp_fact_pl_len`` will carry), held with
+       the index, so that a message running past the payload fails at its header
    * - ``rp_fact_valid``
      - 1
      - one pulse per ``rxm_verdict_valid``, one cycle later, so one per lane-0 /S/

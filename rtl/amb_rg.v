@@ -158,6 +158,7 @@ module amb_rg #(
   wire rp_sess_valid;
   wire [AMB_RG_SESSION_AW-1:0] rp_sess_index;
   wire [AMB_RG_SESSION_ENTRY_WIDTH-1:0] rp_sess_entry;
+  wire [AMB_RG_PL_OFF_W-1:0] rp_sess_pl_len;
   wire rp_fact_valid;
   wire [AMB_RG_INB_W-1:0] rp_fact_inbound;
   wire [AMB_RG_REASON_W-1:0] rp_fact_reason;
@@ -387,6 +388,7 @@ module amb_rg #(
       .rp_sess_valid(rp_sess_valid),
       .rp_sess_index(rp_sess_index),
       .rp_sess_entry(rp_sess_entry),
+      .rp_sess_pl_len(rp_sess_pl_len),
       .rp_fact_valid(rp_fact_valid),
       .rp_fact_inbound(rp_fact_inbound),
       .rp_fact_reason(rp_fact_reason),
@@ -421,6 +423,7 @@ module amb_rg #(
       .rp_sess_valid(rp_sess_valid),
       .rp_sess_index(rp_sess_index),
       .rp_sess_entry(rp_sess_entry),
+      .rp_sess_pl_len(rp_sess_pl_len),
       .rp_fact_valid(rp_fact_valid),
       .rp_fact_inbound(rp_fact_inbound),
       .rp_fact_reason(rp_fact_reason),
