@@ -15,6 +15,7 @@ module amb_rg_extract (
     rp_sess_valid,
     rp_sess_index,
     rp_sess_entry,
+    rp_sess_pl_len,
     rp_fact_valid,
     rp_fact_inbound,
     rp_fact_reason,
@@ -132,6 +133,7 @@ module amb_rg_extract (
   input wire [AMB_RG_SESSION_AW-1:0] rp_sess_index;
   input wire [AMB_RG_SESSION_ENTRY_WIDTH-1:0] rp_sess_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [AMB_RG_PL_OFF_W-1:0] rp_sess_pl_len;
   input wire rp_fact_valid;
   input wire [AMB_RG_INB_W-1:0] rp_fact_inbound;
   input wire [AMB_RG_REASON_W-1:0] rp_fact_reason;
@@ -350,6 +352,17 @@ module amb_rg_extract (
     end
   endfunction
 
+  // End of the payload by its L4 length
+  reg [POS_W-1:0] rx_pl_end;
+  reg rx_pl_empty;
+
+  always @(posedge clk) begin
+    if (rp_sess_valid) begin
+      rx_pl_end <= PL_PHASE + {{(POS_W - AMB_RG_PL_OFF_W) {1'b0}}, rp_sess_pl_len};
+      rx_pl_empty <= rp_sess_pl_len == {AMB_RG_PL_OFF_W{1'b0}};
+    end
+  end
+
   // Header of the next message
   reg [POS_W-1:0] rx_pos_start;
   // Only the low bits of the length and type positions pick their window slots
@@ -378,6 +391,8 @@ module amb_rg_extract (
   wire size_bad = size_full[SIZE_W-1] || (size_full < SIZE_MIN) || (size_full > SIZE_MAX);
   wire [REL_W-1:0] size = size_full[REL_W-1:0];
   wire [POS_W-1:0] next_start = rx_pos_start + {{(POS_W - REL_W) {1'b0}}, size};
+  wire [POS_W-1:0] room = rx_pl_end - rx_pos_start;
+  wire size_past = {{(POS_W - REL_W) {1'b0}}, size} > room;
 
   // Type match, the lowest valid descriptor wins
   reg [ND-1:0] code_hit;
@@ -432,16 +447,16 @@ module amb_rg_extract (
 
   // Class and message reason
   wire class_block = pick_class >= AMB_RG_CLASS_BLOCK;
-  wire [AMB_RG_CLASS_W-1:0] msg_class = !type_known ? AMB_RG_CLASS_PASS :
-      class_block ? AMB_RG_CLASS_BLOCK : pick_class;
+  wire [AMB_RG_CLASS_W-1:0] msg_class = type_known ? pick_class : AMB_RG_CLASS_PASS;
   wire order_class = type_known &&
       ((pick_class == AMB_RG_CLASS_NEW) || (pick_class == AMB_RG_CLASS_REPLACE));
-  wire head_good = head_in && !size_bad;
+  wire head_bad = size_bad || size_past;
+  wire head_good = head_in && !head_bad;
   wire head_checked = head_good && order_class && (rx_cap_count != CAP_FULL);
 
   reg [AMB_RG_REASON_W-1:0] head_reason;
   always @* begin
-    if (size_bad) begin
+    if (head_bad) begin
       head_reason = AMB_RG_RSN_FRAMING;
     end else if (order_class && (rx_cap_count == CAP_FULL)) begin
       head_reason = AMB_RG_RSN_CAP;
@@ -456,16 +471,17 @@ module amb_rg_extract (
 
   // End of the payload, by its last word or at the latest by the fact
   wire end_now = rx_open && ((rp_pl_valid && rp_pl_last) || rp_fact_valid);
-  wire still_framing = rx_framing && !(head_in && size_bad);
+  // A message the frame's end cut short fails at its own index, and missing bytes of the
+  // next header or a payload shorter than the first offset at the next index.
+  wire still_framing = rx_framing && !(head_in && head_bad);
   wire [POS_W-1:0] start_after = head_good ? next_start : rx_pos_start;
   wire [AMB_RG_MSG_INDEX_W-1:0] index_after = head_good ? rx_msg_index + 1'b1 : rx_msg_index;
   wire [AMB_RG_CLASS_W-1:0] class_after = head_good ? msg_class : rx_last_class;
-  wire [POS_W-1:0] pl_end = last_q + 1'b1;
-  wire no_payload = pl_end == PL_PHASE;
-  wire run_past = start_after > pl_end;
-  wire end_framing = end_now && still_framing && (start_after != pl_end) &&
-      !(sess_tcp && no_payload);
-  wire end_on_last = run_past && (index_after != {AMB_RG_MSG_INDEX_W{1'b0}});
+  wire [POS_W-1:0] got_end = last_q + 1'b1;
+  wire cut_last = start_after > got_end;
+  wire end_framing = end_now && still_framing && (cut_last || (start_after != rx_pl_end)) &&
+      !(sess_tcp && rx_pl_empty);
+  wire end_on_last = cut_last && (index_after != {AMB_RG_MSG_INDEX_W{1'b0}});
   wire [AMB_RG_MSG_INDEX_W-1:0] end_index = end_on_last ? index_after - 1'b1 : index_after;
   wire [AMB_RG_CLASS_W-1:0] end_class = end_on_last ? class_after : AMB_RG_CLASS_PASS;
 
@@ -526,7 +542,7 @@ module amb_rg_extract (
       if (end_now) begin
         rx_open <= 1'b0;
         rx_framing <= 1'b0;
-      end else if (head_in && size_bad) begin
+      end else if (head_in && head_bad) begin
         rx_framing <= 1'b0;
       end
       if (bytes_in) begin

@@ -198,6 +198,10 @@ module amb_rg_extract_fields #(
   wire [POS_W-1:0] avail = ex_last_q - ex_hd_start;
   wire [3:0] start_slot = win_slot(ex_hd_start[3:0], ex_word);
 
+  // A side field under a fixed side is ignored, even when it runs past the end
+  wire side_used = ex_hd_side_mode == AMB_RG_SIDE_FIELD;
+  wire [NF-1:0] used = {{(NF - F_SIDE - 1) {1'b1}}, side_used, {F_SIDE{1'b1}}};
+
   reg [NF-1:0] hd_inside;
   reg [NF-1:0] hd_need;
   reg [NF-1:0] hd_arrived;
@@ -210,7 +214,7 @@ module amb_rg_extract_fields #(
     for (f = 0; f < NF; f = f + 1) begin
       rel_end = ex_hd_rel_end[f*REL_W+:REL_W];
       hd_inside[f] = ex_hd_en[f] && (rel_end < ex_hd_size);
-      hd_need[f] = hd_inside[f] && ((f != F_SIDE) || (ex_hd_side_mode == AMB_RG_SIDE_FIELD));
+      hd_need[f] = hd_inside[f] && used[f];
       hd_arrived[f] = {{(POS_W - REL_W) {1'b0}}, rel_end} <= avail;
       hd_slot[f] = start_slot + rel_end[3:0];
       hd_end_q[f] = ex_hd_start + {{(POS_W - REL_W) {1'b0}}, rel_end};
@@ -218,8 +222,7 @@ module amb_rg_extract_fields #(
   end
 
   wire hd_desc_ok = ex_hd_en[F_INSTR] && ex_hd_en[F_PRICE] && ex_hd_en[F_QTY] &&
-      ((ex_hd_side_mode != AMB_RG_SIDE_FIELD) || ex_hd_en[F_SIDE]) &&
-      ((ex_hd_en & ~hd_inside) == {NF{1'b0}});
+      (!side_used || ex_hd_en[F_SIDE]) && ((ex_hd_en & used & ~hd_inside) == {NF{1'b0}});
 
   wire [NF*AMB_KEY_W-1:0] hd_values;
 

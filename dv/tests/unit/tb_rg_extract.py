@@ -111,54 +111,50 @@ def extend(raw, width, signed):
     return raw & MASK64
 
 
-def class_of(desc):
-    if desc is None:
-        return PASS
-    return BLOCK if desc.cls >= BLOCK else desc.cls
-
-
-def model_frame(sess, payload):
+def model_frame(sess, payload, l4_len):
     """What extraction finds in one payload: messages, keys, records and reasons.
 
-    Positions are stream bytes (payload offset + PL_PHASE). A key or record carries the
-    position of the byte that releases it, or None when it leaves at the payload's end.
+    The payload holds the bytes delivered, l4_len is the L4 payload length, larger when
+    the frame ended early. Positions are stream bytes (payload offset + PL_PHASE). A key or
+    record carries the position of the byte that releases it, or None when it leaves at
+    the end of the delivered bytes. Reasons carry the descriptor's own class code.
     """
     out = {"keys": [], "recs": [], "reasons": [], "events": []}
-    size_p = len(payload)
+    got = len(payload)
     pos = sess.first_offset
     index = 0
     checked = 0
     head = sess.head_last()
     descs = sess.desc_slots()
-    if size_p < pos:
-        if not (sess.tcp and size_p == 0):
+    if l4_len < pos:
+        if not (sess.tcp and l4_len == 0):
             out["reasons"].append((0, RSN_FRAMING, PASS))
         return out
-    while pos != size_p:
-        if pos + head >= size_p:
+    while pos < l4_len:
+        if pos + head >= min(l4_len, got):
             out["reasons"].append((index, RSN_FRAMING, PASS))
             break
         length = get(payload, pos + sess.len_off, 1 + sess.len_w2, sess.len_le)
         code = get(payload, pos + sess.type_off, 1 + sess.type_w2, sess.type_le)
         size = length + sess.len_adjust
         desc = next((d for d in descs if d.valid and d.code == code), None)
-        cls = class_of(desc)
-        if size < 8 or size > 512:
+        cls = PASS if desc is None else desc.cls
+        if size < 8 or size > 512 or pos + size > l4_len:
             out["reasons"].append((index, RSN_FRAMING, cls))
             break
         head_q = pos + head + PL_PHASE
-        out["events"].append((head_q, "unknown" if desc is None else EVENTS[cls]))
+        out["events"].append((head_q, "unknown" if desc is None else EVENTS[min(cls, BLOCK)]))
         if desc is None and not sess.unknown_pass:
             out["reasons"].append((index, RSN_UNKNOWN, PASS))
-        if desc is not None and cls == BLOCK:
-            out["reasons"].append((index, RSN_BLOCK, BLOCK))
+        if desc is not None and cls >= BLOCK:
+            out["reasons"].append((index, RSN_BLOCK, cls))
         if desc is not None and cls in (NEW, REPLACE):
             if checked == 8:
                 out["reasons"].append((index, RSN_CAP, cls))
             else:
                 checked += 1
                 model_message(sess, desc, payload, pos, size, index, head_q, out)
-        if pos + size > size_p:
+        if pos + size > got:
             out["reasons"].append((index, RSN_FRAMING, cls))
             break
         pos += size
@@ -169,10 +165,11 @@ def model_frame(sess, payload):
 def model_message(sess, desc, payload, pos, size, index, head_q, out):
     fields = desc.fields
     inside = [f.en and f.last() < size for f in fields]
-    need = [inside[f] and (f != SIDE or desc.side_mode == SIDE_FIELD) for f in range(4)]
+    used = [f != SIDE or desc.side_mode == SIDE_FIELD for f in range(4)]
+    need = [inside[f] and used[f] for f in range(4)]
     desc_ok = (fields[INSTR].en and fields[PRICE].en and fields[QTY].en
-               and (desc.side_mode != SIDE_FIELD or fields[SIDE].en)
-               and all(inside[f] or not fields[f].en for f in range(4)))
+               and (not used[SIDE] or fields[SIDE].en)
+               and all(inside[f] or not fields[f].en or not used[f] for f in range(4)))
     ends = [pos + fields[f].last() + PL_PHASE for f in range(4)]
     arrived = [need[f] and pos + fields[f].last() < len(payload) for f in range(4)]
     raw = [0] * 4
@@ -216,8 +213,9 @@ class Frame:
     """One frame as the parser presents it: session match, payload words and fact."""
 
     def __init__(self, sess=None, payload=b"", trunc=0, last="data", lead=1, gap=2,
-                 word_gaps=None, fact=None):
+                 word_gaps=None, fact=None, l4_len=None):
         self.sess, self.payload, self.trunc, self.last = sess, payload, trunc, last
+        self.l4_len = len(payload) if l4_len is None else l4_len
         self.lead, self.gap, self.word_gaps = lead, gap, word_gaps or {}
         self.fact = fact or {}
 
@@ -265,7 +263,7 @@ class Env:
                  "rp_fact_tcp", "rp_fact_syn", "rp_fact_rst", "rp_fact_fin", "rp_fact_seq",
                  "rp_fact_pl_len"]
         if everything:
-            names += ["rp_sess_index", "rp_sess_entry", "rr_rx_req", "rr_tbl_we",
+            names += ["rp_sess_index", "rp_sess_entry", "rp_sess_pl_len", "rr_rx_req", "rr_tbl_we",
                       "rr_tbl_table", "rr_tbl_index", "rr_tbl_wdata"]
         for name in names:
             getattr(dut, name).value = 0
@@ -340,7 +338,8 @@ class Env:
         word_cycle = {}
         if sess is not None:
             sched.setdefault(t, {}).update(rp_sess_valid=1, rp_sess_index=sess.index,
-                                           rp_sess_entry=sess.entry())
+                                           rp_sess_entry=sess.entry(),
+                                           rp_sess_pl_len=fr.l4_len)
             t += fr.lead
             stream = bytes(PL_PHASE) + fr.payload
             words = (len(stream) + 3) // 4 if fr.payload else 0
@@ -372,7 +371,7 @@ class Env:
             fact_cycle = t
         fact = dict(inbound=0, reason=0, checked=int(sess is not None), arp=0,
                     session=sess.index if sess else 0, tcp=sess.tcp if sess else 0, syn=0,
-                    rst=0, fin=0, seq=self.rng.getrandbits(32), pl_len=len(fr.payload))
+                    rst=0, fin=0, seq=self.rng.getrandbits(32), pl_len=fr.l4_len)
         fact.update(fr.fact)
         inputs = {"rp_fact_valid": 1}
         inputs.update({"rp_fact_" + k: v for k, v in fact.items()})
@@ -381,7 +380,7 @@ class Env:
         # Expected outputs
         tag = self.frames_sent % 4
         self.frames_sent += 1
-        model = model_frame(sess, fr.payload) if sess is not None else {
+        model = model_frame(sess, fr.payload, fr.l4_len) if sess is not None else {
             "keys": [], "recs": [], "reasons": [], "events": []}
 
         def at(q):
@@ -653,26 +652,36 @@ async def framing_errors(dut):
     pre = bytes(4)
     good = order(sess, sess.descs[0], size=12, rng=rng)
     cancel = message(sess, sess.descs[1], 8, rng=rng)
+    late = order(sess, sess.descs[0], size=40, rng=rng)
     frames = [
         Frame(sess, pre + message(sess, sess.descs[1], 8, length=7, rng=rng)),
         Frame(sess, pre + message(sess, sess.descs[1], 8, rng=rng)),
         Frame(sess, pre + message(sess, sess.descs[1], 512, rng=rng)),
         Frame(sess, pre + message(sess, sess.descs[1], 600, length=513, rng=rng)[:520]),
         Frame(tcp, bytes(6) + message(tcp, tcp.descs[1], 8, length=0, rng=rng)),
-        Frame(sess, pre + good + order(sess, sess.descs[0], size=40, rng=rng)[:30]),
-        Frame(sess, pre + good + order(sess, sess.descs[0], size=40, rng=rng)[:5]),
-        Frame(sess, pre + good + good[:3], trunc=1),
-        Frame(sess, pre + good + good[:8], last="empty"),
-        Frame(sess, pre + good + good[:6], last="none"),
+        # runs past the L4 payload, so it is neither counted nor checked
+        Frame(sess, pre + good + late[:30]),
+        Frame(sess, pre + good + late[:5]),
+        Frame(sess, pre + good + good[:11]),
+        # the frame's end cuts the message short, before and after its key
+        Frame(sess, pre + good + late[:30], trunc=1, l4_len=4 + 12 + 40),
+        Frame(sess, pre + good + late[:5], trunc=1, l4_len=4 + 12 + 40),
+        Frame(sess, pre + good + good[:3], trunc=1, l4_len=4 + 24),
+        Frame(sess, pre + good + good[:8], last="empty", trunc=1, l4_len=4 + 24),
+        Frame(sess, pre + good + good[:6], last="none", l4_len=4 + 24),
+        Frame(sess, pre + good + good[:11], last="none", l4_len=4 + 24),
+        Frame(sess, pre + good, trunc=1, l4_len=4 + 24),
+        # bytes after the last message, and payloads against FIRST_OFFSET
         Frame(sess, pre + cancel + good + bytes(2)),
+        Frame(sess, pre + cancel + good + good[:4]),
         Frame(sess, pre[:3]),
+        Frame(sess, pre[:3], trunc=1, l4_len=20),
         Frame(sess, pre),
         Frame(sess, b"", last="none"),
         Frame(sess, b"", last="empty"),
         Frame(tcp, b"", last="none"),
         Frame(tcp, b"", last="empty"),
         Frame(tcp, bytes(5), last="data"),
-        Frame(sess, pre + good + good[:12], last="none"),
     ]
     await env.run(frames)
     env.check()
@@ -754,7 +763,7 @@ def random_session(rng, index):
             off = rng.randrange(0, max(1, max_end - width + 1))
             fields.append(Field(off, width, rng.randrange(2), rng.randrange(2),
                                 int(rng.random() < 0.93)))
-        cls = rng.choice([NEW, NEW, NEW, REPLACE, CANCEL, PASS, BLOCK, 5, 6, 7])
+        cls = rng.choice([NEW, NEW, NEW, NEW, REPLACE, REPLACE, CANCEL, PASS, BLOCK, 7])
         code = codes[d] if rng.random() > 0.1 or d == 0 else codes[rng.randrange(d)]
         sess.descs.append(Desc(code, cls, rng.choice([0, 0, 0, 1, 2, 3]), fields,
                                valid=int(rng.random() < 0.9)))
@@ -792,12 +801,17 @@ def random_payload(rng, sess):
         out += msg
         if len(out) > 1400:
             break
+    l4_len = len(out)
     fault = rng.random()
     if fault < 0.08 and len(out) > sess.first_offset:
         out = out[:rng.randrange(0, len(out))]
-    elif fault < 0.14:
+        l4_len = len(out)
+    elif fault < 0.16 and len(out) > sess.first_offset:
+        out = out[:rng.randrange(0, len(out))]
+    elif fault < 0.22:
         out += bytes(rng.getrandbits(8) for _ in range(rng.randrange(1, 9)))
-    return bytes(out)
+        l4_len = len(out)
+    return bytes(out), l4_len
 
 
 @cocotb.test()
@@ -813,14 +827,14 @@ async def random_mix(dut):
                 frames.append(Frame(None, gap=rng.randrange(1, 4)))
                 continue
             sess = rng.choice(sessions)
-            payload = random_payload(rng, sess)
+            payload, l4_len = random_payload(rng, sess)
             words = (len(payload) + PL_PHASE + 3) // 4
             gaps = {}
             if rng.random() < 0.2 and words > 2:
                 gaps = {rng.randrange(1, words): rng.randrange(1, 3)}
             frames.append(Frame(sess, payload, last=rng.choice(["data", "data", "empty", "none"]),
                                 lead=rng.randrange(1, 3), gap=rng.randrange(1, 6),
-                                word_gaps=gaps,
+                                word_gaps=gaps, l4_len=l4_len, trunc=int(l4_len > len(payload)),
                                 fact={"reason": rng.choice([0] * 9 + [5, 7])}))
         await env.run(frames)
     env.check()
