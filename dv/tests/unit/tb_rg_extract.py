@@ -741,6 +741,39 @@ async def worst_case_timing(dut):
     env.check()
 
 
+@cocotb.test()
+async def two_in_one_word(dut):
+    """Two messages finishing in one word at every phase, so the younger key and record
+    wait a cycle, including the last record of a frame whose fact comes at once."""
+    sess = Session(index=11, len_w2=0, len_off=0, type_off=1, type_w2=0, len_adjust=0)
+    sess.descs = [Desc(1, NEW, SIDE_BUY, [Field(6, 2), Field(0, 1, en=0), Field(2, 2),
+                                          Field(4, 2)]),
+                  Desc(2, REPLACE, SIDE_SELL, [Field(0, 1), Field(0, 1, en=0), Field(1, 1),
+                                               Field(0, 1)]),
+                  Desc(3, NEW, SIDE_FIELD, [Field(2, 1, en=0), Field(1, 1), Field(0, 1),
+                                            Field(0, 1)]),
+                  Desc(4, CANCEL)]
+    env = await setup(dut, [sess])
+    rng = random.Random(12)
+
+    def msg(code, size=8):
+        return message(sess, sess.descs[code - 1], size, {INSTR: rng.getrandbits(16), PRICE: 3,
+                                                         QTY: 2}, rng=rng)
+
+    frames = []
+    for first in range(4):
+        lead = Session(**{**sess.__dict__, "first_offset": first})
+        pad = bytes(first)
+        frames.append(Frame(lead, pad + b"".join(msg(1) + msg(2) for _ in range(4)), gap=1))
+        frames.append(Frame(lead, pad + b"".join(msg(1) + msg(3) for _ in range(4)), gap=1))
+        frames.append(Frame(lead, pad + msg(4) + msg(1) + msg(2, 9), gap=1))
+        frames.append(Frame(lead, pad + msg(1) + msg(2) + msg(4), gap=1))
+        frames.append(Frame(lead, pad + msg(1) + msg(2)[:4], trunc=1, l4_len=first + 16))
+    await env.run(frames)
+    assert env.slips >= 16, f"only {env.slips} records slipped"
+    env.check()
+
+
 def random_session(rng, index):
     len_w2 = rng.randrange(2)
     type_w2 = rng.randrange(2)
