@@ -447,6 +447,8 @@ async def init_sweep(dut):
             break
         assert cycles < ROWS + 20
     assert done_at == ROWS
+    # The request stays up through the ack cycle
+    await FallingEdge(dut.clk)
     await FallingEdge(dut.clk)
     dut.rr_rs_req.value = 0
     for _ in range(2):
