@@ -84,6 +84,8 @@ module amb_rg_parser (
   localparam integer END_W = 17;
   localparam integer PORT_W = AMB_RG_PORT_W;
   localparam integer ADDR_W = AMB_RG_IPV4_W;
+  localparam integer PRI_GROUP = 8;
+  localparam integer PRI_GROUPS = SESSIONS / PRI_GROUP;
 
   // Words of the IPv4 header, counted from the one with the version in lane 2, and the
   // L4 header words after it, counted from the one whose lanes 2 and 3 start the L4 header
@@ -242,9 +244,9 @@ module amb_rg_parser (
   wire sum_hi = rp_word < {1'b0, rp_ihl};
   wire [CSUM_W-1:0] csum_next = rp_csum + (sum_lo ? {5'd0, half_lo} : {CSUM_W{1'b0}}) +
       (sum_hi ? {5'd0, half_hi} : {CSUM_W{1'b0}});
-  wire [16:0] csum_fold1 = {1'b0, rp_csum[15:0]} + {12'd0, rp_csum[CSUM_W-1:16]};
-  wire [15:0] csum_fold2 = csum_fold1[15:0] + {15'd0, csum_fold1[16]};
-  wire csum_ok = csum_fold2 == 16'hFFFF;
+  // The folded sum is 0xFFFF exactly when the low half plus the carries is 0xFFFF with no
+  // carry out, and the carries are at most 31, so a compare replaces both folding adds.
+  wire csum_ok = (rp_csum[15:5] == 11'h7FF) && (rp_csum[4:0] == ~rp_csum[CSUM_W-1:16]);
 
   // Session fields
   reg [SESSIONS-1:0] sess_enable;
@@ -271,25 +273,43 @@ module amb_rg_parser (
     end
   end
 
-  // Session match, the lowest index first
+  // Session match, the lowest index first, in groups of eight
   // The source port wildcard counts only for UDP sessions, so a TCP entry never matches
   // more than one connection even if a refused write had got through.
   reg [SESSIONS-1:0] port_hit;
   reg [SESSIONS-1:0] first_hit;
-  reg hit_seen;
+  reg [PRI_GROUPS-1:0] group_any;
+  reg [PRI_GROUPS-1:0] group_first;
+  reg group_seen;
+  reg member_seen;
 
   integer match_session;
+  integer group;
+  integer member;
   always @* begin
-    hit_seen = 1'b0;
     for (match_session = 0; match_session < SESSIONS; match_session = match_session + 1) begin
       port_hit[match_session] = sess_enable[match_session] && rp_addr_hit[match_session] &&
           rp_src_hit[match_session] &&
           (sess_tcp[match_session] ? rp_fr_tcp : rp_fr_udp) &&
           (sess_dst_port[match_session*PORT_W+:PORT_W] == half_lo);
-      first_hit[match_session] = port_hit[match_session] && !hit_seen;
-      hit_seen = hit_seen || port_hit[match_session];
+    end
+    group_seen = 1'b0;
+    for (group = 0; group < PRI_GROUPS; group = group + 1) begin
+      group_any[group] = |port_hit[group*PRI_GROUP+:PRI_GROUP];
+      group_first[group] = group_any[group] && !group_seen;
+      group_seen = group_seen || group_any[group];
+    end
+    for (group = 0; group < PRI_GROUPS; group = group + 1) begin
+      member_seen = 1'b0;
+      for (member = 0; member < PRI_GROUP; member = member + 1) begin
+        first_hit[group*PRI_GROUP+member] = group_first[group] &&
+            port_hit[group*PRI_GROUP+member] && !member_seen;
+        member_seen = member_seen || port_hit[group*PRI_GROUP+member];
+      end
     end
   end
+
+  wire hit_seen = group_seen;
 
   // Decisions
   wire ip_clean = rp_fr_ipv4 && !rp_fr_hdr_bad && !rp_fr_l4_bad;
@@ -305,7 +325,9 @@ module amb_rg_parser (
   wire send = send_udp || send_tcp;
   // A segment or datagram without payload opens no stream, and the fact ends the frame
   wire send_payload = send_udp ? (rp_rest != UDP_HDR_BYTES) : ({10'd0, tcp_hdr_bytes} != rp_rest);
-  wire [SESSIONS-1:0] send_hit = send_udp ? first_hit : rp_hit;
+  // The entry is selected by word position, so the checksum and length tests only gate
+  // the load enable
+  wire [SESSIONS-1:0] send_hit = at_ports ? first_hit : rp_hit;
 
   reg [ENTRY_W-1:0] send_entry;
   reg [AMB_RG_SESSION_AW-1:0] send_index;
