@@ -375,16 +375,23 @@ Extract to lookup
 drive the lookup's ``fx_key_`` inputs from a register. One key goes out for every NEW or
 REPLACE message within the cap, in the cycle after its instrument field's last byte was
 on ``rp_pl_data``, or one cycle later when the previous message's key leaves in that cycle.
-A message without an instrument field, or whose instrument field runs past its end, sends a
-key of zero with its record. The lookup answers on ``lk_valid``, ``lk_msg``, ``lk_hit`` and
+When the message's header (the later of its length and type fields) ends after the
+instrument field, the header's last byte counts instead. A message without an instrument
+field, or whose instrument field runs past its end, sends a key of zero with its record. A
+message that runs past the L4 payload sends no key, and neither does one that the frame's
+end cuts short before its key left. The lookup answers on ``lk_valid``, ``lk_msg``, ``lk_hit`` and
 ``lk_index`` one cycle later, with ``lk_index`` straight from the slot compare.
 
 Extract to price scaler, state and check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One record per key, in the cycle after the message's last role field byte was on
-``rp_pl_data`` (E), never before its own key. A message cut short after its key left sends
-a record with ``rx_rec_abandon`` set when the frame ends.
+``rp_pl_data`` (E), never before its own key. The role fields counted are the enabled ones
+that lie inside the message, the side field only under ``SIDE_MODE`` 0, and the header's
+last byte counts when it comes later, so a message without such fields leaves in the cycle
+after its header. A message cut short after its key left sends a record with
+``rx_rec_abandon`` set in the cycle after ``rp_pl_last``, or after ``rp_fact_valid`` when
+the frame sent no ``rp_pl_last``.
 
 .. list-table::
    :header-rows: 1
@@ -439,7 +446,8 @@ check unit's ``ps_rec_price``) in E + 2.
 Extract to verdict
 ~~~~~~~~~~~~~~~~~~
 
-One frame record per ``rp_fact_valid``, one cycle later, after every record of that frame.
+One frame record per ``rp_fact_valid``, one cycle later. Every record of the frame comes
+before it or in the same cycle (an abandoned or slipped last record).
 
 .. list-table::
    :header-rows: 1
