@@ -126,7 +126,7 @@ class PortWatch:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            now = cycle_now()
+            now = int(cycle_now())
             try:
                 rej = int(dut.rej_valid.value)
                 data = int(dut.xgmii_txd.value)
@@ -209,7 +209,6 @@ async def delay_worst_case(dut):
 
     problems = []
     margins = []
-    after_last = []
     rejected = []
     for layout, name, fail, rx in sent:
         result = rx.result
@@ -227,17 +226,15 @@ async def delay_worst_case(dut):
             problems.append("%s left with a %s FCS" % (what, "good" if good else "bad"))
         if fail:
             rejected.append((what, rx, tx))
-        # The last payload byte is the last role field byte of the message
-        last_byte = rx.start_cycle + (8 + len(rx.data) - 5) // 4
-        after_last.append((what, last_byte))
 
     if len(watch.rej_cycles) != len(rejected):
         problems.append("%d rej_valid pulses for %d rejected frames" % (
             len(watch.rej_cycles), len(rejected)))
     for (what, rx, tx), rej in zip(rejected, watch.rej_cycles):
-        margin = tx["fcs_cycle"] - rej
-        last_byte = rx.start_cycle + (8 + len(rx.data) - 5) // 4
-        margins.append((margin, rej - last_byte, what))
+        margin = int(tx["fcs_cycle"] - rej)
+        # The last payload byte is the last role field byte of the message
+        last_byte = int(rx.start_cycle + (8 + len(rx.data) - 5) // 4)
+        margins.append((margin, int(rej - last_byte), what))
         if margin < 1:
             problems.append("verdict of %s in cycle %d, its FCS left in cycle %d" % (
                 what, rej, tx["fcs_cycle"]))
