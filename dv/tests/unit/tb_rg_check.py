@@ -162,6 +162,19 @@ class Bench:
     def tok(self, cycle, session, count, commit):
         self.tokens[cycle] = (session, count, commit)
 
+    def release_in_frames(self, size=8):
+        """Release the pending tokens of every run of `size` records, as frame verdicts do."""
+        by_session = {}
+        for cycle in sorted(self.records):
+            by_session.setdefault(self.records[cycle]["session"], []).append(cycle)
+        for session, cycles in by_session.items():
+            for n in range(0, len(cycles), size):
+                chunk = cycles[n:n + size]
+                at = chunk[-1] + 9
+                while at in self.tokens:
+                    at += 1
+                self.tok(at, session, len(chunk), 0)
+
     def _drive(self, c):
         dut = self.dut
         rec = self.records.get(c)
@@ -325,6 +338,7 @@ async def run_directed(dut, items, spacing):
         got = order_reason(rec, 0) or cumul_reason(rec, False)
         assert got == want, "model gives %d for directed case %d, list says %d" % (got, n, want)
         cycle += spacing
+    bench.release_in_frames()
     await bench.run(cycle)
     return bench
 
@@ -398,6 +412,7 @@ async def first_reason_order(dut):
         if rng.random() < 0.1:
             bench.kill[cycle + STATE_AT] = 1
         cycle += rng.choice((1, 1, 2, 5))
+    bench.release_in_frames()
     await bench.run(cycle)
 
 
