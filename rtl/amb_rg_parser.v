@@ -29,6 +29,7 @@ module amb_rg_parser (
     rp_sess_valid,
     rp_sess_index,
     rp_sess_entry,
+    rp_sess_pl_len,
     rp_fact_valid,
     rp_fact_inbound,
     rp_fact_reason,
@@ -144,6 +145,7 @@ module amb_rg_parser (
   output reg rp_sess_valid;
   output reg [AMB_RG_SESSION_AW-1:0] rp_sess_index;
   output reg [ENTRY_W-1:0] rp_sess_entry;
+  output reg [AMB_RG_PL_OFF_W-1:0] rp_sess_pl_len;
   output reg rp_fact_valid;
   output reg [AMB_RG_INB_W-1:0] rp_fact_inbound;
   output reg [AMB_RG_REASON_W-1:0] rp_fact_reason;
@@ -344,6 +346,10 @@ module amb_rg_parser (
     end
   end
 
+  wire [AMB_RG_PL_OFF_W-1:0] send_pl_len = at_ports ?
+      half_hi[AMB_RG_PL_OFF_W-1:0] - UDP_HDR_BYTES[AMB_RG_PL_OFF_W-1:0] :
+      rp_rest[AMB_RG_PL_OFF_W-1:0] - {5'd0, tcp_hdr_bytes};
+
   // Walk ends where nothing more can be learnt from the header
   wire ip_stop = (ip0_word && !ip0_ipv4) || tag_second ||
       (ip0_ipv4 && (ip0_ihl < IHL_MIN)) ||
@@ -525,19 +531,16 @@ module amb_rg_parser (
   always @(posedge clk) begin
     if (send) begin
       rp_fr_session <= send_index;
+      rp_fr_pl_len  <= send_pl_len;
     end
     if (at_ports) begin
       rp_fr_seq[31:16] <= half_hi;
-      if (rp_fr_udp) begin
-        rp_fr_pl_len <= half_hi[AMB_RG_PL_OFF_W-1:0] - UDP_HDR_BYTES[AMB_RG_PL_OFF_W-1:0];
-      end
     end
     if (at_seq_low) begin
       rp_fr_seq[15:0] <= half_lo;
     end
     if (at_offset) begin
       rp_fr_flags <= rxm_data[31:24];
-      rp_fr_pl_len <= rp_rest[AMB_RG_PL_OFF_W-1:0] - {5'd0, tcp_hdr_bytes};
     end
   end
 
@@ -547,6 +550,7 @@ module amb_rg_parser (
       rp_sess_valid <= 1'b0;
       rp_sess_index <= {AMB_RG_SESSION_AW{1'b0}};
       rp_sess_entry <= {ENTRY_W{1'b0}};
+      rp_sess_pl_len <= {AMB_RG_PL_OFF_W{1'b0}};
       rp_pl_valid <= 1'b0;
       rp_pl_be <= {AMB_BE_W{1'b0}};
       rp_pl_offset <= {AMB_RG_PL_OFF_W{1'b0}};
@@ -557,6 +561,7 @@ module amb_rg_parser (
       if (send) begin
         rp_sess_index <= send_index;
         rp_sess_entry <= send_entry;
+        rp_sess_pl_len <= send_pl_len;
       end
       rp_pl_valid <= pay_word || flush;
       rp_pl_be <= pay_word ? pay_lanes : {AMB_BE_W{1'b0}};

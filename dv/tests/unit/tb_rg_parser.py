@@ -269,7 +269,8 @@ class ParserTb:
                     trunc=int(dut.rp_pl_trunc.value)))
             if int(dut.rp_sess_valid.value):
                 self.sess.append(dict(cycle=self.cycle, index=int(dut.rp_sess_index.value),
-                                      entry=int(dut.rp_sess_entry.value)))
+                                      entry=int(dut.rp_sess_entry.value),
+                                      pl_len=int(dut.rp_sess_pl_len.value)))
             if int(dut.rp_fact_valid.value):
                 self.facts.append(dict(
                     cycle=self.cycle, inbound=int(dut.rp_fact_inbound.value),
@@ -408,6 +409,9 @@ class ParserTb:
                         errors.append(f"{tag}: session {s['index']}, expected {exp['session']}")
                     if s["entry"] != exp["entry"]:
                         errors.append(f"{tag}: session entry differs")
+                    if s["pl_len"] != exp["pl_len"]:
+                        errors.append(f"{tag}: session payload length {s['pl_len']}, "
+                                      f"expected {exp['pl_len']}")
 
             # Payload words, one cycle after their MAC word
             mine = [w for w in words if first < w["cycle"] <= last + 1]
