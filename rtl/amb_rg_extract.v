@@ -124,15 +124,16 @@ module amb_rg_extract (
   input wire rp_pl_valid;
   input wire [AMB_DATA_W-1:0] rp_pl_data;
   input wire [AMB_BE_W-1:0] rp_pl_be;
-  // The word counter places every byte, and the checker compares it with the offset
+  // The word counter places every byte, so the offset is left to the checker. A cut is
+  // told from the L4 length and the bytes delivered, and only part of the entry is used.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMB_RG_PL_OFF_W-1:0] rp_pl_offset;
-  input wire rp_pl_last;
   input wire rp_pl_trunc;
-  input wire rp_sess_valid;
-  input wire [AMB_RG_SESSION_AW-1:0] rp_sess_index;
   input wire [AMB_RG_SESSION_ENTRY_WIDTH-1:0] rp_sess_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire rp_pl_last;
+  input wire rp_sess_valid;
+  input wire [AMB_RG_SESSION_AW-1:0] rp_sess_index;
   input wire [AMB_RG_PL_OFF_W-1:0] rp_sess_pl_len;
   input wire rp_fact_valid;
   input wire [AMB_RG_INB_W-1:0] rp_fact_inbound;
