@@ -302,7 +302,7 @@ module amb_rg_check (
   reg [EXP_W-1:0] rc_max_open_buy_s10;
   reg [EXP_W-1:0] rc_max_open_sell_s10;
   reg [EXP_W-1:0] rc_max_long_s10;
-  reg [EXP_W-1:0] rc_max_short_s10;
+  reg signed [POS_SUM_W-1:0] rc_min_short_s10;
   reg rc_kill_s10;
   reg rc_rate_fail_s10;
 
@@ -322,7 +322,7 @@ module amb_rg_check (
     rc_max_open_buy_s10 <= rs_lim_max_open_buy;
     rc_max_open_sell_s10 <= rs_lim_max_open_sell;
     rc_max_long_s10 <= rs_lim_max_long;
-    rc_max_short_s10 <= rs_lim_max_short;
+    rc_min_short_s10 <= -$signed({{(POS_SUM_W - EXP_W) {1'b0}}, rs_lim_max_short});
     rc_kill_s10 <= rr_kill_active;
   end
 
@@ -426,9 +426,6 @@ module amb_rg_check (
   wire signed [POS_SUM_W-1:0] rc_max_long_s10_wide = {
     {(POS_SUM_W - EXP_W) {1'b0}}, rc_max_long_s10
   };
-  wire signed [POS_SUM_W-1:0] rc_min_short_s10_wide = -$signed(
-      {{(POS_SUM_W - EXP_W) {1'b0}}, rc_max_short_s10}
-  );
 
   reg rc_fail_kill_s11;
   reg rc_fail_desc_s11;
@@ -460,7 +457,7 @@ module amb_rg_check (
         (rc_sell_s10 && rc_open_sell_q_s10 > {{(OPEN_Q_W - EXP_W) {1'b0}}, rc_max_open_sell_s10}));
     rc_fail_position_s11 <= rc_hit_s10 &&
         ((rc_buy_s10 && rc_long_s10 > rc_max_long_s10_wide) ||
-        (rc_sell_s10 && rc_short_s10 < rc_min_short_s10_wide));
+        (rc_sell_s10 && rc_short_s10 < rc_min_short_s10));
     rc_fail_rate_s11 <= rc_rate_fail_s10;
     rc_hit_s11 <= rc_hit_s10;
     rc_index_s11 <= rc_index_s10;
