@@ -499,13 +499,17 @@ async def headers_match(dut):
         tcp_frame(6000, flags="R", seq=78),
         tcp_frame(6000, payload=message_bytes(rng, 20), flags="SA"),
         tcp_frame(6000, payload=message_bytes(rng, 10), tcp_options=[("NOP", None)] * 40),
+        # The largest payload of a 1518-byte frame, and the largest the 11-bit length holds
+        udp_frame(5000, payload=message_bytes(rng, 1472)),
+        udp_frame(5000, payload=message_bytes(rng, 2047)),
     ]
     recs = []
     for f in frames:
         recs.append(await tb.send(pad(f)))
     await tb.settle()
     tb.check(recs)
-    assert [r["expect"]["session"] for r in recs] == [0, 0, 1, 5, 7, 31, 0, 0, 2, 2, 2, 2, 2, 2]
+    assert [r["expect"]["session"] for r in recs] == [0, 0, 1, 5, 7, 31, 0, 0, 2, 2, 2, 2, 2, 2, 0, 0]
+    assert recs[-1]["expect"]["pl_len"] == 2047
 
 
 @cocotb.test()
@@ -648,7 +652,7 @@ async def truncation_and_padding(dut):
     tb = await setup(dut, default_sessions())
     rng = random.Random(3)
     recs = []
-    for size in range(1, 9):
+    for size in range(0, 9):
         recs.append(await tb.send(pad(udp_frame(5000, payload=message_bytes(rng, size)))))
     for size in (0, 1):
         recs.append(await tb.send(pad(tcp_frame(6000, payload=message_bytes(rng, size)))))
