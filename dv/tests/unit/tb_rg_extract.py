@@ -871,3 +871,31 @@ async def random_mix(dut):
                                 fact={"reason": rng.choice([0] * 9 + [5, 7])}))
         await env.run(frames)
     env.check()
+
+
+@cocotb.test()
+async def random_dense(dut):
+    """Short messages with their fields near the front, at the minimum spacing, so that
+    keys and records crowd into shared words."""
+    rng = random.Random(13)
+    sessions = []
+    for index in (1, 2, 30):
+        sess = random_session(rng, index)
+        sess.len_off, sess.len_w2, sess.type_off, sess.type_w2 = 0, 0, 1, rng.randrange(2)
+        sess.len_adjust = rng.choice([0, 2])
+        for desc in sess.descs:
+            reach = rng.choice([3, 8])
+            for field in desc.fields:
+                field.width = rng.randrange(1, 3 if reach == 3 else 5)
+                field.off = rng.randrange(0, reach + 1 - field.width)
+        sessions.append(sess)
+    env = await setup(dut, sessions, seed=13)
+    for _ in range(2):
+        frames = []
+        for _ in range(60):
+            sess = rng.choice(sessions)
+            payload, l4_len = random_payload(rng, sess)
+            frames.append(Frame(sess, payload, l4_len=l4_len, trunc=int(l4_len > len(payload)),
+                                last=rng.choice(["data", "data", "empty"]), lead=1, gap=1))
+        await env.run(frames)
+    env.check()
