@@ -31,3 +31,24 @@ def test_rg_state(testcase):
         test_dir=ROOT / "build" / "sim" / "unit_rg_state" / testcase,
     )
     assert results
+
+
+@pytest.mark.parametrize("testcase", ["init_sweep", "host_races", "random_mix"])
+def test_rg_state_macros(testcase):
+    """The same unit with both RAMs tiled from fakeram macros, as synthesized."""
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
+    checkers = ["amb_rg_state_chk.sv"] if (SVA / "amb_rg_state_chk.sv").exists() else []
+    results = run(
+        name="unit_rg_state_macros",
+        toplevel="amb_rg_state",
+        sources=sorted((RTL / "common" / "fakeram").glob("*.v"))
+        + [RTL / "common" / "amb_ram_sp.v", RTL / "amb_rg_state.v"]
+        + sorted(RTL.glob("amb_rg_state_*.v")),
+        test_module="tb_rg_state",
+        testcase=testcase,
+        seed=3,
+        checkers=checkers,
+        build_args=["-DAMB_RAM_MACROS"],
+        test_dir=ROOT / "build" / "sim" / "unit_rg_state_macros" / testcase,
+    )
+    assert results
