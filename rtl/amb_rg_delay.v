@@ -110,23 +110,14 @@ module amb_rg_delay #(
     endcase
   end
 
-  // The /S/ word's own lanes 1 to 3 may already close the frame
-  reg [LANE_W:0] start_ctl_lane;
-  integer start_lane;
-  always @* begin
-    start_ctl_lane = 3'd4;
-    for (start_lane = AMB_BE_W - 1; start_lane >= 1; start_lane = start_lane - 1) begin
-      if (xgmii_rxc[start_lane]) begin
-        start_ctl_lane = start_lane[LANE_W:0];
-      end
-    end
-  end
+  // A control character in lanes 1 to 3 of the /S/ word already closes the frame
+  wire start_closed = |xgmii_rxc[AMB_BE_W-1:1];
 
   wire in_open = rd_track != TS_OUT;
   wire in_ctl = ctl_lane != 3'd4;
   wire in_first = !in_start && (rd_track == TS_FIRST);
   wire in_body = !in_start && ((rd_track == TS_FIRST) || (rd_track == TS_DATA));
-  // A /T/ from the third data word on leaves at least four bytes after the SFD
+  // A /T/ from the second data word on leaves at least four bytes after the SFD
   wire in_end = !in_start && (rd_track == TS_DATA) && in_ctl && ctl_term;
   wire [LANE_W-1:0] in_end_lane = ctl_lane[LANE_W-1:0];
 
@@ -134,7 +125,7 @@ module amb_rg_delay #(
   always @* begin
     track_next = rd_track;
     if (in_start) begin
-      track_next = (start_ctl_lane != 3'd4) ? TS_OUT : TS_PRE;
+      track_next = start_closed ? TS_OUT : TS_PRE;
     end else if (in_open && in_ctl) begin
       track_next = TS_OUT;
     end else if (rd_track == TS_PRE) begin

@@ -66,7 +66,6 @@ class Frame:
         self.fcs_cycle = None
         self.fcs_lane = None
         self.data = bytearray()
-        self.closed = False
 
 
 def track_frames(stream):
@@ -140,7 +139,6 @@ class DelayModel:
                 word = out[oc][0]
                 out[oc][0] = (word & ~(0xFF << 8 * lane)) | (value[j] << 8 * lane)
             poisoned.add(mux + 1)
-            f.poisoned = True
             if late:
                 late_ev.add(mux + 1)
                 earlier = act_cycles[:i]
