@@ -46,9 +46,7 @@ module amb_rg_delay #(
   localparam integer SW_END = SW_BODY + 1;
   localparam integer SW_END_LANE = SW_END + 1;
   localparam integer SW_W = SW_END_LANE + LANE_W;
-  localparam [SW_W-1:0] SW_IDLE = {
-    {LANE_W{1'b0}}, 4'b0000, {AMB_BE_W{1'b1}}, AMB_XGMII_IDLE_WORD
-  };
+  localparam [SW_W-1:0] SW_IDLE = {{LANE_W{1'b0}}, 4'b0000, {AMB_BE_W{1'b1}}, AMB_XGMII_IDLE_WORD};
 
   input wire clk;
   input wire rst_n;
@@ -143,7 +141,9 @@ module amb_rg_delay #(
     end
   end
 
-  wire [SW_W-1:0] in_word = {in_end_lane, in_end, in_body, in_first, in_start, xgmii_rxc, xgmii_rxd};
+  wire [SW_W-1:0] in_word = {
+    in_end_lane, in_end, in_body, in_first, in_start, xgmii_rxc, xgmii_rxd
+  };
 
   // Stage registers
   reg [STAGES*SW_W-1:0] rd_pipe;

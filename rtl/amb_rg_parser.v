@@ -261,11 +261,9 @@ module amb_rg_parser (
   integer field_session;
   always @* begin
     for (field_session = 0; field_session < SESSIONS; field_session = field_session + 1) begin
-      sess_enable[field_session] =
-          rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_ENABLE];
+      sess_enable[field_session] = rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_ENABLE];
       sess_tcp[field_session] = rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_TCP];
-      sess_any_src[field_session] =
-          rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_ANY_SRC_PORT];
+      sess_any_src[field_session] = rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_ANY_SRC_PORT];
       sess_addr[field_session*ADDR_W+:ADDR_W] =
           rp_sessions[field_session*ENTRY_W+AMB_RG_SESSION_DST_ADDR_LSB+:ADDR_W];
       sess_dst_port[field_session*PORT_W+:PORT_W] =
@@ -390,8 +388,8 @@ module amb_rg_parser (
   // Walk state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_state <= HS_IDLE;
-      rp_word <= {WORD_W{1'b0}};
+      rp_state  <= HS_IDLE;
+      rp_word   <= {WORD_W{1'b0}};
       rp_stream <= 1'b0;
     end else begin
       if (rxm_verdict_valid) begin
@@ -437,7 +435,7 @@ module amb_rg_parser (
     end
     if (at_length) begin
       rp_total <= half_lo;
-      rp_rest  <= rest_next;
+      rp_rest <= rest_next;
       rp_pay_end <= {3'd0, rp_ip_start} + {1'b0, half_lo};
     end
     if (word_ip && (rp_word == IP_WORD_DST_HIGH)) begin
@@ -456,8 +454,7 @@ module amb_rg_parser (
   always @(posedge clk) begin
     if (at_dst_low) begin
       for (hit_session = 0; hit_session < SESSIONS; hit_session = hit_session + 1) begin
-        rp_addr_hit[hit_session] <=
-            sess_addr[hit_session*ADDR_W+:ADDR_W] == {rp_dst_high, half_lo};
+        rp_addr_hit[hit_session] <= sess_addr[hit_session*ADDR_W+:ADDR_W] == {rp_dst_high, half_lo};
       end
     end
     if (at_src_port) begin
@@ -559,8 +556,8 @@ module amb_rg_parser (
     end else begin
       rp_sess_valid <= send;
       if (send) begin
-        rp_sess_index <= send_index;
-        rp_sess_entry <= send_entry;
+        rp_sess_index  <= send_index;
+        rp_sess_entry  <= send_entry;
         rp_sess_pl_len <= send_pl_len;
       end
       rp_pl_valid <= pay_word || flush;
@@ -568,7 +565,7 @@ module amb_rg_parser (
       if (pay_word) begin
         rp_pl_offset <= pay_offset;
       end
-      rp_pl_last <= (pay_word && pay_last) || flush;
+      rp_pl_last  <= (pay_word && pay_last) || flush;
       rp_pl_trunc <= (pay_word && pay_last && pay_short) || flush;
     end
   end
@@ -669,14 +666,15 @@ module amb_rg_parser (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_tbl_ack <= 1'b0;
+      rp_tbl_ack   <= 1'b0;
       rp_tbl_rdata <= {AMB_TBL_DATA_W{1'b0}};
-      rp_sessions <= {(SESSIONS * ENTRY_W) {1'b0}};
+      rp_sessions  <= {(SESSIONS * ENTRY_W) {1'b0}};
     end else begin
       rp_tbl_ack <= host_serve;
       if (host_serve) begin
-        rp_tbl_rdata <= {{(AMB_TBL_DATA_W - ENTRY_W) {1'b0}},
-                         rp_sessions[host_session*ENTRY_W+:ENTRY_W]};
+        rp_tbl_rdata <= {
+          {(AMB_TBL_DATA_W - ENTRY_W) {1'b0}}, rp_sessions[host_session*ENTRY_W+:ENTRY_W]
+        };
       end
       if (host_write) begin
         rp_sessions[host_session*ENTRY_W+:ENTRY_W] <= rr_tbl_wdata[ENTRY_W-1:0] & SESSION_MASK;

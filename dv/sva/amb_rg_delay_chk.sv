@@ -56,13 +56,15 @@ module amb_rg_delay_chk #(
 
   // Control characters and lanes never change
   a_ctrl_delayed :
-  assert property (@(posedge clk) disable iff (chk_off || !chk_full_history)
-      xgmii_txc == $past(xgmii_rxc, DELAY));
+  assert property (@(posedge clk) disable iff (chk_off || !chk_full_history) xgmii_txc == $past(
+      xgmii_rxc, DELAY
+  ));
   a_ctrl_bytes_delayed :
   assert property (@(posedge clk) disable iff (chk_off || !chk_full_history)
       (xgmii_txd & {{8{xgmii_txc[3]}}, {8{xgmii_txc[2]}}, {8{xgmii_txc[1]}}, {8{xgmii_txc[0]}}}) ==
-      ($past(xgmii_rxd, DELAY) &
-       {{8{xgmii_txc[3]}}, {8{xgmii_txc[2]}}, {8{xgmii_txc[1]}}, {8{xgmii_txc[0]}}}));
+      ($past(
+      xgmii_rxd, DELAY
+  ) & {{8{xgmii_txc[3]}}, {8{xgmii_txc[2]}}, {8{xgmii_txc[1]}}, {8{xgmii_txc[0]}}}));
 
   // A straddled FCS always carries on into the /T/ word
   a_fcs_pending_ends :

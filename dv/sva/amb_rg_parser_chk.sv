@@ -63,7 +63,7 @@ module amb_rg_parser_chk (
         chk_open <= 1'b0;
       end
       if (rp_pl_valid && rp_pl_be != 4'd0) begin
-        chk_first_done <= 1'b1;
+        chk_first_done  <= 1'b1;
         chk_next_offset <= chk_first_done ? rp_pl_offset + 11'd4 : rp_pl_offset + 11'd2;
       end
     end
@@ -90,8 +90,9 @@ module amb_rg_parser_chk (
   a_trunc_is_last :
   assert property (@(posedge clk) disable iff (chk_off) rp_pl_trunc |-> rp_pl_valid && rp_pl_last);
   a_open_stream_flushed :
-  assert property (@(posedge clk) disable iff (chk_off)
-      rp_fact_valid && $past(rp_stream) |-> rp_pl_valid && rp_pl_last && rp_pl_trunc);
+  assert property (@(posedge clk) disable iff (chk_off) rp_fact_valid && $past(
+      rp_stream
+  ) |-> rp_pl_valid && rp_pl_last && rp_pl_trunc);
 
   // One fact per MAC verdict, one cycle later
   a_fact_follows_verdict :
