@@ -9,6 +9,7 @@ rtl/amb_rg_parser.v
 rtl/amb_rg_extract_capture.v
 rtl/amb_rg_extract_fields.v
 rtl/amb_rg_extract.v
+rtl/amb_rg_state_update.v
 rtl/amb_rg_state.v
 rtl/amb_rg_check.v
 rtl/amb_rg_verdict.v

@@ -222,8 +222,8 @@ module amb_rg_check (
 
   // Price magnitude, cycle 6
   wire [PX_W-1:0] rc_price_neg_s6 = ~ps_rec_price + 1'b1;
-  reg [PX_W-1:0] rc_mag_s7;
-  reg [PX_W-1:0] rc_price_s7;
+  reg  [PX_W-1:0] rc_mag_s7;
+  reg  [PX_W-1:0] rc_price_s7;
 
   always @(posedge clk) begin
     rc_mag_s7   <= ps_rec_price[PX_W-1] ? rc_price_neg_s6 : ps_rec_price;
@@ -283,7 +283,9 @@ module amb_rg_check (
   };
   wire signed [POS_SUM_W-1:0] rc_open_buy_pos_s9 = {{(POS_SUM_W - OPEN_W) {1'b0}}, rs_open_buy};
   wire signed [POS_SUM_W-1:0] rc_open_sell_pos_s9 = {{(POS_SUM_W - OPEN_W) {1'b0}}, rs_open_sell};
-  wire signed [BAND_W-1:0] rc_ref_s9 = {{(BAND_W - PX_W) {rs_lim_ref_price[PX_W-1]}}, rs_lim_ref_price};
+  wire signed [BAND_W-1:0] rc_ref_s9 = {
+    {(BAND_W - PX_W) {rs_lim_ref_price[PX_W-1]}}, rs_lim_ref_price
+  };
   wire signed [BAND_W-1:0] rc_buy_band_s9 = {{(BAND_W - PX_W) {1'b0}}, rs_lim_buy_band};
   wire signed [BAND_W-1:0] rc_sell_band_s9 = {{(BAND_W - PX_W) {1'b0}}, rs_lim_sell_band};
 
@@ -367,8 +369,9 @@ module amb_rg_check (
         rc_token_sum[session] = rc_token_sum[session] -
             $signed({{(TOKEN_SUM_W - CNT_W) {1'b0}}, rv_tok_count});
       end
-      rc_pending_add[session] = {{(PENDING_TOK_W - 1) {1'b0}},
-          rc_valid_s[9] && rc_session_s9 == session[SAW-1:0]};
+      rc_pending_add[session] = {
+        {(PENDING_TOK_W - 1) {1'b0}}, rc_valid_s[9] && rc_session_s9 == session[SAW-1:0]
+      };
       rc_pending_release[session] = (rv_tok_valid && rv_tok_session == session[SAW-1:0]) ?
           {{(PENDING_TOK_W - CNT_W) {1'b0}}, rv_tok_count} : {PENDING_TOK_W{1'b0}};
     end
@@ -422,7 +425,9 @@ module amb_rg_check (
   wire rc_side_ok_s10 = rc_rec_s[10][REC_SIDE_OK];
   wire rc_buy_s10 = rc_side_ok_s10 && rc_rec_s[10][REC_BUY];
   wire rc_sell_s10 = rc_side_ok_s10 && !rc_rec_s[10][REC_BUY];
-  wire signed [BAND_W-1:0] rc_price_wide_s10 = {{(BAND_W - PX_W) {rc_price_s10[PX_W-1]}}, rc_price_s10};
+  wire signed [BAND_W-1:0] rc_price_wide_s10 = {
+    {(BAND_W - PX_W) {rc_price_s10[PX_W-1]}}, rc_price_s10
+  };
   wire signed [POS_SUM_W-1:0] rc_max_long_s10_wide = {
     {(POS_SUM_W - EXP_W) {1'b0}}, rc_max_long_s10
   };

@@ -66,16 +66,12 @@ module amb_rg_state (
   localparam integer WB_DEPTH = 2;
   localparam integer WB_CW = 2;
   localparam integer EXP_W = AMB_RG_EXP_W;
-  localparam integer SUM_W = AMB_RG_EXP_W + 2;
   localparam integer LIM_W = AMB_RG_LIMIT_ROW_W;
   localparam integer ROW_W = AMB_RG_EXP_ROW_W;
   localparam integer IAW = AMB_RG_INSTR_AW;
   localparam integer QTY_W = AMB_RG_QTY_W;
   localparam integer TAG_W = AMB_RG_FRAME_TAG_W;
   localparam [IAW-1:0] LAST_ROW = {IAW{1'b1}};
-  localparam [EXP_W-1:0] OPEN_MAX = {EXP_W{1'b1}};
-  localparam signed [SUM_W-1:0] POS_MAX = {{(SUM_W - EXP_W + 1) {1'b0}}, {(EXP_W - 1) {1'b1}}};
-  localparam signed [SUM_W-1:0] POS_MIN = {{(SUM_W - EXP_W + 1) {1'b1}}, {(EXP_W - 1) {1'b0}}};
   localparam [WB_CW:0] WB_ROOM_MAX = 1;
 
   input wire clk;
@@ -171,8 +167,7 @@ module amb_rg_state (
       limit_entry[AMB_RG_LIMIT_MAX_NOTIONAL_LSB+:AMB_RG_NOTIONAL_W] =
           row[AMB_RG_LR_MAX_NOTIONAL_LSB+:AMB_RG_NOTIONAL_W];
       limit_entry[AMB_RG_LIMIT_MAX_OPEN_BUY_LSB+:EXP_W] = row[AMB_RG_LR_MAX_OPEN_BUY_LSB+:EXP_W];
-      limit_entry[AMB_RG_LIMIT_MAX_OPEN_SELL_LSB+:EXP_W] =
-          row[AMB_RG_LR_MAX_OPEN_SELL_LSB+:EXP_W];
+      limit_entry[AMB_RG_LIMIT_MAX_OPEN_SELL_LSB+:EXP_W] = row[AMB_RG_LR_MAX_OPEN_SELL_LSB+:EXP_W];
       limit_entry[AMB_RG_LIMIT_MAX_LONG_LSB+:EXP_W] = row[AMB_RG_LR_MAX_LONG_LSB+:EXP_W];
       limit_entry[AMB_RG_LIMIT_MAX_SHORT_LSB+:EXP_W] = row[AMB_RG_LR_MAX_SHORT_LSB+:EXP_W];
     end
@@ -304,12 +299,12 @@ module amb_rg_state (
   end
 
   always @(posedge clk) begin
-    rs_msg_s6 <= rs_rec_msg_s5;
+    rs_msg_s6   <= rs_rec_msg_s5;
     rs_frame_s6 <= rs_rec_frame_s5;
-    rs_hit_s6 <= rs_join_hit_s5 && rs_rec_valid_s5;
+    rs_hit_s6   <= rs_join_hit_s5 && rs_rec_valid_s5;
     rs_index_s6 <= rs_join_index_s5;
-    rs_buy_s6 <= rs_rec_buy_s5;
-    rs_qty_s6 <= rs_rec_qty_s5;
+    rs_buy_s6   <= rs_rec_buy_s5;
+    rs_qty_s6   <= rs_rec_qty_s5;
   end
 
   wire rs_check_rd_s6 = rs_valid_s6 && rs_hit_s6;
@@ -330,10 +325,10 @@ module amb_rg_state (
   integer match_entry;
 
   always @* begin
-    rs_match_buy_s6 = {PENDING{1'b0}};
+    rs_match_buy_s6  = {PENDING{1'b0}};
     rs_match_sell_s6 = {PENDING{1'b0}};
-    rs_free_slot_s6 = {PENDING_AW{1'b0}};
-    rs_free_any_s6 = 1'b0;
+    rs_free_slot_s6  = {PENDING_AW{1'b0}};
+    rs_free_any_s6   = 1'b0;
     for (match_entry = 0; match_entry < PENDING; match_entry = match_entry + 1) begin
       if (rs_pend_valid[match_entry] && rs_pend_index[match_entry] == rs_index_s6 && rs_check_rd_s6) begin
         rs_match_buy_s6[match_entry]  = rs_pend_buy[match_entry];
@@ -483,10 +478,10 @@ module amb_rg_state (
 
   always @(posedge clk) begin
     if (rs_insert_s6) begin
-      rs_pend_tag[rs_free_slot_s6] <= rs_frame_s6;
+      rs_pend_tag[rs_free_slot_s6]   <= rs_frame_s6;
       rs_pend_index[rs_free_slot_s6] <= rs_index_s6;
-      rs_pend_qty[rs_free_slot_s6] <= rs_qty_s6;
-      rs_pend_buy[rs_free_slot_s6] <= rs_buy_s6;
+      rs_pend_qty[rs_free_slot_s6]   <= rs_qty_s6;
+      rs_pend_buy[rs_free_slot_s6]   <= rs_buy_s6;
     end
   end
 
@@ -501,11 +496,11 @@ module amb_rg_state (
 
   always @(posedge clk) begin
     if (rs_dr_read) begin
-      rs_dr_host_s1 <= rs_issue_host;
-      rs_dr_slot_s1 <= rs_cand_slot;
+      rs_dr_host_s1  <= rs_issue_host;
+      rs_dr_slot_s1  <= rs_cand_slot;
       rs_dr_index_s1 <= rs_dr_index;
-      rs_dr_buy_s1 <= rs_pend_buy[rs_cand_slot];
-      rs_dr_qty_s1 <= rs_pend_qty[rs_cand_slot];
+      rs_dr_buy_s1   <= rs_pend_buy[rs_cand_slot];
+      rs_dr_qty_s1   <= rs_pend_qty[rs_cand_slot];
     end
   end
 
@@ -529,11 +524,11 @@ module amb_rg_state (
     end else if (rs_check_rd_s6) begin
       rs_exp_en = 1'b1;
     end else if (rs_dr_read) begin
-      rs_exp_en = 1'b1;
+      rs_exp_en   = 1'b1;
       rs_exp_addr = rs_dr_index;
     end else if (rs_wb_write) begin
-      rs_exp_en = 1'b1;
-      rs_exp_we = 1'b1;
+      rs_exp_en   = 1'b1;
+      rs_exp_we   = 1'b1;
       rs_exp_addr = rs_wb_index[0];
     end
   end
@@ -573,51 +568,21 @@ module amb_rg_state (
   wire [QTY_W-1:0] rs_side_qty_s1 = rs_dr_host_s1 ? rr_tbl_wdata[AMB_RG_CMD_QTY_LSB+:QTY_W] :
       rs_dr_qty_s1;
 
-  wire [EXP_W-1:0] rs_old_buy_s1 = rs_old_row_s1[AMB_RG_ER_OPEN_BUY_LSB+:EXP_W];
-  wire [EXP_W-1:0] rs_old_sell_s1 = rs_old_row_s1[AMB_RG_ER_OPEN_SELL_LSB+:EXP_W];
-  wire [EXP_W-1:0] rs_old_pos_s1 = rs_old_row_s1[AMB_RG_ER_POSITION_LSB+:EXP_W];
-  wire [EXP_W-1:0] rs_old_side_s1 = rs_side_buy_s1 ? rs_old_buy_s1 : rs_old_sell_s1;
+  wire [ROW_W-1:0] rs_host_row_s1 = exposure_row(rr_tbl_wdata);
+  wire [ROW_W-1:0] rs_new_row_s1;
+  wire rs_underflow_s1;
 
-  // Charge: add, saturating at the top
-  wire [EXP_W:0] rs_add_sum_s1 = {1'b0, rs_old_side_s1} +
-      {{(EXP_W + 1 - QTY_W) {1'b0}}, rs_side_qty_s1};
-  wire [EXP_W-1:0] rs_add_side_s1 = rs_add_sum_s1[EXP_W] ? OPEN_MAX : rs_add_sum_s1[EXP_W-1:0];
-
-  // Release: subtract, floored at zero
-  wire [EXP_W:0] rs_sub_diff_s1 = {1'b0, rs_old_side_s1} -
-      {{(EXP_W + 1 - QTY_W) {1'b0}}, rs_side_qty_s1};
-  wire rs_underflow_s1 = rs_sub_diff_s1[EXP_W];
-  wire [EXP_W-1:0] rs_sub_side_s1 = rs_underflow_s1 ? {EXP_W{1'b0}} : rs_sub_diff_s1[EXP_W-1:0];
-
-  // Fill: position moves with the side, saturating both ways
-  wire signed [SUM_W-1:0] rs_pos_wide_s1 = {{(SUM_W - EXP_W) {rs_old_pos_s1[EXP_W-1]}}, rs_old_pos_s1};
-  wire signed [SUM_W-1:0] rs_qty_wide_s1 = {{(SUM_W - QTY_W) {1'b0}}, rs_side_qty_s1};
-  wire signed [SUM_W-1:0] rs_pos_sum_s1 = rs_side_buy_s1 ? rs_pos_wide_s1 + rs_qty_wide_s1 :
-      rs_pos_wide_s1 - rs_qty_wide_s1;
-  wire [EXP_W-1:0] rs_pos_sat_s1 = (rs_pos_sum_s1 > POS_MAX) ? POS_MAX[EXP_W-1:0] :
-      (rs_pos_sum_s1 < POS_MIN) ? POS_MIN[EXP_W-1:0] : rs_pos_sum_s1[EXP_W-1:0];
-
-  reg [ROW_W-1:0] rs_new_row_s1;
-
-  always @* begin
-    rs_new_row_s1 = rs_old_row_s1;
-    if (rs_host_write_s1) begin
-      rs_new_row_s1 = exposure_row(rr_tbl_wdata);
-    end else begin
-      if (rs_host_release_s1 && rs_side_buy_s1) begin
-        rs_new_row_s1[AMB_RG_ER_OPEN_BUY_LSB+:EXP_W] = rs_sub_side_s1;
-      end else if (rs_host_release_s1) begin
-        rs_new_row_s1[AMB_RG_ER_OPEN_SELL_LSB+:EXP_W] = rs_sub_side_s1;
-      end else if (rs_side_buy_s1) begin
-        rs_new_row_s1[AMB_RG_ER_OPEN_BUY_LSB+:EXP_W] = rs_add_side_s1;
-      end else begin
-        rs_new_row_s1[AMB_RG_ER_OPEN_SELL_LSB+:EXP_W] = rs_add_side_s1;
-      end
-      if (rs_host_fill_s1) begin
-        rs_new_row_s1[AMB_RG_ER_POSITION_LSB+:EXP_W] = rs_pos_sat_s1;
-      end
-    end
-  end
+  amb_rg_state_update u_update (
+      .rs_old_row(rs_old_row_s1),
+      .rs_host_row(rs_host_row_s1),
+      .rs_write(rs_host_write_s1),
+      .rs_release(rs_host_release_s1),
+      .rs_fill(rs_host_fill_s1),
+      .rs_buy(rs_side_buy_s1),
+      .rs_qty(rs_side_qty_s1),
+      .rs_new_row(rs_new_row_s1),
+      .rs_underflow(rs_underflow_s1)
+  );
 
   // Write buffer
   wire rs_wb_push = rs_dr_valid_s1 && !rs_host_read_s1;
@@ -672,8 +637,8 @@ module amb_rg_state (
     end else if (rs_check_rd_s6) begin
       rs_lim_en = 1'b1;
     end else if (rs_lim_issue) begin
-      rs_lim_en = 1'b1;
-      rs_lim_we = rr_tbl_we;
+      rs_lim_en   = 1'b1;
+      rs_lim_we   = rr_tbl_we;
       rs_lim_addr = rr_tbl_index[IAW-1:0];
     end
   end
@@ -768,7 +733,11 @@ module amb_rg_state (
     for (group = 0; group < GROUPS; group = group + 1) begin
       rs_group_buy_s7[group]  = {GROUP_SUM_W{1'b0}};
       rs_group_sell_s7[group] = {GROUP_SUM_W{1'b0}};
-      for (sum_entry = group * GROUP_SIZE; sum_entry < (group + 1) * GROUP_SIZE; sum_entry = sum_entry + 1) begin
+      for (
+          sum_entry = group * GROUP_SIZE;
+          sum_entry < (group + 1) * GROUP_SIZE;
+          sum_entry = sum_entry + 1
+      ) begin
         if (rs_match_buy_s7[sum_entry]) begin
           rs_group_buy_s7[group] = rs_group_buy_s7[group] +
               {{(GROUP_SUM_W - QTY_W) {1'b0}}, rs_pend_qty[sum_entry]};
