@@ -425,6 +425,9 @@ module amb_rg_check (
   wire rc_side_ok_s10 = rc_rec_s[10][REC_SIDE_OK];
   wire rc_buy_s10 = rc_side_ok_s10 && rc_rec_s[10][REC_BUY];
   wire rc_sell_s10 = rc_side_ok_s10 && !rc_rec_s[10][REC_BUY];
+
+  // Open and position are judged only for a message that makes a charge
+  wire rc_exposure_check_s10 = rc_hit_s10 && rc_rec_s[10][REC_QTY_OK];
   wire signed [BAND_W-1:0] rc_price_wide_s10 = {
     {(BAND_W - PX_W) {rc_price_s10[PX_W-1]}}, rc_price_s10
   };
@@ -457,10 +460,10 @@ module amb_rg_check (
         (rc_buy_s10 && rc_price_wide_s10 > rc_collar_high_s10) ||
         (rc_sell_s10 && rc_price_wide_s10 < rc_collar_low_s10));
     rc_fail_notional_s11 <= rc_hit_s10 && (rc_notional_s10 > rc_max_notional_s10);
-    rc_fail_open_s11 <= rc_hit_s10 &&
+    rc_fail_open_s11 <= rc_exposure_check_s10 &&
         ((rc_buy_s10 && rc_open_buy_q_s10 > {{(OPEN_Q_W - EXP_W) {1'b0}}, rc_max_open_buy_s10}) ||
         (rc_sell_s10 && rc_open_sell_q_s10 > {{(OPEN_Q_W - EXP_W) {1'b0}}, rc_max_open_sell_s10}));
-    rc_fail_position_s11 <= rc_hit_s10 &&
+    rc_fail_position_s11 <= rc_exposure_check_s10 &&
         ((rc_buy_s10 && rc_long_s10 > rc_max_long_s10_wide) ||
         (rc_sell_s10 && rc_short_s10 < rc_min_short_s10));
     rc_fail_rate_s11 <= rc_rate_fail_s10;

@@ -74,7 +74,8 @@ def cumul_reason(rec, rate_fail):
     sell = rec["side_ok"] and not rec["buy"]
     q = rec["qty"]
     pos = to_signed(rec["position"], 48)
-    if rec["hit"]:
+    # Open and position need the quantity and side that make a charge
+    if rec["hit"] and rec["qty_ok"]:
         if (buy and rec["open_buy"] + q > rec["max_open_buy"]) or (
                 sell and rec["open_sell"] + q > rec["max_open_sell"]):
             return OPEN
