@@ -109,7 +109,8 @@ module amb_rg_regs #(
   localparam [TBL_INDEX_W:0] INSTR_ENTRIES = AMB_RG_INSTRUMENTS[TBL_INDEX_W:0];
   localparam [AMB_RG_LOG_COUNT_W-1:0] LOG_FULL = AMB_RG_LOG_DEPTH[AMB_RG_LOG_COUNT_W-1:0];
 
-  // Reject log entry
+  // Reject log entry. The timestamp is kept in its own array, so that neither array passes
+  // the flow's 4,096-bit limit for an inferred memory.
   localparam integer LE_REASON = 0;
   localparam integer LE_CLASS = LE_REASON + AMB_RG_REASON_W;
   localparam integer LE_MSG_INDEX = LE_CLASS + AMB_RG_CLASS_W;
@@ -120,8 +121,7 @@ module amb_rg_regs #(
   localparam integer LE_TCP = LE_INSTR_VALID + 1;
   localparam integer LE_INSTR = LE_TCP + 1;
   localparam integer LE_SEQ = LE_INSTR + AMB_RG_INSTR_AW;
-  localparam integer LE_TS = LE_SEQ + AMB_RG_TCP_SEQ_W;
-  localparam integer LE_W = LE_TS + AMB_TS_W;
+  localparam integer LE_W = LE_SEQ + AMB_RG_TCP_SEQ_W;
 
   input wire clk;
   input wire rst_n;
@@ -234,6 +234,7 @@ module amb_rg_regs #(
   reg rr_rv_pend_q;
   reg [CNT_W-1:0] rr_cnt_q[0:AMB_RG_CNT_N-1];
   reg [LE_W-1:0] rr_log_q[0:AMB_RG_LOG_DEPTH-1];
+  reg [AMB_TS_W-1:0] rr_log_ts_q[0:AMB_RG_LOG_DEPTH-1];
   reg [LOG_AW-1:0] rr_log_rd_q;
   reg [LOG_AW-1:0] rr_log_wr_q;
   reg [AMB_RG_LOG_COUNT_W-1:0] rr_log_count_q;
@@ -273,6 +274,7 @@ module amb_rg_regs #(
 
   // Oldest log entry, zero when the log is empty
   wire [LE_W-1:0] rr_log_head = rr_log_empty ? {LE_W{1'b0}} : rr_log_q[rr_log_rd_q];
+  wire [AMB_TS_W-1:0] rr_log_head_ts = rr_log_empty ? {AMB_TS_W{1'b0}} : rr_log_ts_q[rr_log_rd_q];
 
   // Read mux
   reg [DW-1:0] rr_rdata;
@@ -366,11 +368,11 @@ module amb_rg_regs #(
           rr_read_only = 1'b1;
         end
         AMB_RG_REG_LOG_TS_LO: begin
-          rr_rdata = rr_log_head[LE_TS+:DW];
+          rr_rdata = rr_log_head_ts[DW-1:0];
           rr_read_only = 1'b1;
         end
         AMB_RG_REG_LOG_TS_HI: begin
-          rr_rdata = rr_log_head[LE_TS+DW+:DW];
+          rr_rdata = rr_log_head_ts[AMB_TS_W-1:DW];
           rr_read_only = 1'b1;
         end
         default: rr_mapped = 1'b0;
@@ -623,7 +625,6 @@ module amb_rg_regs #(
   wire rr_log_push = rej_valid && !rr_log_full;
   wire rr_log_overflow = rej_valid && rr_log_full;
   wire [LE_W-1:0] rr_log_entry = {
-    rej_ts,
     rej_seq,
     rej_instr,
     rej_tcp,
@@ -639,6 +640,7 @@ module amb_rg_regs #(
   always @(posedge clk) begin
     if (rr_log_push) begin
       rr_log_q[rr_log_wr_q] <= rr_log_entry;
+      rr_log_ts_q[rr_log_wr_q] <= rej_ts;
     end
   end
 
