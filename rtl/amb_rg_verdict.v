@@ -138,7 +138,7 @@ module amb_rg_verdict (
   input wire [AMB_RG_PL_OFF_W-1:0] rx_fr_pl_len;
 
   input wire rc_res_valid;
-  // The message number is checked against the record by the bound checker only
+  // Results join their frame by tag, so the message number is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AMB_MSGNUM_W-1:0] rc_res_msg;
   /* verilator lint_on UNUSEDSIGNAL */
