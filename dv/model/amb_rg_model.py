@@ -387,6 +387,7 @@ class RgModel:
     # Reset
     def reset(self, cycle):
         """cycle is the first cycle after the internal reset ends (cycle counter 0)."""
+        cycle = int(cycle)
         self.reset_cycle = cycle
         self.init_done_cycle = cycle + INIT_CYCLES
         self.regs = {"ctrl_kill": [(cycle, False)], "max_frame": [(cycle, MAX_FRAME_RESET)],
@@ -437,6 +438,7 @@ class RgModel:
         return self._at(self.regs["max_frame"], cycle)
 
     def kill_pin(self, level, cycle):
+        cycle = int(cycle)
         self.kill_levels.append((cycle, bool(level)))
 
     def kill_pin_status(self, cycle):
@@ -500,6 +502,7 @@ class RgModel:
         """(value, pslverr) of a read whose first access cycle is cycle. value None means
         the specification does not fix it."""
         addr &= 0xFFFC
+        cycle = int(cycle)
         if not self._mapped(addr):
             return 0, 1
         self.settle(cycle)
@@ -565,6 +568,7 @@ class RgModel:
     def reg_write(self, addr, value, cycle):
         """Apply a write whose access cycle is cycle and return its pslverr."""
         addr &= 0xFFFC
+        cycle = int(cycle)
         value &= MASK32
         if not self._mapped(addr):
             return 1
@@ -758,6 +762,7 @@ class RgModel:
     def settle(self, cycle):
         """Decide every frame with a verdict at or before cycle, and every host command
         ordered before it, in their one order."""
+        cycle = int(cycle)
         while True:
             frame = self.queue[0] if self.queue else None
             host = min(self.host_queue, key=lambda item: item[0]) if self.host_queue else None
@@ -782,6 +787,7 @@ class RgModel:
         """Register one frame: data is every byte after the SFD through the FCS, start_cycle
         the cycle of its /S/ word. abort_at gives the number of bytes before an abort."""
         data = bytes(data)
+        start_cycle = int(start_cycle)
         frame = FrameResult(number=len(self.frames), start_cycle=start_cycle, data=data,
                             length=len(data))
         self.frames.append(frame)

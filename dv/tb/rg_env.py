@@ -15,7 +15,8 @@ from model.amb_rg_model import (CANCEL, BLOCK, DESC, EXPOSURE, FILL, KEY0, LIMIT
                                 RELEASE, REPLACE, SESSION, TCP_SEQ, Descriptor, Limit,
                                 RgModel, RoleField, Session)
 from tb import xgmii
-from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver, cycle_now
+from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver
+from tb.xgmii import cycle_now as _sim_cycle
 
 MASK32 = 0xFFFFFFFF
 IDLE_WORD = (0x07070707, 0xF)
@@ -36,9 +37,10 @@ BUY = 0x42
 SELL = 0x53
 
 FIRST_PORT = 9400
+FIRST3_PORT = 9401
 
 # Sessions of the standard setup
-S_UDP, S_TCP, S_ANY, S_TCP_B, S_FIRST = 0, 1, 2, 3, 4
+S_UDP, S_TCP, S_ANY, S_TCP_B, S_FIRST, S_FIRST3 = 0, 1, 2, 3, 4, 5
 
 # Message type codes of the test layout
 T_NEW, T_REPLACE, T_CANCEL, T_PASS, T_BLOCK = 1, 2, 3, 4, 5
@@ -46,6 +48,10 @@ T_PRICE_LAST, T_NO_PRICE, T_PAST_END, T_SIDE3, T_FIXED_SELL, T_CLASS6 = 6, 7, 8,
 T_UNKNOWN = 0x7F
 ORDER_SIZE = 16
 SHORT_SIZE = 8
+
+
+def cycle_now():
+    return int(_sim_cycle())
 
 
 # Packets
@@ -183,6 +189,7 @@ def standard_sessions():
                               unknown_pass=True),
         S_TCP_B: layout_session(dst_port=TCP_PORT, src_port=TCP_SOURCE_PORT_B, tcp=True),
         S_FIRST: layout_session(dst_port=FIRST_PORT, first_offset=2),
+        S_FIRST3: layout_session(dst_port=FIRST3_PORT, first_offset=3),
     }
 
 
@@ -287,6 +294,9 @@ class RgEnv:
         self.awaiting_override = []
         self.by_start = {}
         self.allowed_reasons = None
+        self.words_checked = 0
+        self.records_checked = 0
+        self.fcs_checked = 0
 
     # Clock, reset and background tasks
     async def start(self):
@@ -413,8 +423,11 @@ class RgEnv:
                     rx.result = self.model.rx_frame(
                         rx.data, rx.start_cycle, preamble=rx.preamble, abort_at=rx.abort_at)
                     rx.result.allowed_reasons = self.allowed_reasons
+                    if self.allowed_reasons:
+                        self.model.loose_counters |= {"REJ_" + M.REASONS[code]
+                                                      for code in self.allowed_reasons}
                     self.awaiting_override.append(rx.result)
-                    self.by_start[rx.start_cycle] = rx.result
+                    self.by_start[int(rx.start_cycle)] = rx.result
                 continue
             await RisingEdge(self.dut.clk)
 
@@ -462,6 +475,7 @@ class RgEnv:
         expected = self._expected_word(u)
         if tx is None or expected is None:
             return
+        self.words_checked += 1
         data, ctrl = expected
         for lane in range(4):
             pos = 4 * u + lane
@@ -497,6 +511,7 @@ class RgEnv:
         if frame is not None and not frame.decided:
             frame = None
         tx["good"] = good
+        self.fcs_checked += frame is not None
         tx["frame"] = frame
         self.tx_frames.append(tx)
         if frame is None:
@@ -522,6 +537,7 @@ class RgEnv:
         by_cycle = {r["cycle"]: r for r in seen}
         for rec in expected:
             got = by_cycle.pop(rec["cycle"], None)
+            self.records_checked += 1
             frame = self.model.frames[rec["frame"]]
             if got is None:
                 self.error("no rej_valid in cycle %d for frame %d (reason %s)" % (
@@ -692,6 +708,11 @@ class RgEnv:
                      and f in self.model.queue]
         if undecided:
             self.error("frames never decided by the model: %s" % undecided)
+        self.log.info("checked %d words, %d frame FCS, %d reject records, %d frames in the model"
+                      % (self.words_checked, self.fcs_checked, self.records_checked,
+                         len(self.model.frames)))
+        if not self.words_checked:
+            self.error("no transmit word was checked")
         assert not self.errors, "\n".join(self.errors[:30])
 
 

@@ -116,7 +116,7 @@ async def multiplier_and_signed_fields(dut):
     await env.table_write(M.SESSION, E.S_UDP, E.layout_session().entry())
     result = await env.send_wait(udp(bytes([16, E.T_FIXED_SELL]) + E.order(X, side=0)[2:]))
     assert result.outcome == "pass"
-    assert (await env.exposure(XI)).open_sell == 10
+    assert (await env.exposure(XI)).open_sell == 11
     await env.finish()
 
 

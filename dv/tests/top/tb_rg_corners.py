@@ -16,10 +16,12 @@ def udp(*messages, **kwargs):
     return E.udp_frame(b"".join(messages), **kwargs)
 
 
-def minimum_frame(message):
-    """A 64-byte frame whose one order ends in the last payload byte."""
-    frame = E.udp_frame(bytes(2) + message, dport=E.FIRST_PORT)
-    assert len(frame) == 64
+def minimum_frame(message, skip=2):
+    """A frame of 62 + skip bytes whose one order ends in the last payload byte. With a
+    skip of 3 the first FCS byte shares that byte's word."""
+    port = E.FIRST_PORT if skip == 2 else E.FIRST3_PORT
+    frame = E.udp_frame(bytes(skip) + message, dport=port)
+    assert len(frame) == 62 + skip
     return frame
 
 
@@ -36,13 +38,15 @@ async def last_field_in_last_byte(dut):
     frames = []
     for k in range(12):
         message = E.order(X, qty=1) if k % 2 else E.price_last(X, qty=1)
-        frames.append(minimum_frame(message))
+        frames.append(minimum_frame(message, skip=2 + k // 6))
     results = await env.send_all(frames)
     assert all(r.outcome == "pass" and not r.late for r in results)
-    for result in results:
+    for k, result in enumerate(results):
         msg = result.messages[0]
-        assert msg.last_cycle == M.byte_cycle(result.start_cycle, 59)
+        assert msg.last_cycle == M.byte_cycle(result.start_cycle, 59 + k // 6)
         assert result.verdict_cycle == msg.last_cycle + 13
+        if k >= 6:
+            assert result.fcs_cycle == msg.last_cycle
     assert (await env.exposure(XI)).open_buy == 12
     await env.finish()
 

@@ -18,16 +18,16 @@ async def late_verdicts(dut):
     await env.setup()
 
     # A last field in the last payload byte is one cycle late, a word earlier is in time
-    last = E.udp_frame(bytes(2) + E.order(X, qty=1), dport=E.FIRST_PORT)
-    price_last = E.udp_frame(bytes(2) + E.price_last(X, qty=1), dport=E.FIRST_PORT)
+    last = E.udp_frame(bytes(3) + E.order(X, qty=1), dport=E.FIRST3_PORT)
+    price_last = E.udp_frame(bytes(3) + E.price_last(X, qty=1), dport=E.FIRST3_PORT)
     early = E.udp_frame(E.order(X, qty=1))
     results = await env.send_all([last, price_last, early, last])
     assert [r.late for r in results] == [True, True, False, True]
     assert [r.reason for r in results] == [R["LATE"], R["LATE"], 0, R["LATE"]]
 
     # LATE is reported only for a frame that would otherwise pass
-    blocked = await env.send_wait(E.udp_frame(bytes(2) + E.order(X, qty=0),
-                                              dport=E.FIRST_PORT))
+    blocked = await env.send_wait(E.udp_frame(bytes(3) + E.order(X, qty=0),
+                                              dport=E.FIRST3_PORT))
     assert blocked.late and blocked.reason == R["QTY"]
 
     # Frames without orders are in time
