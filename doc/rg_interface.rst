@@ -109,7 +109,8 @@ Every port is synchronous to ``clk`` except ``rst_n`` and ``kill``.
      - receive timestamp of the frame's /S/
 
 The block has one parameter, ``DELAY``, the constant delay in cycles. Its default is 14
-and its legal range is 1 to 16.
+and its legal range is 2 to 16. One cycle is too short, because the first FCS byte is
+always in a word before the /T/ word, so it would leave before the frame's end is seen.
 
 XGMII
 ~~~~~
