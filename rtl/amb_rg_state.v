@@ -317,7 +317,7 @@ module amb_rg_state (
   reg [IAW-1:0] rs_pend_index[0:PENDING-1];
   reg [QTY_W-1:0] rs_pend_qty[0:PENDING-1];
 
-  // Match and free match_entry in R
+  // Match and free entry in R
   reg [PENDING-1:0] rs_match_buy_s6;
   reg [PENDING-1:0] rs_match_sell_s6;
   reg [PENDING_AW-1:0] rs_free_slot_s6;
@@ -358,7 +358,8 @@ module amb_rg_state (
   wire rs_push_commit = rv_commit_valid && rv_commit_pass;
   wire rs_discard = rv_commit_valid && !rv_commit_pass;
 
-  // Host command handshake
+  // Host command handshake. The request stays up through the ack cycle, so a finished
+  // command is not taken again until the request has dropped.
   reg rs_host_busy;
   reg rs_host_done;
   reg rs_lim_wait;
@@ -395,7 +396,7 @@ module amb_rg_state (
     end
   end
 
-  // Read-modify-write pipeline: issue, merge, then a write buffer of two rows
+  // Read-modify-write pipeline with a write buffer of two rows
   reg rs_dr_valid_s1;
   reg rs_dr_host_s1;
   reg [PENDING_AW-1:0] rs_dr_slot_s1;
@@ -457,6 +458,7 @@ module amb_rg_state (
       rs_pend_issued <= {PENDING{1'b0}};
     end else begin
       for (table_entry = 0; table_entry < PENDING; table_entry = table_entry + 1) begin
+        // Issued entries belong to a committed frame, so a discard leaves them alone
         if (rs_discard && rs_pend_valid[table_entry] && !rs_pend_issued[table_entry] &&
             rs_pend_tag[table_entry] == rv_commit_frame) begin
           rs_pend_valid[table_entry] <= 1'b0;

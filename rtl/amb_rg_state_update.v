@@ -36,16 +36,16 @@ module amb_rg_state_update (
   wire [EXP_W-1:0] rs_old_pos = rs_old_row[AMB_RG_ER_POSITION_LSB+:EXP_W];
   wire [EXP_W-1:0] rs_old_side = rs_buy ? rs_old_buy : rs_old_sell;
 
-  // Charge: add, saturating at the top
+  // A charge adds, saturating at the top
   wire [  EXP_W:0] rs_add_sum = {1'b0, rs_old_side} + {{(EXP_W + 1 - QTY_W) {1'b0}}, rs_qty};
   wire [EXP_W-1:0] rs_add_side = rs_add_sum[EXP_W] ? OPEN_MAX : rs_add_sum[EXP_W-1:0];
 
-  // Release: subtract, floored at zero
+  // A release subtracts, floored at zero
   wire [  EXP_W:0] rs_sub_diff = {1'b0, rs_old_side} - {{(EXP_W + 1 - QTY_W) {1'b0}}, rs_qty};
   wire [EXP_W-1:0] rs_sub_side = rs_sub_diff[EXP_W] ? {EXP_W{1'b0}} : rs_sub_diff[EXP_W-1:0];
   assign rs_underflow = rs_sub_diff[EXP_W];
 
-  // Fill: position moves with the side, saturating both ways
+  // A fill also moves the position, saturating both ways
   wire signed [SUM_W-1:0] rs_pos_wide = {{(SUM_W - EXP_W) {rs_old_pos[EXP_W-1]}}, rs_old_pos};
   wire signed [SUM_W-1:0] rs_qty_wide = {{(SUM_W - QTY_W) {1'b0}}, rs_qty};
   wire signed [SUM_W-1:0] rs_pos_sum = rs_buy ? rs_pos_wide + rs_qty_wide : rs_pos_wide - rs_qty_wide;
