@@ -619,7 +619,7 @@ module amb_rg_state (
   end
 
   // Limit RAM
-  wire rs_lim_issue = rs_lim_wait && rs_init_done && !rs_check_rd_s6;
+  wire rs_lim_issue = (rs_lim_wait || (rs_host_accept && rs_tbl_limit)) && !rs_check_rd_s6;
   reg rs_lim_en;
   reg rs_lim_we;
   reg [IAW-1:0] rs_lim_addr;
@@ -684,11 +684,7 @@ module amb_rg_state (
       end else if (!rr_rs_req) begin
         rs_host_done <= 1'b0;
       end
-      if (rs_host_accept && rs_tbl_limit) begin
-        rs_lim_wait <= 1'b1;
-      end else if (rs_lim_issue) begin
-        rs_lim_wait <= 1'b0;
-      end
+      rs_lim_wait <= (rs_lim_wait || (rs_host_accept && rs_tbl_limit)) && !rs_lim_issue;
     end
   end
 
