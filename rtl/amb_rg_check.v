@@ -95,7 +95,6 @@ module amb_rg_check (
 
   // Tokens
   localparam integer PENDING_TOK_W = 6;
-  localparam integer TOKEN_SUM_W = RATE_W + 2;
 
   // Record fields carried down the pipeline
   localparam integer REC_MSG = 0;
@@ -352,7 +351,8 @@ module amb_rg_check (
 
   reg [RATE_W:0] rc_count_next[0:SESSIONS-1];
   reg rc_tick[0:SESSIONS-1];
-  reg signed [TOKEN_SUM_W-1:0] rc_token_sum[0:SESSIONS-1];
+  reg [RATE_W:0] rc_refilled[0:SESSIONS-1];
+  reg [RATE_W:0] rc_take[0:SESSIONS-1];
   reg [PENDING_TOK_W-1:0] rc_pending_add[0:SESSIONS-1];
   reg [PENDING_TOK_W-1:0] rc_pending_release[0:SESSIONS-1];
   integer session;
@@ -362,12 +362,14 @@ module amb_rg_check (
       rc_count_next[session] = {1'b0, rc_refill_count[session]} + 1'b1;
       rc_tick[session] = (rc_refill[session] != {RATE_W{1'b0}}) &&
           (rc_count_next[session] >= {1'b0, rc_refill[session]});
-      rc_token_sum[session] = $signed({2'b00, rc_tokens[session]}) +
-          $signed({{(TOKEN_SUM_W - 1) {1'b0}}, rc_tick[session]});
+      rc_refilled[session] = {1'b0, rc_tokens[session]} + {{RATE_W{1'b0}}, rc_tick[session]};
+      if (rc_refilled[session] > {1'b0, rc_burst[session]}) begin
+        rc_refilled[session] = {1'b0, rc_burst[session]};
+      end
+      rc_take[session] = {(RATE_W + 1) {1'b0}};
       if (rv_tok_valid && rv_tok_commit && rv_tok_session == session[SAW-1:0] &&
           rc_refill[session] != {RATE_W{1'b0}}) begin
-        rc_token_sum[session] = rc_token_sum[session] -
-            $signed({{(TOKEN_SUM_W - CNT_W) {1'b0}}, rv_tok_count});
+        rc_take[session] = {{(RATE_W + 1 - CNT_W) {1'b0}}, rv_tok_count};
       end
       rc_pending_add[session] = {
         {(PENDING_TOK_W - 1) {1'b0}}, rc_valid_s[9] && rc_session_s9 == session[SAW-1:0]
@@ -402,14 +404,15 @@ module amb_rg_check (
           rc_refill[session] <= rc_tbl_refill;
           rc_burst[session] <= rc_tbl_burst;
           rc_tokens[session] <= rc_tbl_burst;
-          rc_refill_count[session] <= {RATE_W{1'b0}};
+          // The refill count starts at one because the request comes a cycle after the
+          // write's access cycle, which is the first cycle counted.
+          rc_refill_count[session] <= {{(RATE_W - 1) {1'b0}}, 1'b1};
         end else begin
-          if (rc_token_sum[session] < 0) begin
+          // A refill in the same cycle as a take is added first, up to the burst
+          if (rc_refilled[session] < rc_take[session]) begin
             rc_tokens[session] <= {RATE_W{1'b0}};
-          end else if (rc_token_sum[session] > $signed({2'b00, rc_burst[session]})) begin
-            rc_tokens[session] <= rc_burst[session];
           end else begin
-            rc_tokens[session] <= rc_token_sum[session][RATE_W-1:0];
+            rc_tokens[session] <= rc_refilled[session][RATE_W-1:0] - rc_take[session][RATE_W-1:0];
           end
           if (rc_tick[session] || rc_refill[session] == {RATE_W{1'b0}}) begin
             rc_refill_count[session] <= {RATE_W{1'b0}};

@@ -104,15 +104,17 @@ class Buckets:
         """Advance one cycle. load is (session, refill, burst), release (session, count, commit)."""
         for s in range(SESSIONS):
             if load and load[0] == s:
+                # The write's access cycle, one before the load, is the first counted cycle
                 self.refill[s], self.burst[s] = load[1], load[2]
                 self.tokens[s] = load[2]
-                self.count[s] = 0
+                self.count[s] = 1
             else:
                 tick = self.refill[s] != 0 and self.count[s] + 1 >= self.refill[s]
                 take = 0
                 if release and release[0] == s and release[2] and self.refill[s] != 0:
                     take = release[1]
-                self.tokens[s] = max(0, min(self.burst[s], self.tokens[s] + tick - take))
+                # A refill and a take in one cycle: the refill first, capped at the burst
+                self.tokens[s] = max(0, min(self.burst[s], self.tokens[s] + tick) - take)
                 self.count[s] = 0 if (tick or self.refill[s] == 0) else self.count[s] + 1
         for s in checks:
             self.pending[s] += 1
