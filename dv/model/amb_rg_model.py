@@ -548,6 +548,8 @@ class RgModel:
             head = self._log_head(cycle)
             if head is None:
                 return 0, 0
+            if addr == REG_LOG_HEAD0 and head.get("loose_class"):
+                return None, 0
             return self.log_words(head)[(addr - REG_LOG_HEAD0) // 4], 0
         if REG_TBL_DATA0 <= addr < REG_TBL_DATA0 + 64:
             word = (addr - REG_TBL_DATA0) // 4
@@ -982,12 +984,8 @@ class RgModel:
             size = length + sess.len_adjust
             msg.size = size
             msg.type_value = type_value
-            if size < 8 or size > 512 or pos + size > plen:
-                msg.fail = R["FRAMING"]
-                return
-            cut = start + pos + size > available
 
-            # Descriptor match
+            # Descriptor match, which also gives a framing failure its class
             desc = None
             for d in range(16):
                 entry = frame.desc_entries[d]
@@ -997,6 +995,11 @@ class RgModel:
                 if decoded.valid and decoded.type_code == type_value:
                     desc = (d, decoded)
                     break
+            if size < 8 or size > 512 or pos + size > plen:
+                msg.fail = R["FRAMING"]
+                msg.cls = PASS if desc is None else desc[1].cls
+                return
+            cut = start + pos + size > available
             if desc is None:
                 msg.unknown = True
                 if sess.unknown_pass:
@@ -1146,6 +1149,8 @@ class RgModel:
                        and f.number < frame.number and f.verdict_cycle >= first_read]
 
         for msg in frame.messages:
+            if msg.fail == R["FRAMING"]:
+                continue
             if msg.unknown:
                 self._count("MSG_UNKNOWN")
             elif msg.cls is not None:
@@ -1377,6 +1382,7 @@ class RgModel:
             rec["class"] = failing.cls if failing.cls is not None else 0
             if failing.cls is None:
                 frame.loose.add("class")
+                rec["loose_class"] = True
             if failing.instr is not None and failing.checked:
                 rec["instr_valid"] = 1
                 rec["instr"] = failing.instr

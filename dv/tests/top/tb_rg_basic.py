@@ -103,6 +103,14 @@ async def frame_reasons(dut):
     for kwargs, reason, what in cases:
         result = await env.send_wait(**kwargs)
         expect(result, reason, what)
+
+    # Forced rejects stay rejected when unchecked frames pass
+    await env.reg_write(M.REG_DEFAULT_ACTION, 1)
+    for kwargs, reason, what in cases:
+        if reason in (R["DEFAULT"], R["SYN_PAYLOAD"], R["SEQUENCE"], R["FRAMING"], 0):
+            continue
+        result = await env.send_wait(**kwargs)
+        expect(result, reason, what + " with DEFAULT_ACTION.PASS")
     await env.finish()
 
 
@@ -186,14 +194,17 @@ async def log_and_interrupt(dut):
     await env.reg_read(M.REG_LOG_STATUS)
 
     # Overflow: 34 rejects, the last two dropped but still on the port
-    frames = [udp(E.order(X, qty=1), E.block()) for _ in range(34)]
+    kinds = [udp(E.order(X, qty=1), E.block()), udp(E.heartbeat(), E.order(Y, qty=0)),
+             E.tcp_frame(E.order(X), 0x80000000 + 1), udp(E.order(X), dport=99)]
+    frames = [kinds[k % 4] for k in range(34)]
     results = await env.send_all(frames)
     assert [r.logged for r in results].count(False) == 2
     await env.quiet()
     assert await env.counter("LOG_OVERFLOW") == 2
     for _ in range(32):
-        await env.reg_read(M.REG_LOG_HEAD0)
-        await env.reg_read(M.REG_LOG_TS_LO)
+        for addr in (M.REG_LOG_HEAD0, M.REG_LOG_HEAD1, M.REG_LOG_SEQ, M.REG_LOG_TS_LO,
+                     M.REG_LOG_TS_HI):
+            await env.reg_read(addr)
         await env.reg_write(M.REG_LOG_POP, 1)
     await env.reg_read(M.REG_LOG_STATUS)
     await env.reg_write(M.REG_LOG_POP, 1, expect_err=1)
