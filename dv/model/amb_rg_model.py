@@ -1,27 +1,4 @@
-"""Transaction-level reference model of the Amber risk gate.
-
-The model takes whole frames with the cycle of their /S/ word and host accesses with
-their access cycles, in any order, and works out every frame's verdict, reject record,
-counters, exposure, token buckets, TCP state and reject log. It follows time only where
-the gate's outcomes depend on it: verdict cycles, pending charges, token refill, the kill
-switch and the ordering of host commands against frame commits.
-
-Usage from a testbench:
-
-    model = RgModel(delay=14)
-    model.reset(cycle)                   # first cycle after the internal reset
-    model.reg_write(addr, value, cycle)  # access cycle of a write, returns pslverr
-    model.reg_read(addr, cycle)          # first access cycle of a read, (value, pslverr)
-    model.table_done(cycle)              # the testbench saw TBL_STATUS.BUSY clear
-    model.kill_pin(level, cycle)         # kill input driven to level from cycle on
-    result = model.rx_frame(data, start_cycle, ...)
-    model.settle(cycle)                  # decide everything whose verdict is before cycle
-
-rx_frame returns a FrameResult at once with its timing filled in. Its checks, verdict and
-record are filled in by settle, once every host access that can affect them is known.
-Values the specification leaves open are returned as None (register reads) or listed in
-FrameResult.loose, and a testbench does not compare them.
-"""
+"""Transaction-level reference model of the Amber risk gate."""
 
 import zlib
 from dataclasses import dataclass, field
@@ -379,6 +356,12 @@ class ModelUndefined(Exception):
 
 
 class RgModel:
+    """Frames come in with the cycle of their /S/ word and host accesses with their access
+    cycles. rx_frame fills in a frame's timing at once, and settle(cycle) decides every
+    frame and host command ordered before that cycle. Values the specification leaves open
+    come back as None from reg_read or are listed in FrameResult.loose.
+    """
+
     def __init__(self, delay=14):
         self.delay = delay
         self.frames = []

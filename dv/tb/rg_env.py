@@ -11,9 +11,9 @@ from scapy.all import ARP, IP, TCP, UDP, Dot1Q, Ether, Raw
 
 from model import amb_net
 from model import amb_rg_model as M
-from model.amb_rg_model import (CANCEL, BLOCK, DESC, EXPOSURE, FILL, KEY0, LIMIT, NEW, PASS,
-                                RELEASE, REPLACE, SESSION, TCP_SEQ, Descriptor, Limit,
-                                RgModel, RoleField, Session)
+from model.amb_rg_model import (CANCEL, BLOCK, DESC, EXPOSURE, KEY0, LIMIT, NEW, PASS,
+                                REPLACE, SESSION, TCP_SEQ, Descriptor, Limit, RgModel,
+                                RoleField, Session)
 from tb import xgmii
 from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver
 from tb.xgmii import cycle_now as _sim_cycle
@@ -692,11 +692,17 @@ class RgEnv:
             await self.reg_write(M.REG_DEFAULT_ACTION, 1)
 
     # End of test
-    async def finish(self, counters=True, log=True):
+    async def finish(self, counters=True, log=True, exposures=True):
         await self.quiet()
         self.flush(cycle_now() - self.LAG)
         if counters:
             await self.check_counters()
+        if exposures:
+            for index in sorted(self.model.exposure)[:48]:
+                await self.exposure(index)
+            for session in range(32):
+                if self.model.tcp[session][1]:
+                    await self.table_read(TCP_SEQ, session)
         if log:
             await self.reg_read(M.REG_LOG_STATUS)
             for addr in (M.REG_LOG_HEAD0, M.REG_LOG_HEAD1, M.REG_LOG_SEQ, M.REG_LOG_TS_LO,

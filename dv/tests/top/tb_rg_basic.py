@@ -1,14 +1,12 @@
 """Risk gate top: frame reasons, message reasons, the log, counters, registers and reset."""
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
 
 from model import amb_rg_model as M
 from model.amb_rg_model import R
 from tb import rg_env as E
 from tb import xgmii
 from tb.rg_env import start_env
-from tb.xgmii import cycle_now
 
 X, XI = E.INSTRUMENTS[0]
 Y, YI = E.INSTRUMENTS[1]

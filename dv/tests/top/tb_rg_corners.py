@@ -5,8 +5,7 @@ import cocotb
 from model import amb_rg_model as M
 from model.amb_rg_model import R
 from tb import rg_env as E
-from tb.rg_env import BUY, SELL, start_env
-from tb.xgmii import cycle_now
+from tb.rg_env import BUY, cycle_now, start_env
 
 X, XI = E.INSTRUMENTS[0]
 Y, YI = E.INSTRUMENTS[1]
