@@ -45,6 +45,7 @@ S_UDP, S_TCP, S_ANY, S_TCP_B, S_FIRST, S_FIRST3 = 0, 1, 2, 3, 4, 5
 # Message type codes of the test layout
 T_NEW, T_REPLACE, T_CANCEL, T_PASS, T_BLOCK = 1, 2, 3, 4, 5
 T_PRICE_LAST, T_NO_PRICE, T_PAST_END, T_SIDE3, T_FIXED_SELL, T_CLASS6 = 6, 7, 8, 9, 10, 11
+T_SHORT = 12
 T_UNKNOWN = 0x7F
 ORDER_SIZE = 16
 SHORT_SIZE = 8
@@ -132,6 +133,12 @@ def price_last(instr, side=BUY, price=10000, qty=10):
             + (price & MASK32).to_bytes(4, "big"))
 
 
+def short_order(instr, side=BUY, price=10000, qty=1):
+    """An 8-byte NEW order: 2-byte instrument, side, 2-byte price, 1-byte quantity."""
+    return (bytes([SHORT_SIZE, T_SHORT]) + (instr & 0xFFFF).to_bytes(2, "big") + bytes([side])
+            + (price & 0xFFFF).to_bytes(2, "big") + bytes([qty & 0xFF]))
+
+
 def cancel(instr=0):
     return bytes([SHORT_SIZE, T_CANCEL]) + (instr & MASK32).to_bytes(4, "big") + bytes(2)
 
@@ -167,7 +174,7 @@ def order_descriptor(type_code, cls, side_mode=0, **roles):
 
 
 def standard_descriptors():
-    """Descriptors 0 to 10 of every standard session."""
+    """Descriptors 0 to 11 of every standard session."""
     return [order_descriptor(T_NEW, NEW), order_descriptor(T_REPLACE, REPLACE),
             Descriptor(type_code=T_CANCEL, valid=True, cls=CANCEL, fields=[RoleField()] * 4),
             Descriptor(type_code=T_PASS, valid=True, cls=PASS, fields=[RoleField()] * 4),
@@ -178,7 +185,11 @@ def standard_descriptors():
             order_descriptor(T_PAST_END, NEW, qty=RoleField(14, 4, enable=True)),
             order_descriptor(T_SIDE3, NEW, side_mode=3),
             order_descriptor(T_FIXED_SELL, NEW, side_mode=2),
-            Descriptor(type_code=T_CLASS6, valid=True, cls=6, fields=[RoleField()] * 4)]
+            Descriptor(type_code=T_CLASS6, valid=True, cls=6, fields=[RoleField()] * 4),
+            order_descriptor(T_SHORT, NEW, instr=RoleField(2, 2, enable=True),
+                             side=RoleField(4, 1, enable=True),
+                             price=RoleField(5, 2, signed=True, enable=True),
+                             qty=RoleField(7, 1, enable=True))]
 
 
 def standard_sessions():

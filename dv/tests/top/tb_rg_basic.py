@@ -102,6 +102,17 @@ async def frame_reasons(dut):
         result = await env.send_wait(**kwargs)
         expect(result, reason, what)
 
+    # MAX_FRAME at 128 bytes, for frames whose /S/ comes after the write
+    await env.reg_write(M.REG_MAX_FRAME, 128)
+    sizes = [(udp(*[E.heartbeat()] * 10, trailer=b"\x00"), 127, 0),
+             (udp(bytes(2), *[E.heartbeat()] * 10, dport=E.FIRST_PORT), 128, 0),
+             (udp(bytes(2), *[E.heartbeat()] * 10, dport=E.FIRST_PORT, trailer=b"\x00"), 129,
+              R["MAX_FRAME"])]
+    for data, size, reason in sizes:
+        assert len(data) == size
+        expect(await env.send_wait(data), reason, "%d bytes under MAX_FRAME 128" % size)
+    await env.reg_write(M.REG_MAX_FRAME, 1522)
+
     # Forced rejects stay rejected when unchecked frames pass
     await env.reg_write(M.REG_DEFAULT_ACTION, 1)
     for kwargs, reason, what in cases:

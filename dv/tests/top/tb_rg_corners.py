@@ -51,6 +51,47 @@ async def last_field_in_last_byte(dut):
 
 
 @cocotb.test()
+async def eight_short_orders_per_frame(dut):
+    """Back-to-back frames of eight 8-byte NEW orders are all checked and charged."""
+    env = await start_env(dut)
+    await env.setup()
+    frames = [udp(*[E.short_order(X, qty=1)] * 8) for _ in range(10)]
+    frames += [udp(*[E.short_order(X, qty=1)] * 8, E.short_order(X, qty=1))]
+    results = await env.send_all(frames)
+    assert all(r.outcome == "pass" for r in results[:10])
+    assert results[10].reason == R["CAP"] and results[10].record["msg_index"] == 8
+    assert all(len([m for m in r.messages if m.checked]) == 8 for r in results)
+    assert (await env.exposure(XI)).open_buy == 80
+    await env.finish()
+
+
+@cocotb.test()
+async def host_sequence_racing_a_segment(dut):
+    """TCP_SEQ writes with access cycles around a segment's verdict. A command applied
+    before the verdict makes the segment fail SEQUENCE, one applied after lets it pass."""
+    env = await start_env(dut)
+    await env.setup()
+    for offset in range(-5, 3):
+        await env.table_write(M.TCP_SEQ, E.S_TCP, 1000 | 1 << 32)
+        await env._stage(500 | 1 << 32)
+        await env.reg_write(M.REG_TBL_INDEX, E.S_TCP)
+        rx = env.send(E.tcp_frame(E.order(X, qty=1), 1000))
+        await rx.done.wait()
+        await env.cycles(1)
+        verdict = rx.result.verdict_cycle
+        await env.until(verdict + offset - 1)
+        await env.reg_write(M.REG_TBL_CMD, M.TCP_SEQ | M.TBL_CMD_WRITE, setup_now=True)
+        assert env.last_access == verdict + offset
+        await env.wait_table()
+        result = await env.wait_done(rx)
+        applied = env.model.tcp_host_cycle(verdict + offset)
+        assert result.outcome == ("reject" if applied < verdict else "pass"), offset
+        await env.table_read(M.TCP_SEQ, E.S_TCP)
+        assert env.model.tcp_state(E.S_TCP) == (500, True)
+    await env.finish()
+
+
+@cocotb.test()
 async def rejected_segment_then_retransmission(dut):
     env = await start_env(dut)
     await env.setup()
@@ -181,21 +222,32 @@ async def kill_during_a_frame(dut):
 async def rg1_back_to_back_charges_every_gap(dut):
     """RG-1: the second order passes at 200 only if the first counts once, and fails at 150
     if it counts at all, for every gap from the minimum to 40 cycles."""
-    env = await start_env(dut, watchdog_cycles=900000)
+    env = await start_env(dut, watchdog_cycles=1500000)
     await env.setup()
+    gaps_seen = set()
     order = udp(E.order(X, BUY, qty=100))
+    late_first = minimum_frame(E.order(X, BUY, qty=100), skip=3)
+    early_second = udp(E.short_order(X, BUY, qty=100))
+    pairs = [(order, order), (late_first, early_second)]
     for gap in range(2, 41):
-        for limit, second in ((200, "pass"), (150, "reject")):
+        for (first, second_frame), (limit, second) in zip(pairs * 2, (
+                (200, "pass"), (200, "pass"), (150, "reject"), (150, "reject"))):
             await env.table_write(M.LIMIT, XI, E.open_limit(max_open_buy=limit).entry())
             await env.table_write(M.EXPOSURE, XI, 0)
-            first_rx = env.send(order, gap_words=gap)
-            second_rx = env.send(order)
+            first_rx = env.send(first, gap_words=gap)
+            second_rx = env.send(second_frame)
             await second_rx.done.wait()
             await env.cycles(30)
             assert first_rx.result.outcome == "pass"
             assert second_rx.result.outcome == second, (gap, limit)
             assert second_rx.start_cycle - first_rx.term_cycle == gap + 1
+            if second_frame is early_second:
+                reads = second_rx.result.messages[0].read_cycle
+                gaps_seen.add(reads - first_rx.result.verdict_cycle)
             await env.exposure(XI)
+
+    env.log.info("read cycle minus the first verdict, in cycles: %d to %d"
+                 % (min(gaps_seen), max(gaps_seen)))
 
     # Two orders on one instrument in one frame, at the same limits
     for limit, outcome in ((200, "pass"), (199, "reject")):

@@ -41,6 +41,8 @@ def test_rg_checks(testcase, seed):
 
 @pytest.mark.parametrize("testcase,seed", [
     ("last_field_in_last_byte", 41),
+    ("eight_short_orders_per_frame", 47),
+    ("host_sequence_racing_a_segment", 48),
     ("rejected_segment_then_retransmission", 42),
     ("bad_fcs_on_a_rejected_frame", 43),
     ("host_release_racing_a_charge", 44),
