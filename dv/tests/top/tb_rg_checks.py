@@ -234,3 +234,46 @@ async def rate_buckets(dut):
     results = await env.send_all([udp(*[order] * 8)] * 4)
     assert all(r.outcome == "pass" for r in results)
     await env.finish()
+
+
+@cocotb.test()
+async def message_header_layouts(dut):
+    """Length adjustment at the size limits, and 2-byte little-endian length and type fields."""
+    env = await start_env(dut)
+    await env.setup()
+    adjusted, wide = 6, 7
+    sessions = {
+        adjusted: E.layout_session(dst_port=9402, len_adjust=300),
+        wide: E.layout_session(dst_port=9403, len_offset=2, len_w2=True, len_le=True,
+                               type_offset=0, type_w2=True, len_adjust=4),
+    }
+    for index, session in sessions.items():
+        await env.table_write(M.SESSION, index, session.entry())
+        for d, desc in enumerate(E.standard_descriptors()):
+            await env.table_write(M.DESC, index * 16 + d, desc.entry())
+
+    def sized(length, pad):
+        return bytes([length, E.T_PASS]) + bytes(pad)
+
+    cases = [
+        (udp(sized(212, 510), dport=9402), 0, "size 512"),
+        (udp(sized(211, 509), dport=9402), 0, "size 511"),
+        (udp(sized(213, 511), dport=9402), R["FRAMING"], "size 513"),
+        (udp(sized(213, 520), dport=9402), R["FRAMING"], "size 513 inside the payload"),
+        (udp(b"\x00\x04" + (4).to_bytes(2, "little") + bytes(4), dport=9403), 0,
+         "2-byte type, LE length 4 + 4"),
+        (udp(b"\x00\x04" + (3).to_bytes(2, "little") + bytes(3), dport=9403), R["FRAMING"],
+         "LE length 3 + 4"),
+        (udp(b"\x01\x04" + (4).to_bytes(2, "little") + bytes(4), dport=9403),
+         R["UNKNOWN_TYPE"], "type 0x0104"),
+        (udp(b"\x00\x05" + (4).to_bytes(2, "little") + bytes(4), dport=9403), R["BLOCK"],
+         "2-byte BLOCK type"),
+        (udp((b"\x00\x04" + (4).to_bytes(2, "little") + bytes(4)) * 30
+             + b"\x00\x05" + (0x100).to_bytes(2, "little") + bytes(0x100), dport=9403),
+         R["BLOCK"], "BLOCK of 260 bytes after 30 heartbeats"),
+    ]
+    for data, reason, what in cases:
+        result = await env.send_wait(data)
+        got = result.reason if result.outcome == "reject" else 0
+        assert got == reason, "%s: model %s" % (what, M.REASONS.get(got, "pass"))
+    await env.finish()

@@ -34,6 +34,7 @@ def test_rg_basic(testcase, seed):
     ("tcp_rules", 23),
     ("host_exposure_commands", 24),
     ("rate_buckets", 25),
+    ("message_header_layouts", 26),
 ])
 def test_rg_checks(testcase, seed):
     run_rg_top("tb_rg_checks", testcase, seed)
