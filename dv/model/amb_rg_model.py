@@ -906,18 +906,18 @@ class RgModel:
         dport = int.from_bytes(body[l4 + 2:l4 + 4], "big")
         match = None
         for index in range(32):
-            sess = self._session_at(index, s - 1)
-            if (sess.enable and sess.dst_addr == dst and sess.dst_port == dport
-                    and sess.tcp == (proto == 6)
-                    and (sess.src_port == sport or sess.any_src_port)):
+            session = self._session_at(index, s - 1)
+            if (session.enable and session.dst_addr == dst and session.dst_port == dport
+                    and session.tcp == (proto == 6)
+                    and (session.src_port == sport or session.any_src_port)):
                 match = index
                 break
         if match is None:
             return
         frame.session = match
         frame.checked = True
-        sess = self._session_at(match, s - 1)
-        frame.session_entry = sess
+        session = self._session_at(match, s - 1)
+        frame.session_entry = session
         frame.desc_entries = [self._timeline_entry(self.desc.get(match * 16 + d), s - 1)
                               for d in range(16)]
         payload_start = l4 + l4_hdr
@@ -932,15 +932,15 @@ class RgModel:
             if frame.tcp_payload == 0:
                 frame.tcp_class = "empty"
                 return
-        self._extract(frame, sess, body, payload_start, payload_end)
+        self._extract(frame, session, body, payload_start, payload_end)
 
-    def _extract(self, frame, sess, body, start, end):
+    def _extract(self, frame, session, body, start, end):
         """Frame the messages of a checked frame and pull out the role fields."""
         s = frame.start_cycle
         available = min(end, len(body))
         plen = end - start
         frame.payload_start = start
-        pos = sess.first_offset
+        pos = session.first_offset
         index = 0
         checked = 0
         prev_e = None
@@ -958,13 +958,13 @@ class RgModel:
                     return None
                 return int.from_bytes(header[offset:offset + width], "little" if le else "big")
 
-            length = read(sess.len_offset, sess.len_w2, sess.len_le)
-            type_value = read(sess.type_offset, sess.type_w2, sess.type_le)
+            length = read(session.len_offset, session.len_w2, session.len_le)
+            type_value = read(session.type_offset, session.type_w2, session.type_le)
             if length is None or type_value is None:
                 msg.fail = R["FRAMING"]
                 msg.loose = True
                 return
-            size = length + sess.len_adjust
+            size = length + session.len_adjust
             msg.size = size
             msg.type_value = type_value
 
@@ -985,7 +985,7 @@ class RgModel:
             cut = start + pos + size > available
             if desc is None:
                 msg.unknown = True
-                if sess.unknown_pass:
+                if session.unknown_pass:
                     msg.cls = PASS
                 else:
                     msg.cls = PASS
@@ -1002,7 +1002,7 @@ class RgModel:
                         msg.fail = R["CAP"]
                     else:
                         msg.checked = True
-                        self._fields(frame, msg, desc[1], sess, body, start, available, cut)
+                        self._fields(frame, msg, desc[1], session, body, start, available, cut)
                         e = msg.last_cycle + 4
                         if cut:
                             e = byte_cycle(s, available - 1) + 4
@@ -1020,7 +1020,7 @@ class RgModel:
             pos += size
             index += 1
 
-    def _fields(self, frame, msg, desc, sess, body, start, available, cut):
+    def _fields(self, frame, msg, desc, session, body, start, available, cut):
         s = frame.start_cycle
         base = start + msg.offset
         roles = desc.fields
@@ -1057,7 +1057,7 @@ class RgModel:
 
         # Instrument, side, price and quantity
         if 0 in values:
-            key = (sess.key_space << 64) | (values[0] & MASK64)
+            key = (session.key_space << 64) | (values[0] & MASK64)
             msg.key = key
         else:
             msg.key = None
@@ -1067,12 +1067,12 @@ class RgModel:
             msg.side = 1
         elif desc.side_mode == 0 and 1 in values:
             raw = values[1] & MASK64
-            if raw == sess.buy_code:
+            if raw == session.buy_code:
                 msg.side = 0
-            elif raw == sess.sell_code:
+            elif raw == session.sell_code:
                 msg.side = 1
         if 2 in values:
-            msg.price = sat(signed(values[2] & MASK64, 64) * sess.multiplier, S64_MIN, S64_MAX)
+            msg.price = sat(signed(values[2] & MASK64, 64) * session.multiplier, S64_MIN, S64_MAX)
         if 3 in values:
             q = signed(values[3] & MASK64, 64) if roles[3].signed else values[3] & MASK64
             msg.qty_raw = q
@@ -1140,7 +1140,7 @@ class RgModel:
                 self._count(("MSG_NEW", "MSG_REPLACE", "MSG_CANCEL", "MSG_PASS",
                              "MSG_BLOCK")[min(msg.cls, BLOCK)])
         if frame.checked:
-            sess = frame.session_entry
+            session = frame.session_entry
             tcp_state = self.tcp[frame.session]
             if frame.tcp and frame.tcp_class != "empty" and R["SYN_PAYLOAD"] not in frame.frame_reasons:
                 expected, valid = tcp_state
@@ -1151,7 +1151,7 @@ class RgModel:
                 else:
                     frame.frame_reasons.append(R["SEQUENCE"])
             retrans_possible = frame.tcp_class == "retrans"
-            self._check_messages(frame, sess, earlier)
+            self._check_messages(frame, session, earlier)
 
         # Frame reasons first, then the lowest failing message
         reasons = []
@@ -1242,7 +1242,7 @@ class RgModel:
             self.loose_counters |= set(MSG_COUNTERS) | {"TX_POISONED", "LATE_VERDICT",
                                                         "FRAMES_REJECTED", "REJ_LATE"}
 
-    def _check_messages(self, frame, sess, earlier):
+    def _check_messages(self, frame, session, earlier):
         pending_same = []
         for msg in frame.messages:
             if not msg.checked:
@@ -1313,7 +1313,7 @@ class RgModel:
                     if record.position - open_sell - q < -limit.max_short:
                         cumulative.append(R["POSITION"])
                 msg.charge = True
-            if sess.rate_refill:
+            if session.rate_refill:
                 tokens = self.tokens_at(frame.session, x)
                 pending = len([m for m in pending_same if m.checked])
                 for other in earlier:

@@ -136,27 +136,27 @@ async def message_reasons(dut):
     await env.table_write(M.LIMIT, no_ref_index, E.open_limit(ref_valid=False).entry())
     await env.table_write(M.LIMIT, YI, E.open_limit(max_qty=50, max_notional=100000,
                                                     max_open_buy=60, max_long=80).entry())
-    hb = E.heartbeat()
+    beat = E.heartbeat()
     cases = [
-        (udp(hb, bytes([7, E.T_PASS]) + bytes(5)), R["FRAMING"], "size 7"),
-        (udp(hb, bytes([255, E.T_PASS]) + bytes(6)), R["FRAMING"], "runs past the payload"),
-        (udp(hb, hb[:5]), R["FRAMING"], "bytes after the last message"),
-        (udp(hb, *[E.order(X, qty=1)] * 9), R["CAP"], "ninth NEW"),
-        (udp(hb, *[E.order(X, qty=1)] * 4, *[E.replace(X, qty=1)] * 5), R["CAP"],
+        (udp(beat, bytes([7, E.T_PASS]) + bytes(5)), R["FRAMING"], "size 7"),
+        (udp(beat, bytes([255, E.T_PASS]) + bytes(6)), R["FRAMING"], "runs past the payload"),
+        (udp(beat, beat[:5]), R["FRAMING"], "bytes after the last message"),
+        (udp(beat, *[E.order(X, qty=1)] * 9), R["CAP"], "ninth NEW"),
+        (udp(beat, *[E.order(X, qty=1)] * 4, *[E.replace(X, qty=1)] * 5), R["CAP"],
          "ninth REPLACE"),
-        (udp(hb, E.block()), R["BLOCK"], "BLOCK"),
-        (udp(hb, bytes([8, E.T_CLASS6]) + bytes(6)), R["BLOCK"], "class 6"),
-        (udp(hb, E.unknown()), R["UNKNOWN_TYPE"], "unknown type"),
-        (udp(hb, bytes([16, E.T_NO_PRICE]) + E.order(X)[2:]), R["DESC"], "no price field"),
-        (udp(hb, bytes([16, E.T_PAST_END]) + E.order(X)[2:]), R["DESC"], "field past end"),
-        (udp(hb, E.order(77777)), R["NO_INSTR"], "unknown key"),
-        (udp(hb, E.order(restricted_value)), R["RESTRICTED"], "restricted"),
-        (udp(hb, E.order(X, side=0x20)), R["SIDE"], "side code"),
-        (udp(hb, bytes([16, E.T_SIDE3]) + E.order(X)[2:]), R["SIDE"], "side mode 3"),
-        (udp(hb, E.order(Y, qty=51)), R["QTY"], "quantity"),
-        (udp(hb, E.order(no_ref_value)), R["COLLAR"], "no reference price"),
-        (udp(hb, E.order(Y, price=10000, qty=11)), R["NOTIONAL"], "notional"),
-        (udp(hb, E.order(Y, price=1000, qty=50), E.order(Y, price=1000, qty=11)), R["OPEN"],
+        (udp(beat, E.block()), R["BLOCK"], "BLOCK"),
+        (udp(beat, bytes([8, E.T_CLASS6]) + bytes(6)), R["BLOCK"], "class 6"),
+        (udp(beat, E.unknown()), R["UNKNOWN_TYPE"], "unknown type"),
+        (udp(beat, bytes([16, E.T_NO_PRICE]) + E.order(X)[2:]), R["DESC"], "no price field"),
+        (udp(beat, bytes([16, E.T_PAST_END]) + E.order(X)[2:]), R["DESC"], "field past end"),
+        (udp(beat, E.order(77777)), R["NO_INSTR"], "unknown key"),
+        (udp(beat, E.order(restricted_value)), R["RESTRICTED"], "restricted"),
+        (udp(beat, E.order(X, side=0x20)), R["SIDE"], "side code"),
+        (udp(beat, bytes([16, E.T_SIDE3]) + E.order(X)[2:]), R["SIDE"], "side mode 3"),
+        (udp(beat, E.order(Y, qty=51)), R["QTY"], "quantity"),
+        (udp(beat, E.order(no_ref_value)), R["COLLAR"], "no reference price"),
+        (udp(beat, E.order(Y, price=10000, qty=11)), R["NOTIONAL"], "notional"),
+        (udp(beat, E.order(Y, price=1000, qty=50), E.order(Y, price=1000, qty=11)), R["OPEN"],
          "open buy"),
     ]
     index = {"ninth NEW": 9, "ninth REPLACE": 9, "open buy": 2}
@@ -167,19 +167,19 @@ async def message_reasons(dut):
 
     # POSITION, with a fill on Y first
     await env.table_write(M.FILL, YI, M.command_entry(0, 31))
-    result = await env.send_wait(udp(hb, E.order(Y, price=1000, qty=50)))
+    result = await env.send_wait(udp(beat, E.order(Y, price=1000, qty=50)))
     expect(result, R["POSITION"], "position")
 
     # KILL, from CTRL
     await env.reg_write(M.REG_CTRL, M.CTRL_KILL)
-    result = await env.send_wait(udp(hb, E.order(X, qty=1)))
+    result = await env.send_wait(udp(beat, E.order(X, qty=1)))
     expect(result, R["KILL"], "kill")
     await env.reg_write(M.REG_CTRL, 0)
 
     # RATE, on a session with two tokens
     await env.table_write(M.SESSION, E.S_UDP,
                           E.layout_session(rate_refill=60000, rate_burst=2).entry())
-    result = await env.send_wait(udp(hb, *[E.order(X, qty=1)] * 3))
+    result = await env.send_wait(udp(beat, *[E.order(X, qty=1)] * 3))
     expect(result, R["RATE"], "rate")
     assert result.record["msg_index"] == 3
     await env.finish()

@@ -18,44 +18,44 @@ def udp(*messages, **kwargs):
 
 def edge_cases():
     """(limit, exposure, message, expected reason, label), one fresh instrument each."""
-    lim = E.open_limit
+    limit = E.open_limit
     cases = []
     for qty, reason in ((99, 0), (100, 0), (101, R["QTY"])):
-        cases.append((lim(max_qty=100), None, dict(qty=qty), reason, "MAX_QTY %d" % qty))
+        cases.append((limit(max_qty=100), None, dict(qty=qty), reason, "MAX_QTY %d" % qty))
     for qty, reason in ((0, R["QTY"]), (1, 0), (2, 0)):
-        cases.append((lim(), None, dict(qty=qty), reason, "quantity %d" % qty))
-    cases.append((lim(max_qty=BIG, max_notional=(1 << 64) - 1, max_open_buy=1 << 40,
+        cases.append((limit(), None, dict(qty=qty), reason, "quantity %d" % qty))
+    cases.append((limit(max_qty=BIG, max_notional=(1 << 64) - 1, max_open_buy=1 << 40,
                       max_long=1 << 40), None, dict(qty=BIG, price=1), 0, "quantity 2^32-1"))
     for price, reason in ((10999, 0), (11000, 0), (11001, R["COLLAR"])):
-        cases.append((lim(), None, dict(price=price), reason, "buy price %d" % price))
+        cases.append((limit(), None, dict(price=price), reason, "buy price %d" % price))
     for price, reason in ((9001, 0), (9000, 0), (8999, R["COLLAR"])):
-        cases.append((lim(), None, dict(side=SELL, price=price), reason,
+        cases.append((limit(), None, dict(side=SELL, price=price), reason,
                       "sell price %d" % price))
-    cases.append((lim(ref_price=-5000, buy_band=10, sell_band=10), None,
+    cases.append((limit(ref_price=-5000, buy_band=10, sell_band=10), None,
                   dict(price=-4990 & 0xFFFFFFFF), 0, "negative reference at the band"))
-    cases.append((lim(ref_price=-5000, buy_band=10, sell_band=10), None,
+    cases.append((limit(ref_price=-5000, buy_band=10, sell_band=10), None,
                   dict(price=-4989 & 0xFFFFFFFF), R["COLLAR"], "negative reference past"))
     for qty, reason in ((99, 0), (100, 0), (101, R["NOTIONAL"])):
-        cases.append((lim(max_notional=1000000), None, dict(qty=qty), reason,
+        cases.append((limit(max_notional=1000000), None, dict(qty=qty), reason,
                       "notional %d" % (qty * 10000)))
-    cases.append((lim(ref_price=-10000, max_notional=1000000), None,
+    cases.append((limit(ref_price=-10000, max_notional=1000000), None,
                   dict(price=-10000 & 0xFFFFFFFF, qty=101), R["NOTIONAL"],
                   "notional of a negative price"))
     for qty, reason in ((39, 0), (40, 0), (41, R["OPEN"])):
-        cases.append((lim(max_open_buy=100), M.Exposure(60, 0, 0), dict(qty=qty), reason,
+        cases.append((limit(max_open_buy=100), M.Exposure(60, 0, 0), dict(qty=qty), reason,
                       "open buy %d" % (60 + qty)))
-        cases.append((lim(max_open_sell=100), M.Exposure(0, 60, 0), dict(side=SELL, qty=qty),
+        cases.append((limit(max_open_sell=100), M.Exposure(0, 60, 0), dict(side=SELL, qty=qty),
                       reason, "open sell %d" % (60 + qty)))
     for qty, reason in ((29, 0), (30, 0), (31, R["POSITION"])):
-        cases.append((lim(max_long=100), M.Exposure(20, 0, 50), dict(qty=qty), reason,
+        cases.append((limit(max_long=100), M.Exposure(20, 0, 50), dict(qty=qty), reason,
                       "long %d" % (70 + qty)))
-        cases.append((lim(max_short=100), M.Exposure(0, 20, -50), dict(side=SELL, qty=qty),
+        cases.append((limit(max_short=100), M.Exposure(0, 20, -50), dict(side=SELL, qty=qty),
                       reason, "short %d" % (70 + qty)))
-    cases.append((lim(max_open_buy=(1 << 48) - 1, max_long=(1 << 48) - 1),
+    cases.append((limit(max_open_buy=(1 << 48) - 1, max_long=(1 << 48) - 1),
                   M.Exposure((1 << 48) - 2, 0, 0), dict(qty=1), 0, "open buy at 2^48-1"))
-    cases.append((lim(max_open_buy=(1 << 48) - 1, max_long=(1 << 48) - 1),
+    cases.append((limit(max_open_buy=(1 << 48) - 1, max_long=(1 << 48) - 1),
                   M.Exposure((1 << 48) - 2, 0, 0), dict(qty=2), R["OPEN"], "open buy past 48 bits"))
-    cases.append((lim(max_long=S48), M.Exposure(0, 0, S48 - 5), dict(qty=5), 0,
+    cases.append((limit(max_long=S48), M.Exposure(0, 0, S48 - 5), dict(qty=5), 0,
                   "position at 2^47-1"))
     return cases
 
