@@ -323,6 +323,8 @@ class FrameResult:
     logged: bool = False
     loose: set = field(default_factory=set)
     allowed_reasons: Optional[set] = None
+    either: Optional[int] = None
+    left_good: Optional[bool] = None
 
     @property
     def good_fcs_out(self):

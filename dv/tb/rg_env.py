@@ -305,6 +305,9 @@ class RgEnv:
         self.awaiting_override = []
         self.by_start = {}
         self.allowed_reasons = None
+        self.either_default = False
+        self.alternates = {}
+        self.either_verdicts = {}
         self.words_checked = 0
         self.records_checked = 0
         self.fcs_checked = 0
@@ -410,11 +413,13 @@ class RgEnv:
 
     # Frames
     def send(self, data, preamble=M.PREAMBLE, abort_at=None, abort_char=xgmii.ERROR,
-             gap_words=2, start_at=None, register=True):
-        """Queue a frame (every byte after the SFD, FCS included) on the receive pins."""
+             gap_words=2, start_at=None, register=True, either=None):
+        """Queue a frame (every byte after the SFD, FCS included) on the receive pins. With
+        either set to a reason code, the frame may pass or be rejected with that reason."""
         rx = RxFrame(data, gap_words=gap_words, abort_at=abort_at, abort_char=abort_char,
                      preamble=preamble, start_at=start_at)
         rx.register = register
+        rx.either = either
         rx.result = None
         self.driver.send(rx)
         self.sent.append(rx)
@@ -434,6 +439,7 @@ class RgEnv:
                     rx.result = self.model.rx_frame(
                         rx.data, rx.start_cycle, preamble=rx.preamble, abort_at=rx.abort_at)
                     rx.result.allowed_reasons = self.allowed_reasons
+                    rx.result.either = rx.either
                     if self.allowed_reasons:
                         self.model.loose_counters |= {"REJ_" + M.REASONS[code]
                                                       for code in self.allowed_reasons}
@@ -460,7 +466,14 @@ class RgEnv:
         self.model.settle(max(upto - 1, cycle_now() - 2))
         while self.awaiting_override and self.awaiting_override[0].decided:
             frame = self.awaiting_override.pop(0)
-            if frame.poisoned:
+            if frame.either and frame.length >= 4:
+                # Either outcome is allowed, so both FCS values are
+                fcs = (zlib.crc32(frame.data[:-4]) ^ MASK32).to_bytes(4, "little")
+                base = 4 * frame.start_cycle + 8 + frame.length - 4
+                for i in range(4):
+                    self.alternates[base + i + 4 * self.delay] = fcs[i]
+                self.either_verdicts[frame.verdict_cycle] = frame.either
+            elif frame.poisoned:
                 fcs = frame.expected_fcs()
                 if fcs is not None:
                     base = 4 * frame.start_cycle + 8 + frame.length - 4
@@ -492,6 +505,9 @@ class RgEnv:
             pos = 4 * u + lane
             if pos in self.overrides and not (ctrl >> lane) & 1:
                 data = (data & ~(0xFF << (8 * lane))) | (self.overrides.pop(pos) << (8 * lane))
+            alternate = self.alternates.pop(pos, None)
+            if alternate is not None and (tx[0] >> (8 * lane)) & 0xFF == alternate:
+                data = (data & ~(0xFF << (8 * lane))) | (alternate << (8 * lane))
         if (data, ctrl) != tx:
             self.error("txd/txc in cycle %d are %08x/%x, expected %08x/%x" % (
                 u, tx[0], tx[1], data, ctrl))
@@ -527,6 +543,9 @@ class RgEnv:
         self.tx_frames.append(tx)
         if frame is None:
             return
+        if frame.either:
+            frame.left_good = good
+            return
         if good != frame.good_fcs_out:
             self.error("frame %d from cycle %d left with a %s FCS, model says %s (%s, reason %d)"
                        % (frame.number, start, "good" if good else "bad",
@@ -546,6 +565,15 @@ class RgEnv:
         expected = [r for r in self.model.records[self.record_next:] if r["cycle"] <= upto]
         self.record_next += len(expected)
         by_cycle = {r["cycle"]: r for r in seen}
+        for cycle in sorted(self.either_verdicts):
+            if cycle > upto:
+                break
+            reason = self.either_verdicts.pop(cycle)
+            got = by_cycle.pop(cycle, None)
+            if got is not None and got["reason"] != reason:
+                self.error("rej_valid in cycle %d with reason %d where only %d may be"
+                           % (cycle, got["reason"], reason))
+            expected = [rec for rec in expected if rec["cycle"] != cycle]
         for rec in expected:
             got = by_cycle.pop(rec["cycle"], None)
             self.records_checked += 1

@@ -365,3 +365,46 @@ async def rg5_bad_preamble_with_good_fcs(dut):
     await env.wait_init()
     await env.check_counters()
     await env.finish()
+
+
+@cocotb.test()
+async def session_and_descriptor_writes_racing_frames(dut):
+    """Frames whose destination port ended before A - 8 use the old entry, frames whose /S/
+    comes after B the new one, and frames in between either, always whole."""
+    env = await start_env(dut)
+    await env.setup()
+    await env.reg_write(M.REG_IRQ_MASK, 1)
+    env.model.loose_counters |= {"FRAMES_PASSED", "FRAMES_REJECTED", "REJ_DEFAULT",
+                                 "REJ_BLOCK", "TX_POISONED", "MSG_PASS", "MSG_BLOCK"}
+    frame = udp(E.heartbeat())
+    disabled = E.layout_session(enable=False).entry()
+    blocking = M.Descriptor(type_code=E.T_PASS, valid=True, cls=M.BLOCK,
+                            fields=[M.RoleField()] * 4).entry()
+    writes = [(M.SESSION, E.S_UDP, disabled, R["DEFAULT"], True),
+              (M.SESSION, E.S_UDP, E.layout_session().entry(), R["DEFAULT"], False),
+              (M.DESC, E.S_UDP * 16 + 3, blocking, R["BLOCK"], True)]
+    for table, index, entry, reason, old_passes in writes:
+        access = cycle_now() + 300
+        starts = [access - 120 + 21 * k for k in range(16)]
+        sent = []
+        for start in starts:
+            port_end = M.byte_cycle(start, 37)
+            window = port_end >= access - 8 and start <= access + 60
+            sent.append((env.send(frame, start_at=start, either=reason if window else None),
+                         port_end, window))
+        await env._stage(entry)
+        await env.reg_write(M.REG_TBL_INDEX, index)
+        await env.until(access - 1)
+        await env.reg_write(M.REG_TBL_CMD, table | M.TBL_CMD_WRITE, setup_now=True)
+        assert env.last_access == access
+        done = await env.wait_table()
+        assert done <= access + 60, "command took until cycle %d" % done
+        for rx, port_end, window in sent:
+            await rx.done.wait()
+        await env.quiet()
+        for rx, port_end, window in sent:
+            if window:
+                continue
+            passes = old_passes if port_end < access - 8 else not old_passes
+            assert (rx.result.outcome == "pass") == passes, (table, rx.start_cycle, access)
+    await env.finish(log=False)
