@@ -6,7 +6,7 @@ from model import amb_rg_model as M
 from model.amb_rg_model import R
 from tb import rg_env as E
 from tb import xgmii
-from tb.rg_env import start_env
+from tb.rg_env import cycle_now, start_env
 
 X, XI = E.INSTRUMENTS[0]
 Y, YI = E.INSTRUMENTS[1]
@@ -217,6 +217,21 @@ async def log_and_interrupt(dut):
         await env.reg_write(M.REG_LOG_POP, 1)
     await env.reg_read(M.REG_LOG_STATUS)
     await env.reg_write(M.REG_LOG_POP, 1, expect_err=1)
+
+    # A pop in the verdict cycle of a new entry, and around it
+    for offset in range(-2, 3):
+        await env.send_wait(udp(E.block()))
+        rx = env.send(udp(E.heartbeat(), E.block()))
+        await rx.done.wait()
+        await env.cycles(1)
+        await env.until(rx.result.verdict_cycle + offset - 1)
+        await env.reg_write(M.REG_LOG_POP, 1, setup_now=True)
+        assert env.last_access == rx.result.verdict_cycle + offset
+        await env.cycles(4)
+        assert env.model.log_count(cycle_now()) == 1
+        for addr in (M.REG_LOG_STATUS, M.REG_LOG_HEAD0, M.REG_LOG_TS_LO):
+            await env.reg_read(addr)
+        await env.reg_write(M.REG_LOG_POP, 1)
     await env.finish()
 
 
@@ -326,6 +341,11 @@ async def aborted_frames(dut):
     record = await env.exposure(XI)
     assert record.open_buy == 1, record
     assert env.model.counter("RX_ABORT") == 5
+
+    # Frames of a few bytes: under four bytes they leave unchanged, from four poisoned
+    for size in (0, 1, 3, 4, 5, 11):
+        result = await env.send_wait(bytes(range(0x30, 0x30 + size)))
+        assert result.reason == R["RUNT"] and result.poisoned == (size >= 4)
     await env.finish()
 
 
