@@ -687,6 +687,8 @@ class RgEnv:
                 if (value >> 1) & 7 != want:
                     self.error("TBL_STATUS.ERR %d, expected %d" % ((value >> 1) & 7, want))
                 return done
+            if (value >> 1) & 7:
+                self.error("TBL_STATUS.ERR %d while BUSY in cycle %d" % ((value >> 1) & 7, first))
             if quick:
                 self.error("refused table command still busy in cycle %d" % first)
         raise AssertionError("table command never finished")

@@ -2,6 +2,7 @@
 
 import cocotb
 
+from model import amb_net
 from model import amb_rg_model as M
 from model.amb_rg_model import R
 from tb import rg_env as E
@@ -408,3 +409,30 @@ async def session_and_descriptor_writes_racing_frames(dut):
             passes = old_passes if port_end < access - 8 else not old_passes
             assert (rx.result.outcome == "pass") == passes, (table, rx.start_cycle, access)
     await env.finish(log=False)
+
+
+@cocotb.test()
+async def key_move_racing_traffic(dut):
+    """With hash seeds set, a key is moved from table 0 to table 1 new slot first while
+    orders on it stream, and every lookup finds it."""
+    env = await start_env(dut, watchdog_cycles=600000)
+    await env.reg_write(M.REG_HASH_SEED0, 0x5EED0001)
+    await env.reg_write(M.REG_HASH_SEED1, 0x0BADF00D)
+    await env.setup()
+    key = (E.KEY_SPACE << 64) | X
+    slot0 = (amb_net.bucket(0, 0x5EED0001, key) & 0x3FF) * 4
+    slot1 = (amb_net.bucket(1, 0x0BADF00D, key) & 0x3FF) * 4 + 3
+    assert env.key_ways[slot0 // 4] == 1, "X is not alone in its table 0 bucket"
+    frames = [udp(E.order(X, qty=1), E.heartbeat() * (k % 5)) for k in range(60)]
+    sent = [env.send(data) for data in frames]
+    for _ in range(3):
+        await env.table_write(M.KEY1, slot1, M.key_entry(X, E.KEY_SPACE, XI))
+        await env.table_write(M.KEY0, slot0, M.key_entry(X, E.KEY_SPACE, XI, valid=False))
+        await env.table_write(M.KEY0, slot0, M.key_entry(X, E.KEY_SPACE, XI))
+        await env.table_write(M.KEY1, slot1, M.key_entry(X, E.KEY_SPACE, XI, valid=False))
+    for rx in sent:
+        await rx.done.wait()
+    await env.quiet()
+    assert all(rx.result.outcome == "pass" for rx in sent)
+    assert (await env.exposure(XI)).open_buy == 60
+    await env.finish()

@@ -50,6 +50,7 @@ def test_rg_checks(testcase, seed):
     ("limit_write_racing_traffic", 45),
     ("kill_during_a_frame", 46),
     ("session_and_descriptor_writes_racing_frames", 49),
+    ("key_move_racing_traffic", 50),
     ("rg1_back_to_back_charges_every_gap", 51),
     ("rg2_session_rewrite_racing_tcp", 52),
     ("rg3_cancels_while_killed", 53),
