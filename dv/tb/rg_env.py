@@ -7,7 +7,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import Lock, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
-from scapy.all import ARP, IP, TCP, UDP, Dot1Q, Ether, Raw
+from scapy.all import ARP, IP, TCP, UDP, Dot1Q, Ether, IPOption_NOP, Raw
 
 from model import amb_net
 from model import amb_rg_model as M
@@ -70,22 +70,25 @@ def _pad(frame, pad):
 
 
 def udp_frame(payload, dport=UDP_PORT, sport=UDP_SOURCE_PORT, dst=GATEWAY_IP, vlan=None,
-              pad=True, fcs=True, bad_fcs=False, trailer=b""):
+              pad=True, fcs=True, bad_fcs=False, trailer=b"", ip_options=0):
     """Ethernet II (optionally tagged), IPv4 and UDP built by scapy, FCS by zlib."""
     eth = Ether(dst="02:00:00:00:00:10", src="02:00:00:00:00:20")
     if vlan is not None:
         eth = eth / Dot1Q(vlan=vlan)
-    pkt = eth / IP(src=SOURCE_IP, dst=dst, flags="DF") / UDP(sport=sport, dport=dport) \
-        / Raw(bytes(payload))
+    ip = IP(src=SOURCE_IP, dst=dst, flags="DF", options=[IPOption_NOP()] * ip_options)
+    pkt = eth / ip / UDP(sport=sport, dport=dport) / Raw(bytes(payload))
     frame = _pad(bytes(pkt) + trailer, pad)
     return with_fcs(frame, bad_fcs) if fcs else frame
 
 
 def tcp_frame(payload, seq, flags="PA", dport=TCP_PORT, sport=TCP_SOURCE_PORT,
-              dst=GATEWAY_IP, pad=True, bad_fcs=False):
-    pkt = Ether(dst="02:00:00:00:00:10", src="02:00:00:00:00:20") \
-        / IP(src=SOURCE_IP, dst=dst, flags="DF") \
-        / TCP(sport=sport, dport=dport, seq=seq, ack=1, flags=flags, window=1024)
+              dst=GATEWAY_IP, pad=True, bad_fcs=False, tcp_options=0, vlan=None):
+    eth = Ether(dst="02:00:00:00:00:10", src="02:00:00:00:00:20")
+    if vlan is not None:
+        eth = eth / Dot1Q(vlan=vlan)
+    pkt = eth / IP(src=SOURCE_IP, dst=dst, flags="DF") \
+        / TCP(sport=sport, dport=dport, seq=seq, ack=1, flags=flags, window=1024,
+              options=[("NOP", None)] * tcp_options)
     if payload:
         pkt = pkt / Raw(bytes(payload))
     return with_fcs(_pad(bytes(pkt), pad), bad_fcs)

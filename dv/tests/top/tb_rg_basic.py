@@ -41,6 +41,19 @@ async def smoke(dut):
     expect(bad, R["BLOCK"], "BLOCK after an order")
     record = await env.exposure(XI)
     assert record == M.Exposure(100, 0, 0), record
+
+    # Tagged frames, IPv4 options and TCP options move the payload
+    variants = [udp(E.order(Y, qty=1), vlan=3), udp(E.order(Y, qty=2), ip_options=4),
+                udp(E.order(Y, qty=4), ip_options=40, vlan=9)]
+    for data in variants:
+        result = await env.send_wait(data)
+        expect(result, 0, "tagged or optioned UDP")
+    await env.send_wait(E.tcp_frame(b"", 99, flags="S"))
+    for seq, options, vlan in ((100, 4, None), (116, 40, 2), (132, 0, 2)):
+        result = await env.send_wait(E.tcp_frame(E.order(Y, qty=8), seq, tcp_options=options,
+                                                 vlan=vlan))
+        expect(result, 0, "TCP with %d option bytes" % options)
+    assert (await env.exposure(YI)).open_buy == 7 + 24
     await env.finish()
 
 
