@@ -18,11 +18,19 @@ Where the specification leaves an outcome open, the traffic stays out of that wi
   before the command starts, and use the instrument again once BUSY has cleared. Commits
   of frames still in flight on that instrument do race the command.
 - A frame between a SESSION or DESC write and the end of the command may use either
-  entry, so the session is held off the same way. Rate-limited sessions are never
-  rewritten during traffic, because the refill count restarts at the write.
+  entry, so the session is held off the same way.
+- The cycle in which a SESSION write restarts the refill count is not fixed, so the
+  rate-limited session refills every 65,535 cycles and is rewritten, which fills its
+  bucket, before each burst. No refill falls inside a burst.
 - A new key is used by traffic only after its slot write has ended. Keys moved by a
   cuckoo insert stay in use, since a moved key is always found with the same index.
-- DEFAULT_ACTION changes only between bursts.
+- Counters are read, and CNT_CLEAR and DEFAULT_ACTION written, only between bursts,
+  because the cycle in which a frame counts is not fixed.
+- The frame's end never cuts a NEW or REPLACE message. A truncated frame ends inside a
+  CANCEL or PASS message or inside its TCP header, and a runt carries whole messages or
+  ends inside its headers.
+- Frames with a bad preamble are short, so the environment hands them to the model
+  before their early verdict is compared.
 """
 
 import json
@@ -75,7 +83,7 @@ MESSAGE_KINDS = (
 HOST_OPS = (
     ("limit", 8), ("release", 10), ("fill", 6), ("exposure_write", 3), ("exposure_read", 4),
     ("session", 3), ("desc", 2), ("tcp_seq", 3), ("kill_ctrl", 2), ("kill_pin", 1),
-    ("key_insert", 2), ("log", 4), ("refused", 2), ("count_clear", 1),
+    ("key_insert", 2), ("log", 4), ("refused", 2),
 )
 # A comma-separated list of frame kinds narrows the traffic, when chasing a failure
 ONLY_KINDS = os.environ.get("RG_RANDOM_KINDS")
@@ -85,6 +93,7 @@ if ONLY_KINDS:
 HEADER_FAULTS = ("double_vlan", "version", "ihl_low", "ihl_past", "mf", "frag",
                  "total_short", "udp_length", "tcp_doff_low", "tcp_doff_high")
 MULTIPLIERS = (1, 1, 1, 2, 3, 10, 25, 100, 65535)
+RATE_REFILL = 0xFFFF
 
 
 def weighted(rng, table):
@@ -182,12 +191,14 @@ class RandomBench:
         self.placer = None
         self.max_frame = 1522
         self.ctrl_kill = False
+        self.tail_length = 0
+        self.sent_segment = None
         self.next_index = 0
         self.stats = {"frames": 0, "min_gap": 0, "kinds": {}, "tcp": {}, "host": {},
                       "exposure_reads": 0}
 
     # Setup
-    def random_layout(self, tcp):
+    def random_layout(self):
         rng = self.rng
         while True:
             len_w2 = rng.random() < 0.55
@@ -360,14 +371,14 @@ class RandomBench:
         kinds = [("udp", False), ("udp", False), ("any", False), ("tcp", False),
                  ("tcp", False), ("udp", True)]
         for index, (kind, rate) in enumerate(kinds):
-            fields = self.random_layout(kind == "tcp")
+            fields = self.random_layout()
             dport = 9000 + 10 * index
             sport = 40000 + index
             fields.update(dst_addr=GATEWAY_ADDR, dst_port=dport, src_port=sport,
                           enable=True, tcp=kind == "tcp", any_src_port=kind == "any",
                           key_space=self.spaces[index % 2])
             if rate:
-                fields.update(rate_refill=rng.randint(200, 600), rate_burst=rng.randint(1, 3))
+                fields.update(rate_refill=RATE_REFILL, rate_burst=rng.randint(1, 4))
             session = Session(index, kind == "tcp", dport, sport, fields, rate)
             session.descs = self.random_descriptors(session)
             await env.table_write(T.SESSION, index, session.entry())
@@ -514,6 +525,8 @@ class RandomBench:
         rng = self.rng
         layout = session.layout
         lead = bytes(rng.getrandbits(8) for _ in range(layout.first_offset))
+        # Orders on the rate-limited session are mostly clean, so RATE is what fails them
+        clean = kind == "cap" or (session.rate and rng.random() < 0.6)
         if kind == "framing" and layout.first_offset and rng.random() < 0.25:
             return lead[:rng.randint(0, layout.first_offset - 1)], set()
         used = len(lead)
@@ -532,13 +545,20 @@ class RandomBench:
                 mkind = rng.choice(["compact", "compact", "compact", "cancel"])
             else:
                 mkind = weighted(rng, MESSAGE_KINDS)
-            data, instrument = self.message(session, mkind, budget - used, clean=kind == "cap")
+            data, instrument = self.message(session, mkind, budget - used, clean=clean)
             if data is None:
                 continue
             messages.append(data)
             used += len(data)
             if instrument is not None:
                 instruments.add(instrument.index)
+        self.tail_length = 0
+        if kind == "truncated":
+            # End on a message that is never checked, since the frame's end will cut it
+            data, _ = self.message(session, rng.choice(["cancel", "pass"]), budget - used)
+            if data is not None:
+                messages.append(data)
+                self.tail_length = len(data)
         if kind == "framing":
             fault = rng.choice(["short", "long", "past", "tail"])
             type_code = rng.choice(session.descs).type_code
@@ -565,15 +585,11 @@ class RandomBench:
         return F.l4_payload_offset(1 if vlan is not None else 0, len(ip_options), tcp,
                                    len(tcp_options)) + 4
 
-    def pick_session(self, want_tcp=None):
-        rng = self.rng
-        choices = [s for s in self.sessions if s.index not in self.reserved_session
-                   and (want_tcp is None or s.tcp == want_tcp)]
-        if not choices:
-            return None
-        return rng.choice(choices)
+    def pick_session(self):
+        choices = [s for s in self.sessions if s.index not in self.reserved_session]
+        return self.rng.choice(choices) if choices else None
 
-    def tcp_segment(self, session, payload, instruments):
+    def tcp_segment(self, session, payload, instruments, allow_retrans=True):
         """Sequence number and flags of the next segment on a TCP session."""
         rng = self.rng
         stream = self.streams[session.index]
@@ -581,25 +597,32 @@ class RandomBench:
             expected, valid = self.env.model.tcp_state(session.index)
             stream.next_seq, stream.valid = expected, valid
         kind = weighted(rng, TCP_KINDS)
+        if kind == "retrans" and not allow_retrans:
+            kind = "new"
         if not stream.valid and kind not in ("syn", "syn_payload", "bad_seq"):
             kind = "syn"
         seq = stream.next_seq
         flags = "PA"
         data = payload
+        self.sent_segment = None
         if kind == "retrans":
-            old = [(s, d, i) for s, d, i in stream.history[-20:]
-                   if ((stream.next_seq - s - len(d)) & MASK32) < (1 << 31)]
+            # Resend a segment that committed, so it lies wholly before E
+            old = [entry for entry in stream.history[-20:]
+                   if entry["rx"] is not None and entry["rx"].result is not None
+                   and entry["rx"].result.committed
+                   and ((stream.next_seq - entry["seq"] - len(entry["data"])) & MASK32)
+                   < (1 << 31)]
             if old:
-                seq, data, instruments = rng.choice(old)
+                entry = rng.choice(old)
+                seq, data, instruments = entry["seq"], entry["data"], entry["instruments"]
             else:
                 kind = "new"
-        if kind == "new":
-            stream.history.append((seq, data, instruments))
-            stream.next_seq = (seq + len(data)) & MASK32
-        elif kind == "fin":
-            flags = "FPA"
-            stream.history.append((seq, data, instruments))
-            stream.next_seq = (seq + len(data) + 1) & MASK32
+        if kind in ("new", "fin"):
+            self.sent_segment = {"seq": seq, "data": data, "instruments": instruments,
+                                 "rx": None}
+            stream.history.append(self.sent_segment)
+            stream.next_seq = (seq + len(data) + (kind == "fin")) & MASK32
+            flags = "FPA" if kind == "fin" else flags
         elif kind == "bad_seq":
             seq = (seq + rng.randint(1, 1 << 20)) & MASK32
         elif kind == "syn_payload":
@@ -648,7 +671,7 @@ class RandomBench:
             if session.tcp:
                 tcp_options = bytes([0x01, 0x01, 0x08, 0x0A]) + bytes(8)
         overhead = self.header_overhead(session.tcp, vlan, ip_options, tcp_options)
-        limit = self.max_frame if kind != "oversize" else 1522
+        limit = {"oversize": 1522, "runt": 63}.get(kind, self.max_frame)
         budget = limit - overhead
         body, instruments = self.payload(session, budget, kind)
         meta.update(session=session.index, instruments=instruments)
@@ -658,7 +681,8 @@ class RandomBench:
         if session.fields["any_src_port"]:
             args["sport"] = rng.randint(1024, 65535)
         if session.tcp:
-            seq, flags, body, instruments = self.tcp_segment(session, body, instruments)
+            seq, flags, body, instruments = self.tcp_segment(session, body, instruments,
+                                                             allow_retrans=kind != "truncated")
             meta["instruments"] = set(instruments)
             args.update(tcp=True, seq=seq, flags=flags, ack=rng.getrandbits(32),
                         tcp_options=tcp_options)
@@ -698,13 +722,20 @@ class RandomBench:
         if kind == "ip_csum":
             args["bad_ip_csum"] = True
         data = F.order_frame(body, **args)
-        if kind == "truncated" and len(data) > 80:
-            cut = rng.randint(1, min(40, len(data) - 68))
-            data = F.order_frame(body, truncate=cut, **args)
+        if kind == "truncated":
+            # Cut into the last message, or into the TCP header of a segment without payload
+            room = self.tail_length - 1 if self.tail_length and body else 8
+            if room < 1 or len(data) - room < 64:
+                return None, None, None
+            data = F.order_frame(body, truncate=rng.randint(1, room), **args)
 
         if kind == "bad_fcs":
             data = F.corrupt_fcs(data)
         elif kind == "preamble":
+            # A short frame, so the model has it before its early verdict is checked
+            data = F.order_frame(bytes(rng.getrandbits(8) for _ in range(rng.randint(0, 60))),
+                                 dst=GATEWAY, dport=session.dport, sport=session.sport)
+            meta["instruments"] = set()
             position = rng.randint(0, 6)
             value = rng.choice([v for v in (0x54, 0x5D, 0xD5, 0x55) if v != F.PREAMBLE[position]])
             send["preamble"] = F.bad_preamble(position, value)
@@ -717,7 +748,12 @@ class RandomBench:
                 send["abort_at"] = rng.randint(1, len(data) - 1)
             send["abort_char"] = char
         elif kind == "runt":
-            data = F.runt(data, rng.choice([rng.randint(4, 20), rng.randint(40, 63)]))
+            # Either a short frame of whole messages or one cut inside its headers
+            if rng.random() < 0.6:
+                data = F.order_frame(body, pad=False, **args)
+            else:
+                data = F.runt(data, rng.randint(4, 42))
+                meta["instruments"] = set()
         elif kind == "oversize":
             data = F.sized_udp_frame(self.max_frame + rng.randint(1, 40), dst=GATEWAY,
                                      dport=session.dport, sport=session.sport)
@@ -751,6 +787,9 @@ class RandomBench:
             self.burst_frames.append(rx)
             if meta["session"] is not None and meta["session"] in self.streams:
                 self.streams[meta["session"]].sent.append(rx)
+                if self.sent_segment is not None:
+                    self.sent_segment["rx"] = rx
+                    self.sent_segment = None
             self.stats["frames"] += 1
             self.stats["min_gap"] += gap <= 1
             self.stats["kinds"][kind] = self.stats["kinds"].get(kind, 0) + 1
@@ -794,7 +833,7 @@ class RandomBench:
         instrument = self.pick_placed()
         if instrument is None:
             return
-        instrument.limit = self.random_limit()
+        instrument.limit = self.random_limit(instrument.clean)
 
         async def write():
             await self.env.table_write(T.LIMIT, instrument.index,
@@ -850,6 +889,9 @@ class RandomBench:
             return
         session = rng.choice(choices)
         change = rng.choice(["multiplier", "unknown_pass", "enable", "codes"])
+        disabled = [s for s in choices if not s.fields["enable"]]
+        if disabled and rng.random() < 0.8:
+            session, change = rng.choice(disabled), "enable"
         fields = dict(session.fields)
         if change == "multiplier":
             fields["multiplier"] = rng.choice(MULTIPLIERS)
@@ -934,10 +976,32 @@ class RandomBench:
         env = self.env
         count = await env.reg_read(T.REG_LOG_STATUS) & 0x3F
         for _ in range(min(count, self.rng.randint(1, 4))):
-            for addr in (T.REG_LOG_HEAD0, T.REG_LOG_HEAD1, T.REG_LOG_SEQ, T.REG_LOG_TS_LO,
-                         T.REG_LOG_TS_HI):
-                await env.reg_read(addr)
+            await self.read_log_head()
             await env.reg_write(T.REG_LOG_POP, 1)
+
+    async def read_log_head(self):
+        """Read the oldest log entry and compare it with the model's record of that frame,
+        leaving out the fields the model marks as open for the frame."""
+        env = self.env
+        model = env.model
+        names = ("LOG_HEAD0", "LOG_HEAD1", "LOG_SEQ", "LOG_TS_LO", "LOG_TS_HI")
+        for word, addr in enumerate((T.REG_LOG_HEAD0, T.REG_LOG_HEAD1, T.REG_LOG_SEQ,
+                                     T.REG_LOG_TS_LO, T.REG_LOG_TS_HI)):
+            value, err, first, _ = await env.apb.transfer(addr, False)
+            model.settle(first - 1)
+            head = model._log_head(first)
+            want = model.log_words(head)[word] if head is not None else 0
+            mask = MASK32
+            if head is not None:
+                loose = model.frames[head["frame"]].loose
+                if "session" in loose:
+                    mask &= ~((0x1F << 17) | (1 << 24) | (1 << 27)) if word == 0 else MASK32
+                    mask &= 0 if word == 2 else MASK32
+                if "class" in loose and word == 0:
+                    mask &= ~(0x7 << 5)
+            if err or (value & mask) != (want & mask):
+                env.error("%s read 0x%08x (pslverr %d), model 0x%08x under mask 0x%08x" % (
+                    names[word], value, err, want, mask))
 
     async def op_refused(self):
         rng = self.rng
@@ -957,10 +1021,6 @@ class RandomBench:
             await env.command(rng.choice([T.RELEASE, T.FILL]), 0, False,
                               expect_err=T.ERR_REFUSED)
 
-    async def op_count_clear(self):
-        await self.env.reg_write(T.REG_CTRL, T.CTRL_CNT_CLEAR
-                                 | (T.CTRL_KILL if self.ctrl_kill else 0))
-
     # Bursts
     async def compare_exposure(self):
         env = self.env
@@ -976,6 +1036,10 @@ class RandomBench:
         env = self.env
         stop = Event()
         self.burst_frames = []
+        # Refill the rate-limited buckets, which gain no token within a burst
+        for session in self.sessions:
+            if session.rate:
+                await env.table_write(T.SESSION, session.index, session.entry())
         host = cocotb.start_soon(self.host(stop))
         await self.traffic(count, stop)
         await host
@@ -984,6 +1048,8 @@ class RandomBench:
         await env.check_counters()
         if self.rng.random() < 0.3:
             await env.reg_write(T.REG_DEFAULT_ACTION, self.rng.randint(0, 1))
+        if self.rng.random() < 0.2:
+            await env.reg_write(T.REG_CTRL, T.CTRL_CNT_CLEAR)
 
     def dump(self, path):
         """Every frame as the model saw it, to chase a failing seed offline."""
@@ -996,6 +1062,9 @@ class RandomBench:
                 "messages": [[m.index, m.cls, m.checked, m.cut, m.last_cycle,
                               m.extract_cycle, m.reason()] for m in frame.messages],
                 "data": frame.data.hex(),
+                "descs": ["%x" % (entry or 0) for entry in getattr(frame, "desc_entries", [])],
+                "layout": getattr(frame, "session_entry", None).__dict__
+                if getattr(frame, "session_entry", None) else None,
             })
         path.parent.mkdir(parents=True, exist_ok=True)
         path.write_text(json.dumps({"errors": self.env.errors, "frames": frames}, indent=0))
@@ -1025,7 +1094,9 @@ async def run_seed(dut, seed):
             count = min(BURST_FRAMES, left)
             await bench.burst(count)
             left -= count
-        await env.finish()
+        await env.finish(log=False)
+        await bench.read_log_head()
+        assert not env.errors, "\n".join(env.errors[:30])
     finally:
         bench.dump(RESULTS / ("seed_%d_frames.json" % seed))
 
@@ -1048,8 +1119,9 @@ async def run_seed(dut, seed):
     assert bench.stats["frames"] >= FRAMES
     assert bench.stats["min_gap"] > bench.stats["frames"] // 2
     assert retrans > 0, "no TCP retransmission passed"
-    missing = [name for name in T.REASON_NAMES if name != "LATE" and name not in reasons]
-    assert not missing, "no frame rejected with %s" % ", ".join(missing)
+    if not ONLY_KINDS:
+        missing = [name for name in T.REASON_NAMES if name != "LATE" and name not in reasons]
+        assert not missing, "no frame rejected with %s" % ", ".join(missing)
     assert outcomes.get("pass", 0) > FRAMES // 5
     assert outcomes.get("inbound", 0) > 0 and outcomes.get("abort", 0) > 0
 
