@@ -111,6 +111,24 @@ def all_layouts():
             for width in range(1, 9) for le in (False, True)]
 
 
+class EnvBus:
+    """Register access through the environment, so the model sees every access."""
+
+    def __init__(self, env):
+        self.env = env
+
+    async def write(self, addr, value):
+        return await self.env.reg_write(addr, value)
+
+    async def read(self, addr):
+        return await self.env.reg_read(addr), 0
+
+    def table_done(self, status):
+        # The read that saw BUSY clear had its first access cycle one before its last
+        self.env.model.table_done(self.env.last_access - 1)
+        return self.env.model.tbl_err
+
+
 class PortWatch:
     """Records rej_valid cycles and, per frame on xgmii_txd, its FCS cycle and bytes."""
 
@@ -153,6 +171,7 @@ class PortWatch:
 
 async def program(env, layouts):
     """Sessions of up to 16 layouts each, their descriptors, the keys and the limits."""
+    tables = T.TableAccess(EnvBus(env))
     await env.reg_write(T.REG_HASH_SEED0, 0x0005A5A5)
     await env.reg_write(T.REG_HASH_SEED1, 0x00C3C3C3)
     placer = T.KeyPlacer(0x0005A5A5, 0x00C3C3C3)
@@ -163,17 +182,17 @@ async def program(env, layouts):
             entry = T.session_entry(GATEWAY_ADDR, BASE_PORT + layout.session, any_src_port=True,
                                     key_space=KEY_SPACE, multiplier=1, len_offset=0,
                                     type_offset=1, buy_code=BUY_CODE, sell_code=SELL_CODE)
-            await env.table_write(T.SESSION, layout.session, entry)
-        await env.table_write(T.DESC, T.desc_index(layout.session, descriptor),
-                              T.desc_entry(layout.type_code, T.NEW, T.SIDE_FIELD,
-                                           **layout.roles))
+            await tables.write_entry(T.SESSION, layout.session, entry)
+        await tables.write_entry(T.DESC, T.desc_index(layout.session, descriptor),
+                                 T.desc_entry(layout.type_code, T.NEW, T.SIDE_FIELD,
+                                              **layout.roles))
     instruments = [(PRICE_INSTR_VALUE, PRICE_INSTR_INDEX)]
     instruments += [(instr_value(w), instr_index(w)) for w in range(1, 9)]
     for value, index in instruments:
-        for table, slot, entry in placer.insert(value, KEY_SPACE, index):
-            await env.table_write(table, slot, entry)
-        await env.table_write(T.LIMIT, index, T.limit_entry(ref_price=0, buy_band=BAND,
-                                                            sell_band=BAND))
+        await tables.place_key(placer, value, KEY_SPACE, index)
+        await tables.write_entry(T.LIMIT, index, T.limit_entry(ref_price=0, buy_band=BAND,
+                                                               sell_band=BAND))
+    return tables, [index for _, index in instruments]
 
 
 def frames_for(layouts):
@@ -196,7 +215,7 @@ async def delay_worst_case(dut):
     delay = env.delay
     watch = PortWatch(dut)
     layouts = all_layouts()
-    await program(env, layouts)
+    tables, instruments = await program(env, layouts)
     await env.quiet()
 
     # Every layout back to back at the minimum gap
@@ -208,6 +227,12 @@ async def delay_worst_case(dut):
     await env.quiet()
 
     problems = []
+    for index in instruments:
+        got = await tables.read_exposure(index)
+        want = env.model.committed_exposure(index)
+        if (got["open_buy"], got["open_sell"], got["position"]) != \
+                (want.open_buy, want.open_sell, want.position):
+            problems.append("instrument %d exposure %s, model %s" % (index, got, want))
     margins = []
     rejected = []
     for layout, name, fail, rx in sent:
