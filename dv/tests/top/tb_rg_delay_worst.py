@@ -1,18 +1,4 @@
-"""Worst-case verdict timing of the risk gate, with the deciding field in the last payload byte.
-
-Every frame is a UDP frame of minimum size or up to three bytes longer, with no padding, so
-its one message ends in the last payload byte and the FCS follows at once. The last role
-field of the message is the instrument or the price, 1 to 8 bytes wide, in either byte
-order, and the frame lengths put its last byte in every lane. Each layout is sent once to
-pass and once to fail a check on that last field (NO_INSTR or COLLAR), back to back at the
-minimum gap, with plain, 802.1Q-tagged and IPv4-option headers.
-
-The margin is measured at the ports. For a rejected frame it is the number of cycles from
-its rej_valid pulse to the cycle in which its first FCS byte is on xgmii_txd. rej_valid is
-high in the verdict cycle, and the verdict must reach the delay line before that FCS byte
-leaves, so the margin must be at least 1. A passing frame has no visible verdict, so for it
-we check that it leaves with its own good FCS and raises no rej_valid.
-"""
+"""Worst-case verdict timing of the risk gate, with the deciding field in the last payload byte."""
 
 import json
 from pathlib import Path
@@ -211,6 +197,21 @@ def frames_for(layouts):
 
 @cocotb.test()
 async def delay_worst_case(dut):
+    """Every layout passes once and fails once, and no verdict is late.
+
+    Every frame is a UDP frame of minimum size or up to three bytes longer, with no padding, so
+    its one message ends in the last payload byte and the FCS follows at once. The last role
+    field of the message is the instrument or the price, 1 to 8 bytes wide, in either byte
+    order, and the frame lengths put its last byte in every lane. Each layout is sent once to
+    pass and once to fail a check on that last field (NO_INSTR or COLLAR), back to back at the
+    minimum gap, with plain, 802.1Q-tagged and IPv4-option headers.
+
+    The margin is measured at the ports. For a rejected frame it is the number of cycles from
+    its rej_valid pulse to the cycle in which its first FCS byte is on xgmii_txd. rej_valid is
+    high in the verdict cycle, and the verdict must reach the delay line before that FCS byte
+    leaves, so the margin must be at least 1. A passing frame has no visible verdict, so for it
+    we check that it leaves with its own good FCS and raises no rej_valid.
+    """
     env = await start_env(dut)
     delay = env.delay
     watch = PortWatch(dut)

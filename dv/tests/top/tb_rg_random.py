@@ -1,37 +1,4 @@
-"""Constrained-random risk gate traffic at line rate, every frame checked against the model.
-
-Each seed draws its own sessions (UDP, UDP on any source port, TCP, one rate-limited),
-message layouts over the whole specified range, descriptors of every class, instruments
-with keys placed in both key tables, and limits. Frames go out in bursts, most at the
-minimum gap, with a failure of every kind mixed in. Meanwhile a host coroutine writes
-limits, exposure records, releases and fills, sessions, descriptors, keys and TCP sequence
-state, toggles the kill switch and the kill pin, pops the reject log and issues refused
-table commands. The environment checks every word on xgmii_txd, every rej_valid pulse and
-every register read against the model, and after each burst we read the exposure of every
-instrument back through the table access and compare it with the model.
-
-Where the specification leaves an outcome open, the traffic stays out of that window:
-
-- A check whose read cycle falls between a LIMIT, EXPOSURE, RELEASE or FILL command's
-  TBL_CMD write and the end of the command may see the record before or after it. We hold
-  new frames off the instrument and wait until every check on it has read its records
-  before the command starts, and use the instrument again once BUSY has cleared. Commits
-  of frames still in flight on that instrument do race the command.
-- A frame between a SESSION or DESC write and the end of the command may use either
-  entry, so the session is held off the same way.
-- The cycle in which a SESSION write restarts the refill count is not fixed, so the
-  rate-limited session refills every 65,535 cycles and is rewritten, which fills its
-  bucket, before each burst. No refill falls inside a burst.
-- A new key is used by traffic only after its slot write has ended. Keys moved by a
-  cuckoo insert stay in use, since a moved key is always found with the same index.
-- Counters are read, and CNT_CLEAR and DEFAULT_ACTION written, only between bursts,
-  because the cycle in which a frame counts is not fixed.
-- The frame's end never cuts a NEW or REPLACE message. A truncated frame ends inside a
-  CANCEL or PASS message or inside its TCP header, and a runt carries whole messages or
-  ends inside its headers.
-- Frames with a bad preamble are short, so the environment hands them to the model
-  before their early verdict is compared.
-"""
+"""Constrained-random risk gate traffic at line rate, every frame checked against the model."""
 
 import json
 import os
@@ -177,6 +144,41 @@ class Stream:
 
 
 class RandomBench:
+    """One seed of line-rate traffic with host activity racing it.
+
+    Each seed draws its own sessions (UDP, UDP on any source port, TCP, one rate-limited),
+    message layouts over the whole specified range, descriptors of every class, instruments
+    with keys placed in both key tables, and limits. Frames go out in bursts, most at the
+    minimum gap, with a failure of every kind mixed in. Meanwhile a host coroutine writes
+    limits, exposure records, releases and fills, sessions, descriptors, keys and TCP sequence
+    state, toggles the kill switch and the kill pin, pops the reject log and issues refused
+    table commands. The environment checks every word on xgmii_txd, every rej_valid pulse and
+    every register read against the model, and after each burst we read the exposure of every
+    instrument back through the table access and compare it with the model.
+
+    Where the specification leaves an outcome open, the traffic stays out of that window:
+
+    - A check whose read cycle falls between a LIMIT, EXPOSURE, RELEASE or FILL command's
+      TBL_CMD write and the end of the command may see the record before or after it. We hold
+      new frames off the instrument and wait until every check on it has read its records
+      before the command starts, and use the instrument again once BUSY has cleared. Commits
+      of frames still in flight on that instrument do race the command.
+    - A frame between a SESSION or DESC write and the end of the command may use either
+      entry, so the session is held off the same way.
+    - The cycle in which a SESSION write restarts the refill count is not fixed, so the
+      rate-limited session refills every 65,535 cycles and is rewritten, which fills its
+      bucket, before each burst. No refill falls inside a burst.
+    - A new key is used by traffic only after its slot write has ended. Keys moved by a
+      cuckoo insert stay in use, since a moved key is always found with the same index.
+    - Counters are read, and CNT_CLEAR and DEFAULT_ACTION written, only between bursts,
+      because the cycle in which a frame counts is not fixed.
+    - The frame's end never cuts a NEW or REPLACE message. A truncated frame ends inside a
+      CANCEL or PASS message or inside its TCP header, and a runt carries whole messages or
+      ends inside its headers.
+    - Frames with a bad preamble are short, so the environment hands them to the model
+      before their early verdict is compared.
+    """
+
     def __init__(self, env, seed):
         self.env = env
         self.dut = env.dut
@@ -471,7 +473,8 @@ class RandomBench:
                 target = ref + rng.choice([-1, 1]) * rng.randint(2600, 9000)
             raw = target // m
             if roll > 0.98:
-                raw = (1 << (8 * role.width - 1)) - 1 if role.signed else (1 << (8 * role.width)) - 1
+                # The largest raw price, which the multiplier may saturate
+                raw = 1 << (8 * role.width)
             fields.append(F.Field(role.offset, role.width, clamp(raw, role.width, role.signed),
                                   role.le))
         return fields, instrument
@@ -562,9 +565,9 @@ class RandomBench:
         if kind == "framing":
             fault = rng.choice(["short", "long", "past", "tail"])
             type_code = rng.choice(session.descs).type_code
-            if fault == "short" and layout.size_fits(7) and layout.length_value(7) >= 0:
-                bad = F.message(layout, 8, type_code,
-                                length=layout.length_value(rng.randint(max(0, layout.len_adjust), 7)))
+            if fault == "short" and layout.size_fits(7):
+                size = rng.randint(max(0, layout.len_adjust), 7)
+                bad = F.message(layout, 8, type_code, length=layout.length_value(size))
             elif fault == "long" and layout.size_fits(513):
                 bad = F.message(layout, 16, type_code,
                                 length=layout.length_value(rng.randint(513, min(
