@@ -1,10 +1,13 @@
 """Known failing tests stay in the suite, marked from dv/tests/known_issues.txt."""
 
+import time
 from pathlib import Path
 
 import pytest
 
 KNOWN = Path(__file__).with_name("known_issues.txt")
+DELAY_MARGIN = Path(__file__).resolve().parents[2] / "build" / "rg_delay_margin.txt"
+STARTED = time.time()
 
 
 def _known():
@@ -44,3 +47,10 @@ def _interleave(items):
         order += [queue.pop(0) for queue in queues]
         queues = [queue for queue in queues if queue]
     return order
+
+
+def pytest_terminal_summary(terminalreporter):
+    """Show the risk gate delay margin when this run measured it."""
+    if DELAY_MARGIN.exists() and DELAY_MARGIN.stat().st_mtime >= STARTED:
+        terminalreporter.write_sep("-", "risk gate delay")
+        terminalreporter.write_line(DELAY_MARGIN.read_text().strip())
