@@ -190,7 +190,8 @@ is poisoned (reason ``LATE``), counted in ``LATE_VERDICT`` and charges nothing.
 Frames are tracked on the raw words: every /S/ in lane 0 opens a frame and /T/ closes it.
 A frame that ends in /E/, another control character, /S/ or idle before /T/ is aborted
 and leaves exactly as it arrived, abort included. It charges nothing, gets no log entry
-and no ``rej_valid``, and counts only in ``RX_ABORT``.
+and no ``rej_valid``, and of the frame counters it counts only in ``RX_FRAMES`` and
+``RX_ABORT``.
 
 Verdicts
 --------
@@ -494,7 +495,8 @@ unsigned, saturating at 2^48 - 1) and a net position (48-bit signed, saturating 
 -2^47 and 2^47 - 1). Charges change only the open quantities, and fills change the
 position.
 
-A checked message that the frame's end did not cut short, whose key was found, whose
+A checked message that the frame's end did not cut short, whose descriptor has every
+required field inside the message (no ``DESC`` failure), whose key was found, whose
 side is valid and whose quantity is in range makes a charge of ``q`` on its side of its instrument, whatever the results of its
 checks. The charge is made in its read cycle R = E + 2 and counts for every later check.
 It leaves when its frame's verdict is made:
@@ -528,14 +530,16 @@ Token buckets
 Each session has a token bucket of up to ``RATE_BURST`` tokens that gains one token every
 ``RATE_REFILL`` cycles. A ``RATE_REFILL`` of 0 turns the session's rate limit off, and
 then its messages take no tokens and never fail ``RATE``. A session write fills the
-bucket to ``RATE_BURST`` and restarts its refill count. Reset empties every bucket.
+bucket to ``RATE_BURST`` and restarts its refill count from the access cycle a of its
+``TBL_CMD`` write, so the next tokens arrive in cycles a + k * ``RATE_REFILL``. Reset
+empties every bucket.
 
 Each checked message, also one cut short by the frame's end, adds one pending token to
 its session in cycle E + 5 and fails
 ``RATE`` when the bucket held no more tokens than pending ones at the start of that
 cycle. At its frame's verdict the frame's pending tokens are released, and on commit the
 same number of tokens is taken from the bucket, never below zero. A refill and a take in
-the same cycle both apply.
+the same cycle both apply, the refill first and capped at ``RATE_BURST``.
 
 TCP sequence rules
 ------------------
@@ -1257,7 +1261,7 @@ the access cycle of the host's ``TBL_CMD`` write and B the cycle in which ``BUSY
    * - Counter clear and an event in the same cycle
      - the clear wins and the event is not counted
    * - Token refill and take in the same cycle
-     - both apply
+     - both apply, the refill first and capped at ``RATE_BURST``
    * - ``LOG_POP`` and a new entry in the same cycle
      - both apply
    * - Table staging or command write while a command is busy
