@@ -344,14 +344,20 @@ module amb_rg_parser (
     end
   end
 
-  wire [AMB_RG_PL_OFF_W-1:0] send_pl_len = at_ports ?
-      half_hi[AMB_RG_PL_OFF_W-1:0] - UDP_HDR_BYTES[AMB_RG_PL_OFF_W-1:0] :
-      rp_rest[AMB_RG_PL_OFF_W-1:0] - {5'd0, tcp_hdr_bytes};
+  // Payload length, saturated to the 11-bit field
+  // Only a frame cut short can claim a payload over 2,047 bytes within MAX_FRAME, so the
+  // saturated value still lies past its end and the frame fails TRUNCATED.
+  wire [15:0] l4_pl_len = at_ports ? half_hi - UDP_HDR_BYTES : rp_rest - {10'd0, tcp_hdr_bytes};
+  wire l4_pl_wide = l4_pl_len[15:AMB_RG_PL_OFF_W] != {(16 - AMB_RG_PL_OFF_W) {1'b0}};
+  wire [AMB_RG_PL_OFF_W-1:0] send_pl_len = l4_pl_wide ? {AMB_RG_PL_OFF_W{1'b1}} :
+      l4_pl_len[AMB_RG_PL_OFF_W-1:0];
 
   // Walk ends where nothing more can be learnt from the header
+  // A TCP walk always goes on to the data offset, because a bad offset is a HEADER fault
+  // whether or not the segment matches a session.
   wire ip_stop = (ip0_word && !ip0_ipv4) || tag_second ||
       (ip0_ipv4 && (ip0_ihl < IHL_MIN)) ||
-      (at_ports && !(rp_fr_tcp && ip_clean && hit_seen)) ||
+      (at_ports && !rp_fr_tcp) ||
       (at_src_port && !rp_fr_udp && !rp_fr_tcp) || at_offset;
 
   // Payload lanes

@@ -212,7 +212,7 @@ def expect(wire, sessions):
         start = l4 + 4 * doff
     else:
         start = l4 + 8
-    out["pl_len"] = (ip_start + total - start) & 0x7FF
+    out["pl_len"] = min(ip_start + total - start, 0x7FF)
     out["pay"] = (start, ip_start + total)
     return out
 
@@ -711,3 +711,87 @@ async def random_mix(dut):
         recs.append(await tb.send(f, gap=rng.randrange(0, 3), verdict_gap=rng.choice([1, 2])))
     await tb.settle()
     tb.check(recs)
+
+
+@cocotb.test()
+async def no_session_rejects(dut):
+    """Every header fault gets HEADER, IP_CSUM or TRUNCATED on a frame that matches no session."""
+    tb = await setup(dut, default_sessions())
+    rng = random.Random(5)
+    port = 9107
+    frames = []
+    # TCP data offset 3 and 15 in a 70-byte frame, and in range as the control
+    t = tcp_frame(port, payload=message_bytes(rng, 12))
+    assert len(with_fcs(t)) == 70
+    frames.append(patch(t, 46, b"\x30"))
+    frames.append(patch(t, 46, b"\xF0"))
+    frames.append(patch(t, 46, b"\x50"))
+    # The same with the source port of session 2, whose destination port differs
+    frames.append(patch(tcp_frame(port, sport=40001, payload=message_bytes(rng, 12)), 46, b"\x30"))
+    # Data offset one word past the IP length, and a bad offset with a bad checksum
+    frames.append(patch(t, 46, b"\x90"))
+    bad_sum = bytearray(patch(t, 46, b"\x30"))
+    bad_sum[24] ^= 0x01
+    frames.append(bytes(bad_sum))
+    # UDP length one above and one below the IP length
+    u = pad(udp_frame(port, payload=message_bytes(rng, 40)))
+    frames.append(patch(u, 38, struct.pack(">H", 49)))
+    frames.append(patch(u, 38, struct.pack(">H", 47)))
+    # L4 header longer than the IP length allows, UDP and TCP
+    frames.append(fix_ip_checksum(patch(u, 16, struct.pack(">H", 27))))
+    frames.append(fix_ip_checksum(patch(pad(t), 16, struct.pack(">H", 39))))
+    # Second tag, fragments, version, IHL and total length under 4 * IHL
+    frames.append(pad(bytes(Ether() / Dot1Q(vlan=1) / Dot1Q(vlan=2) / IP(dst=GATEWAY)
+                            / UDP(dport=port))))
+    frames.append(pad(udp_frame(port, payload=b"x" * 20, flags="MF")))
+    frames.append(pad(tcp_frame(port, payload=b"x" * 20, frag=3)))
+    frames.append(fix_ip_checksum(patch(u, 14, b"\x65")))
+    frames.append(patch(u, 14, b"\x44"))
+    frames.append(fix_ip_checksum(patch(u, 16, struct.pack(">H", 19))))
+    # Options running past the frame, a bad checksum and a frame one byte short
+    frames.append(udp_frame(port, options=b"\x01" * 40)[:14 + 50])
+    bad = bytearray(u)
+    bad[24] ^= 0x01
+    frames.append(bytes(bad))
+    frames.append(udp_frame(port, payload=message_bytes(rng, 40))[:-1])
+    frames.append(tcp_frame(port, payload=message_bytes(rng, 40))[:-1])
+    recs = [await tb.send(f) for f in frames]
+    await tb.settle()
+    tb.check(recs)
+    assert all(r["expect"]["session"] is None for r in recs)
+    reasons = [r["expect"]["reason"] for r in recs]
+    assert reasons == [HEADER, HEADER, 0, HEADER, HEADER, HEADER, HEADER, HEADER, HEADER, HEADER,
+                       HEADER, HEADER, HEADER, HEADER, HEADER, HEADER, HEADER, IP_CSUM,
+                       TRUNCATED, TRUNCATED], reasons
+
+
+@cocotb.test()
+async def payload_length_limits(dut):
+    """Frames up to 2,048 bytes with any IPv4 total length never wrap the payload length."""
+    tb = await setup(dut, default_sessions())
+    rng = random.Random(6)
+    frames = []
+    # The longest payloads of a 2,048-byte frame, UDP and TCP, whole and a byte short
+    u = udp_frame(5000, payload=message_bytes(rng, 2048 - 4 - 42))
+    t = tcp_frame(6000, payload=message_bytes(rng, 2048 - 4 - 54))
+    assert len(with_fcs(u)) == 2048 and len(with_fcs(t)) == 2048
+    frames += [u, t, u[:-1], t[:-1]]
+    # Total lengths that claim an L4 payload of 2,047, 2,048, 2,049 and the most the field
+    # holds, in frames of 2,048 bytes and of 64 bytes
+    for body in (len(u), 60):
+        for pl_len in (2047, 2048, 2049, 65535 - 28):
+            total = 28 + pl_len
+            f = patch(u[:body], 16, struct.pack(">H", total))
+            f = patch(f, 38, struct.pack(">H", pl_len + 8))
+            frames.append(fix_ip_checksum(f))
+        for pl_len in (2047, 2048, 65535 - 40):
+            f = patch(t[:body], 16, struct.pack(">H", 40 + pl_len))
+            frames.append(fix_ip_checksum(f))
+    recs = [await tb.send(f) for f in frames]
+    await tb.settle()
+    tb.check(recs)
+    want_pl = [2002, 1990, 2002, 1990] + [2047] * 14
+    assert [r["expect"]["pl_len"] for r in recs] == want_pl
+    reasons = [r["expect"]["reason"] for r in recs]
+    assert reasons == [0, 0] + [TRUNCATED] * 16, reasons
+    assert all(r["expect"]["session"] is not None for r in recs)

@@ -13,7 +13,8 @@ from tb.runner import ROOT, run  # noqa: E402
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/amb_rg_parser.v"]
 TESTS = ["headers_match", "forced_rejects", "not_checked", "session_table", "hitless_update",
-         "truncation_and_padding", "inbound_kinds", "random_mix"]
+         "truncation_and_padding", "inbound_kinds", "random_mix", "no_session_rejects",
+         "payload_length_limits"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
