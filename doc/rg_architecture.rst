@@ -334,8 +334,9 @@ Parser to extract
      - the matched session entry in the ``SESSION`` layout, held with the index
    * - ``rp_sess_pl_len``
      - 11
-     - the frame's L4 payload length (the value ``rp_fact_pl_len`` will carry), held with
-       the index, so that a message running past the payload fails at its header
+     - the frame's L4 payload length (the value ``rp_fact_pl_len`` will carry), saturated
+       at 2,047, held with the index, so that a message running past the payload fails at
+       its header
    * - ``rp_fact_valid``
      - 1
      - one pulse per ``rxm_verdict_valid``, one cycle later, so one per lane-0 /S/
