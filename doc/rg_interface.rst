@@ -180,12 +180,29 @@ FCS, whatever the inbound FCS was. A poisoned frame with fewer than four bytes a
 SFD leaves unchanged, since no MAC takes a frame that short.
 
 The frame's verdict must reach the delay line before the first FCS byte leaves. For a
-legal layout the verdict is made in cycle L + 13 at the latest, where L is the cycle in
-which the last role field byte of the frame's last checked message is on ``xgmii_rxd``.
-When that byte is the last payload byte of a frame, the first FCS byte arrives in the same
-cycle L or in L + 1 and leaves at L + ``DELAY``, so ``DELAY`` must be at least 14. The
-default is 14. A smaller ``DELAY`` is legal, but every frame whose verdict comes too late
-is poisoned (reason ``LATE``), counted in ``LATE_VERDICT`` and charges nothing.
+legal layout the verdict is made in cycle L + 13 at the latest. L is the cycle in which
+the last byte of the frame's last checked message is on ``xgmii_rxd``, counting the bytes
+of the role fields it uses and of its length and type fields, whichever ends later. A
+message record waits for the message header, so a header that ends after every role field
+sets L. For example, with the type field at message offset 6, the length field at offset 7
+(one byte each) and the role fields ending at offset 5, L is the cycle of message byte 7.
+
+When the byte that sets L is the last payload byte of a frame, the first FCS byte arrives
+in the same cycle L or in L + 1 and leaves at L + ``DELAY`` at the earliest, so ``DELAY``
+must be at least 14. A minimum frame needs no more, because its M + 3 and the previous
+frame's verdict (see Verdict cycle) both come before L + 13. The default is 14.
+
+A smaller ``DELAY`` is legal, but every frame whose verdict comes too late is poisoned
+(reason ``LATE``), counted in ``LATE_VERDICT`` and charges nothing. A verdict is too late
+when V(F) >= F1 + ``DELAY``, where F1 is the cycle in which the frame's first FCS byte is
+on ``xgmii_rxd``.
+
+A frame whose end cuts a checked message short is always rejected (``TRUNCATED``, ``RUNT``
+or ``FRAMING`` as given under Verdicts), and its verdict can come after its first FCS byte
+has left, even with ``DELAY`` at 14. This is because the cut message's record leaves
+extraction only after the frame's end (see Verdict cycle). Such a frame still leaves
+poisoned and reports its own reason, never ``LATE``. It counts in ``LATE_VERDICT`` exactly
+when the delay line saw it late, that is when V(F) >= F1 + ``DELAY`` as above.
 
 Frames are tracked on the raw words: every /S/ in lane 0 opens a frame and /T/ closes it.
 A frame that ends in /E/, another control character, /S/ or idle before /T/ is aborted
@@ -323,11 +340,13 @@ MAC's verdict is known:
 
 The verdict cycle of frame F is ``V(F) = max(M + 3, E + 9, V(F - 1) + 1)``, where E is the
 cycle in which the frame's last checked message leaves message extraction, normally
-L + 4 (L as above). When two messages have their last role field bytes in the same word,
-the second leaves one cycle later (E = L + 5). A message that the frame's end cuts short
-after its instrument field arrived leaves in the fourth cycle after the frame's last word
-was on ``xgmii_rxd``. ``rej_valid`` is high in cycle V(F) for a
-rejected frame. Verdicts of pass and inbound failure are not visible at a port, but their
+L + 4 (L as in The constant delay, header bytes included). When two messages have their
+last bytes in the same word by that count, the second leaves one cycle later (E = L + 5).
+A message that the frame's end cuts short after its instrument field arrived leaves in the
+fourth cycle after the frame's last word was on ``xgmii_rxd``. A message that the frame's
+end cuts short before its key left never leaves extraction, and a frame none of whose
+checked messages leaves has no E, so its verdict comes in ``max(M + 3, V(F - 1) + 1)``.
+``rej_valid`` is high in cycle V(F) for a rejected frame. Verdicts of pass and inbound failure are not visible at a port, but their
 cycle follows the same rule, because it decides when charges leave (see Exposure and
 pending charges).
 
@@ -351,6 +370,12 @@ A wrong header checksum over the ``4 * IHL`` header bytes is rejected with ``IP_
 and a frame whose bytes before the FCS end before the IPv4 total length with
 ``TRUNCATED``. Bytes between the end of the IPv4 packet and the FCS are padding and are
 ignored. The destination MAC address and the UDP and TCP checksums are not checked.
+
+Frames of up to 2,048 bytes are supported, which is why ``MAX_FRAME`` stops there. The
+payload offsets and lengths that the gate keeps are 11 bits wide, and the L4 payload of a
+2,048-byte frame is at most 2,002 bytes, so every offset of a supported frame fits. An
+IPv4 total length that claims a longer payload than the frame holds is a ``TRUNCATED``
+frame whatever its value, and never wraps into a short payload that passes.
 
 A frame is checked when it is IPv4 without any of these faults, is UDP (protocol 17) or
 TCP (protocol 6), and matches an enabled session. Every other frame is not checked and
@@ -687,7 +712,8 @@ ignores writes.
      - ``MAX_FRAME``
      - RW
      - 1522
-     - bits 13:0, the longest accepted frame in bytes, FCS included
+     - bits 13:0, the longest accepted frame in bytes, FCS included (the gate supports
+       frames of up to 2,048 bytes, see Parsing)
    * - 0x018
      - ``DEFAULT_ACTION``
      - RW
