@@ -105,11 +105,14 @@ is tied to 0.
 Cycle budget
 ------------
 
-Cycle 0 is the cycle in which the last byte of a message's last role field is on
-``xgmii_rxd``. The worst cases are an instrument field that ends last, which sets the
+Cycle 0 (L) is the cycle in which the last byte a message's record waits for is on
+``xgmii_rxd``. That is the last byte of its last role field, or of its length and type
+fields when the header ends later, because a record never leaves before its header has
+been matched. The worst cases are an instrument field that ends last, which sets the
 lookup path, and a price field that ends last, which sets the notional path. Both reach the
 verdict in the same cycle, because the record leaves extraction with the last field
-whichever it is, and every later stage has a fixed latency.
+whichever it is, and every later stage has a fixed latency. A header that ends last is
+no worse, since its record and key leave in the same cycle as for a role field.
 
 .. list-table::
    :header-rows: 1
@@ -183,8 +186,8 @@ holds one carry chain of at most 66 bits, and the pending sum of up to 24 entrie
 over cycles 7 and 8. At the slow corner a 66-bit compare is about 1.6 ns, which leaves the
 RAM clock-to-output of 0.22 ns and the muxes in front of each register inside 3.2 ns.
 
-Extraction normally emits a record in E = L + 4. When two messages have their last role
-fields in one word, the second record leaves in the next cycle. Only one record can slip,
+Extraction normally emits a record in E = L + 4. When two messages have their last bytes
+by that count in one word, the second record leaves in the next cycle. Only one record can slip,
 because messages are at least 8 bytes long, and the slipped message cannot be the last
 of its frame, since at least 5 of its own bytes follow.
 
