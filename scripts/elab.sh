@@ -18,9 +18,11 @@ yosys -q -l "$log" -p "
 " || { echo "elab: FAILED, see $log"; exit 1; }
 echo "elab: $top clean"
 
-# Every unit's input-to-output combinational paths against the list in the microarchitecture
-python3 scripts/unit_paths.py "$list" > build/elab/paths.log 2>&1 || {
-  cat build/elab/paths.log
-  exit 1
-}
-tail -n 1 build/elab/paths.log
+# Amber-T2T's units: input-to-output combinational paths against the microarchitecture's list
+if [ "$top" = amb_t2t ]; then
+  python3 scripts/unit_paths.py "$list" > build/elab/paths.log 2>&1 || {
+    cat build/elab/paths.log
+    exit 1
+  }
+  tail -n 1 build/elab/paths.log
+fi

@@ -160,7 +160,7 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
 
 def run_top(test_module, testcase, seed):
     """Run one cocotb case on the top-level build that every top test module shares."""
-    checkers = sorted(p.name for p in SVA.glob("*.sv"))
+    checkers = sorted(p.name for p in SVA.glob("*.sv") if not p.name.startswith("amb_rg_"))
     # The checkers' arming block waits on rst_n, which needs timing support in Verilator
     return run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
