@@ -145,3 +145,141 @@ Second review
      - The sequence number is held until the frame's verdict and the sequence state is
        updated and checked only on a pass.
      - top ``review_seq_gap``; unit ``hdr_parser`` ``sequence_numbers``
+
+Unit boundaries
+---------------
+
+Each unit is laid out alone against budgets taken from the whole block, so the boundaries
+between units were reviewed against the first unit layouts. Every unit that missed timing
+after clock tree synthesis missed on a path from one of its input ports straight to one of
+its output ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UB-1
+     - ``paddr`` runs through the register read multiplexer of ``amb_regs`` and the
+       read-data selection of ``amb_table_access`` to ``prdata`` in one cycle. It was the
+       worst path at full size before placement (+675 ps) and -243 ps in the table access
+       layout.
+     - High (timing)
+     - ``amb_regs`` decodes each transfer in its setup cycle and registers ``prdata``,
+       ``pslverr`` and the write strobes. The table registers are read in ``amb_regs`` from
+       table access's own flops. Neither unit has an input-to-output path.
+     - unit ``regs_ta`` (every case, and ``test_no_port_to_port_path``); ``make formal``
+       (``amb_regs``, ``amb_table_access``); ``make elab``
+   * - UB-2
+     - ``fx_key_space`` and ``fx_key_bank`` pass through the extractor as wires from the
+       parser, and ``ob_ts`` through the transmit MAC to ``tx_ts_rx``. The budget leaves
+       the unit in the middle no time for them (-41 ps in the extractor layout).
+     - Medium (timing)
+     - The key space and bank are loaded into the extractor's capture context with the
+       descriptor, and ``ob_ts`` goes from the order builder to the registers at the top.
+     - unit ``field_extract`` ``random_layouts`` with a random feed, key space and bank per
+       packet; the ``a_key_context`` and ``ob_ts`` assertions; ``make elab``
+   * - UB-3
+     - ``tx_ob_ready`` reaches ``ob_ord_ready`` and commit control's queue pop through the
+       order builder in the same cycle (-33 ps in the builder layout). A skid stage would
+       let commit control pop one order early, so the queue would hold nine and the
+       in-flight verdict would point at the wrong order.
+     - Medium (timing)
+     - The MAC's ready is a flop computed from its next state, and commit control, the
+       builder and the MAC each form the handover from ``cc_ord_valid`` and that ready.
+       Latency is unchanged (13 cycles worst case).
+     - unit ``order_tx`` and ``commit_ctrl``; top ``test_top_latency.py`` and
+       ``test_performance[latency]``; ``make formal`` (``amb_commit_ctrl``)
+   * - UB-4
+     - A new input-to-output path in any unit would go unnoticed until its layout.
+     - Medium
+     - ``make elab`` traces every output of the twelve units back to their input ports and
+       fails on a path that the microarchitecture's Unit boundaries table does not list, or
+       on a listed path that is gone. One path is listed (kill to ``cc_ord_valid``).
+     - ``make elab``; unit ``unit_paths``
+   * - UB-5
+     - The budget split a path's slack evenly between the driving and the loading unit,
+       so a unit in the middle of a path got nothing and a unit with long logic after a
+       port got as much time as one with a single gate.
+     - Medium
+     - ``syn/budgets.tcl`` shares each path's slack among its units in proportion to
+       their own delays on it. The budgets were regenerated from the registered
+       boundaries.
+     - ``make -C syn budgets``; ``make pnr``
+   * - UB-6
+     - The wires between units are outside every unit layout.
+     - Medium
+     - ``make -C syn place-block`` places the whole block at the layout sizes and reports
+       the worst setup paths between units at the slow corner.
+     - ``make -C syn place-block`` (see the README for what it measured)
+
+Amber risk gate
+---------------
+
+The risk gate plan (Amber risk gate architecture) was reviewed once by reading, for faults
+in ordinary operation, at limits, errors and mode changes, and against its budgets. Test
+names are the cases of ``dv/tests/top/test_rg_top.py``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RG-1
+     - X has a maximum open buy of 150 and nothing open. Frame 1 (NEW buy 100 on X)
+       commits with a read at c and a write at c+2. Frame 2 (NEW buy 100 on X, minimum gap)
+       reads X at c+1 and searches the pending table at c+2, after the charge left it. It
+       sees 0 open and passes, so 200 is open. Dropping the entry after the write instead
+       counts it twice and rejects a good order.
+     - High
+     - A charge leaves the pending table in the cycle its exposure write is issued, and a
+       check takes its pending sum in the cycle it issues its exposure read.
+     - ``rg1_back_to_back_charges_every_gap``; unit ``rg_state`` hand-off cases
+   * - RG-2
+     - TCP session 3 has E = 1000. The host reads the session entry to change the
+       multiplier, segment 1000 (16 bytes) commits and E becomes 1016, and the host writes
+       the entry back with E = 1000. Segment 1016 is then rejected forever, or a lost
+       segment's retransmission is charged twice.
+     - High
+     - E and its valid bit live in a per-session register of the verdict unit. A session
+       write leaves it alone, and the host sets E by a command ordered in the verdict
+       stream.
+     - ``rg2_session_rewrite_racing_tcp``
+   * - RG-3
+     - After a kill the source sends 12 CANCELs in one frame. The cap of 8 checked
+       messages rejects it, and on TCP every resend is rejected too, so the session stalls.
+     - High
+     - Only NEW and REPLACE count toward the cap. CANCEL and PASS messages use no check
+       slot, pending entry or token.
+     - ``rg3_cancels_while_killed``
+   * - RG-4
+     - A TCP session ignores the source port and two connections match it. Connection B's
+       segment falls before connection A's E, is classed as a retransmission and is never
+       charged. B's SYN also resets A's E.
+     - High
+     - A TCP session cannot ignore the source port. Such a session write is refused with
+       an error status.
+     - ``rg4_two_connections_one_port``
+   * - RG-5
+     - With ``DEFAULT_ACTION`` at pass, a bit error in a preamble byte of a TCP order frame
+       leaves its FCS good. The receive MAC ignores the frame, so it leaves unchecked, and
+       a gateway MAC that checks only /S/ and the SFD takes the order. Frames dropped
+       during the RAM sweeps take the same path.
+     - Medium-high
+     - The delay line tracks frames on the raw words. A frame that the MAC does not take
+       or drops leaves poisoned whatever ``DEFAULT_ACTION`` says.
+     - ``rg5_bad_preamble_with_good_fcs``
+
+The review also recomputed these and found them sound: the delay budget (the verdict
+reaches the delay line 13 cycles after the last field byte at the latest, so ``DELAY`` 14
+fits within 16, including a price that ends last), the RAM load of eight 8-byte orders in
+a minimum-gap frame, the pending table sized for three frames, FCS replacement with the
+gate's own CRC, single-row limit writes, and retransmissions counted once.
