@@ -242,7 +242,7 @@ names are the cases of ``dv/tests/top/test_rg_top.py``.
      - High
      - A charge leaves the pending table in the cycle its exposure write is issued, and a
        check takes its pending sum in the cycle it issues its exposure read.
-     - ``rg1_back_to_back_charges_every_gap``; unit ``rg_state`` hand-off cases
+     - ``rg1_back_to_back_charges_every_gap``; unit ``rg_state`` ``rg1_handoff``
    * - RG-2
      - TCP session 3 has E = 1000. The host reads the session entry to change the
        multiplier, segment 1000 (16 bytes) commits and E becomes 1016, and the host writes
