@@ -78,14 +78,6 @@ module amb_rg_delay_chk #(
   a_late_pulse_owed :
   assert property (@(posedge clk) disable iff (chk_off) rd_late |-> owed != 5'd0);
 
-  // No frame is late with DELAY at 14 or more
-  generate
-    if (DELAY >= 14) begin : g_never_late
-      a_never_late :
-      assert property (@(posedge clk) disable iff (chk_off) !fcs_late);
-    end
-  endgenerate
-
 endmodule
 
 bind amb_rg_delay amb_rg_delay_chk #(
@@ -109,4 +101,118 @@ bind amb_rg_delay amb_rg_delay_chk #(
     .mux_end(mux_end),
     .fcs_late(fcs_late),
     .rd_fcs_pending(rd_fcs_pending)
+);
+
+// Never-late check, bound at the gate's top
+// Only the parser and extraction know whether a frame's end cut a checked message short,
+// and such a frame may be late at any DELAY, so the check lives where it can see them.
+module amb_rg_delay_late_chk #(
+    parameter integer DELAY = 14,
+    parameter integer POS_W = 13,
+    parameter integer END_W = 17
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire fcs_late,
+    input wire [4:0] cur_ptr,
+    input wire rxm_verdict_valid,
+    input wire rp_fact_valid,
+    input wire rp_fr_sent,
+    input wire [END_W-1:0] rp_frame_bytes,
+    input wire [END_W-1:0] rp_pay_start,
+    input wire rp_sess_valid,
+    input wire head_checked,
+    input wire [POS_W-1:0] next_start
+);
+
+  localparam integer FCS_BYTES = 4;
+  localparam integer PL_PHASE = 2;
+
+  reg chk_armed;
+
+  initial begin
+    chk_armed = 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_armed <= 1'b1;
+    end
+  end
+
+  wire chk_off = !rst_n || !chk_armed;
+
+  // Furthest end of a checked message of the open frame, in extraction positions
+  reg chk_checked;
+  reg [END_W-1:0] chk_msg_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_checked <= 1'b0;
+      chk_msg_end <= {END_W{1'b0}};
+    end else if (rp_sess_valid || rp_fact_valid) begin
+      chk_checked <= 1'b0;
+      chk_msg_end <= {END_W{1'b0}};
+    end else if (head_checked) begin
+      chk_checked <= 1'b1;
+      chk_msg_end <= {{(END_W - POS_W) {1'b0}}, next_start};
+    end
+  end
+
+  // End of the frame's bytes before its FCS, in the same positions
+  // The parser streams the FCS of a frame cut short as payload, so its bytes are taken
+  // off here rather than at the extraction's own end.
+  reg chk_sent;
+  reg [END_W:0] chk_real_end;
+
+  always @(posedge clk) begin
+    if (rxm_verdict_valid) begin
+      chk_sent <= rp_fr_sent;
+      chk_real_end <= {1'b0, rp_frame_bytes} + PL_PHASE[END_W:0] - FCS_BYTES[END_W:0] -
+          {1'b0, rp_pay_start};
+    end
+  end
+
+  wire cut_now = chk_sent && chk_checked && ({1'b0, chk_msg_end} > chk_real_end) &&
+      !chk_real_end[END_W];
+
+  // One mark per frame, numbered as the delay line's frame queue
+  reg [4:0] chk_fact_ptr;
+  reg [31:0] chk_cut;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_fact_ptr <= 5'd0;
+      chk_cut <= 32'd0;
+    end else if (rp_fact_valid) begin
+      chk_fact_ptr <= chk_fact_ptr + 5'd1;
+      chk_cut[chk_fact_ptr] <= cut_now;
+    end
+  end
+
+  // No frame is late with DELAY at 14 or more, except one cut inside a checked message
+  generate
+    if (DELAY >= 14) begin : g_never_late
+      a_never_late :
+      assert property (@(posedge clk) disable iff (chk_off) fcs_late |-> chk_cut[cur_ptr]);
+    end
+  endgenerate
+
+endmodule
+
+bind amb_rg amb_rg_delay_late_chk #(
+    .DELAY(DELAY)
+) u_rg_delay_late_chk (
+    .clk(clk),
+    .rst_n(u_delay.rst_n),
+    .fcs_late(u_delay.fcs_late),
+    .cur_ptr(u_delay.cur_ptr),
+    .rxm_verdict_valid(u_parser.rxm_verdict_valid),
+    .rp_fact_valid(u_parser.rp_fact_valid),
+    .rp_fr_sent(u_parser.rp_fr_sent),
+    .rp_frame_bytes(u_parser.rp_frame_bytes),
+    .rp_pay_start(u_parser.rp_pay_start),
+    .rp_sess_valid(u_extract.rp_sess_valid),
+    .head_checked(u_extract.head_checked),
+    .next_start(u_extract.next_start)
 );
