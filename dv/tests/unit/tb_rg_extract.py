@@ -774,6 +774,44 @@ async def two_in_one_word(dut):
     env.check()
 
 
+@cocotb.test()
+async def fields_past_the_end(dut):
+    """Descriptors with some or every role field past the message's end, and headers that
+    end after the role fields, at every lane phase. The record waits for the header."""
+    sess = Session(index=12, len_w2=0, len_off=1, type_off=3, type_w2=0)
+    sess.descs = [
+        Desc(1, NEW, SIDE_FIELD, [Field(8, 4), Field(12, 1), Field(9, 4), Field(13, 3)]),
+        Desc(2, NEW, SIDE_BUY, [Field(0, 1), Field(0, 1, en=0), Field(8, 2), Field(2, 1)]),
+        Desc(3, REPLACE, SIDE_SELL, [Field(6, 4), Field(0, 1, en=0), Field(0, 1), Field(2, 1)]),
+        Desc(4, NEW, SIDE_FIELD, [Field(0, 1), Field(1, 1), Field(0, 2), Field(15, 1)]),
+        Desc(5, CANCEL)]
+    late = Session(index=13, len_w2=0, len_off=7, type_off=6, type_w2=0)
+    late.descs = [
+        Desc(1, NEW, SIDE_BUY, [Field(0, 2), Field(0, 1, en=0), Field(2, 2), Field(4, 2)]),
+        Desc(2, NEW, SIDE_FIELD, [Field(0, 2), Field(2, 1), Field(8, 2), Field(4, 2)]),
+        Desc(3, CANCEL)]
+    env = await setup(dut, [sess, late])
+    rng = random.Random(13)
+
+    def msg(layout, code, size=8):
+        return message(layout, layout.descs[code - 1], size,
+                       {INSTR: rng.getrandbits(16), SIDE: layout.buy, PRICE: 5, QTY: 3},
+                       rng=rng)
+
+    frames = []
+    for first in range(4):
+        for layout, codes, cancel in ((sess, (1, 2, 3, 4), 5), (late, (1, 2), 3)):
+            lead = Session(**{**layout.__dict__, "first_offset": first})
+            for code in codes:
+                for size in (8, 9, 12):
+                    body = msg(layout, cancel, 8 + first) + msg(layout, code, size)
+                    frames.append(Frame(lead, bytes(first) + body, gap=1))
+                frames.append(Frame(lead, bytes(first) + msg(layout, code) + msg(layout, code),
+                                    gap=1))
+    await env.run(frames)
+    env.check()
+
+
 def random_session(rng, index):
     len_w2 = rng.randrange(2)
     type_w2 = rng.randrange(2)
