@@ -298,6 +298,11 @@ As in Amber-T2T. The parser uses ``rxm_valid``, ``rxm_data``, ``rxm_be``, ``rxm_
 ``rxm_verdict_valid`` and say why a frame failed. ``rxm_frame_start`` goes to the verdict
 unit, which takes the /S/ timestamp from it.
 
+The parser also takes ``xgmii_rxd`` and ``xgmii_rxc`` from the pins and finds /T/ there.
+The MAC passes the FCS on as data and shows a frame's end two cycles after the pins, so
+without the pins a frame cut short would send its FCS bytes as payload and end only at the
+MAC's verdict.
+
 Parser to extract
 ~~~~~~~~~~~~~~~~~
 
