@@ -7,6 +7,8 @@
 module amb_rg_parser (
     clk,
     rst_n,
+    xgmii_rxd,
+    xgmii_rxc,
     rxm_valid,
     rxm_data,
     rxm_be,
@@ -123,6 +125,8 @@ module amb_rg_parser (
 
   input wire clk;
   input wire rst_n;
+  input wire [AMB_DATA_W-1:0] xgmii_rxd;
+  input wire [AMB_BE_W-1:0] xgmii_rxc;
   input wire rxm_valid;
   input wire [AMB_DATA_W-1:0] rxm_data;
   input wire [AMB_BE_W-1:0] rxm_be;
@@ -360,6 +364,73 @@ module amb_rg_parser (
       (at_ports && !rp_fr_tcp) ||
       (at_src_port && !rp_fr_udp && !rp_fr_tcp) || at_offset;
 
+  // Frame end from the pins
+  // The MAC passes the FCS on as data and shows the frame's end two cycles after the pins.
+  // We find /T/ on the pins instead, so that the FCS of a frame cut short never enters the
+  // payload and its last word is marked as it leaves. The MAC word of pins cycle t - 2 is
+  // here in cycle t, with the pins of cycle t - 1 in a register and those of t live.
+  reg [2:0] pin_ctl_lane;
+  reg pin_term;
+
+  integer pin_lane;
+  always @* begin
+    pin_ctl_lane = 3'd4;
+    for (pin_lane = AMB_BE_W - 1; pin_lane >= 0; pin_lane = pin_lane - 1) begin
+      if (xgmii_rxc[pin_lane]) begin
+        pin_ctl_lane = pin_lane[2:0];
+      end
+    end
+    case (pin_ctl_lane)
+      3'd0: pin_term = xgmii_rxd[7:0] == AMB_XGMII_TERM;
+      3'd1: pin_term = xgmii_rxd[15:8] == AMB_XGMII_TERM;
+      3'd2: pin_term = xgmii_rxd[23:16] == AMB_XGMII_TERM;
+      3'd3: pin_term = xgmii_rxd[31:24] == AMB_XGMII_TERM;
+      default: pin_term = 1'b0;
+    endcase
+  end
+
+  reg rp_pin_ctl;
+  reg rp_pin_term;
+  reg [1:0] rp_pin_term_lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_pin_ctl <= 1'b0;
+      rp_pin_term <= 1'b0;
+      rp_pin_term_lane <= 2'd0;
+    end else begin
+      rp_pin_ctl <= pin_ctl_lane != 3'd4;
+      rp_pin_term <= pin_term;
+      rp_pin_term_lane <= pin_ctl_lane[1:0];
+    end
+  end
+
+  // The FCS ends the frame in the next word, or fills the next word when /T/ is in lane 0
+  // of the word after it. A partial MAC word is the /T/ word and holds only FCS bytes.
+  wire full_word = rxm_be == {AMB_BE_W{1'b1}};
+  wire term_after = pin_term && (pin_ctl_lane == 3'd0) && !rp_pin_ctl;
+  wire frame_end = !full_word || rp_pin_term || term_after;
+  reg [AMB_BE_W-1:0] real_lanes;
+  reg [2:0] real_count;
+
+  always @* begin
+    if (!full_word) begin
+      real_lanes = {AMB_BE_W{1'b0}};
+      real_count = 3'd0;
+    end else if (rp_pin_term) begin
+      case (rp_pin_term_lane)
+        2'd0: real_lanes = 4'b0000;
+        2'd1: real_lanes = 4'b0001;
+        2'd2: real_lanes = 4'b0011;
+        default: real_lanes = 4'b0111;
+      endcase
+      real_count = {1'b0, rp_pin_term_lane};
+    end else begin
+      real_lanes = {AMB_BE_W{1'b1}};
+      real_count = 3'd4;
+    end
+  end
+
   // Payload lanes
   reg [AMB_BE_W-1:0] pay_lanes;
   reg [END_W-1:0] lane_off;
@@ -370,7 +441,7 @@ module amb_rg_parser (
     pay_lanes = {AMB_BE_W{1'b0}};
     for (lane = 0; lane < AMB_BE_W; lane = lane + 1) begin
       lane_off = {3'd0, rxm_offset} + lane[END_W-1:0];
-      pay_lanes[lane] = rxm_be[lane] && (lane_off >= rp_pay_start) && (lane_off < rp_pay_end);
+      pay_lanes[lane] = real_lanes[lane] && (lane_off >= rp_pay_start) && (lane_off < rp_pay_end);
     end
     case (rxm_be)
       4'b0001: word_count = 3'd1;
@@ -382,9 +453,10 @@ module amb_rg_parser (
 
   wire [END_W-1:0] word_start = {3'd0, rxm_offset};
   wire [END_W-1:0] word_end = word_start + {14'd0, word_count};
+  wire [END_W-1:0] real_end = word_start + {14'd0, real_count};
   wire pay_word = word_in && rp_stream && ((word_start + 17'd4) > rp_pay_start);
-  wire pay_last = (word_start + 17'd4) >= rp_pay_end;
-  wire pay_short = word_end < rp_pay_end;
+  wire pay_last = ((word_start + 17'd4) >= rp_pay_end) || frame_end;
+  wire pay_short = real_end < rp_pay_end;
   wire [AMB_RG_PL_OFF_W-1:0] pay_rel =
       word_start[AMB_RG_PL_OFF_W-1:0] - rp_pay_start[AMB_RG_PL_OFF_W-1:0];
   wire [AMB_RG_PL_OFF_W-1:0] pay_offset =

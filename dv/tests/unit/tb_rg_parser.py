@@ -1,4 +1,5 @@
-"""Cocotb tests of amb_rg_parser, driving the receive MAC stream with scapy frames."""
+"""Cocotb tests of amb_rg_parser, driving the receive MAC stream and the pins with scapy
+frames."""
 
 import random
 import struct
@@ -240,6 +241,8 @@ class ParserTb:
             getattr(dut, name).value = 0
         dut.rxm_data.value = 0
         dut.rxm_be.value = 0
+        dut.xgmii_rxd.value = 0x07070707
+        dut.xgmii_rxc.value = 0xF
         dut.rxm_offset.value = 0
         dut.rr_tbl_table.value = 0
         dut.rr_tbl_index.value = 0
@@ -324,9 +327,36 @@ class ParserTb:
         """
         dut = self.dut
         wire = with_fcs(frame)
-        words = wire if cut is None else wire[:cut]
-        rec = dict(frame=frame, wire=wire, delivered=words, inbound=inbound, word_cycles=[])
+        # The MAC drops the word that aborts a frame, so a cut frame ends on a whole word
+        words = wire if cut is None else wire[:cut - cut % 4]
+        real = frame if cut is None else words
+        rec = dict(frame=frame, wire=wire, delivered=words, real=real, inbound=inbound,
+                   word_cycles=[], ended=cut is None)
+
+        # The pins run two cycles ahead of the MAC words, and /T/ follows the FCS
+        pins = []
         for offset in range(0, len(words), 4):
+            chunk = words[offset:offset + 4]
+            pins.append((int.from_bytes(chunk.ljust(4, b"\x00"), "little"), 0))
+        if cut is None:
+            lanes = len(wire) % 4
+            if lanes == 0:
+                pins.append((0x070707FD, 0xF))
+            else:
+                data = int.from_bytes(wire[-lanes:], "little")
+                for lane in range(lanes, 4):
+                    data |= (0xFD if lane == lanes else 0x07) << (8 * lane)
+                pins[-1] = (data, 0xF & ~((1 << lanes) - 1))
+
+        def drive_pins(index):
+            data, ctrl = pins[index] if index < len(pins) else (0x07070707, 0xF)
+            dut.xgmii_rxd.value = data
+            dut.xgmii_rxc.value = ctrl
+
+        for index in range(2):
+            await RisingEdge(dut.clk)
+            drive_pins(index)
+        for k, offset in enumerate(range(0, len(words), 4)):
             chunk = words[offset:offset + 4]
             await RisingEdge(dut.clk)
             if offset == 0 and host is not None:
@@ -336,10 +366,12 @@ class ParserTb:
             dut.rxm_offset.value = offset
             dut.rxm_data.value = int.from_bytes(chunk.ljust(4, b"\x00"), "little")
             dut.rxm_be.value = (1 << len(chunk)) - 1
+            drive_pins(k + 2)
             rec["word_cycles"].append(self.cycle + 1)
         await RisingEdge(dut.clk)
         dut.rxm_valid.value = 0
         dut.rxm_sof.value = 0
+        drive_pins(len(pins))
         for _ in range(verdict_gap - 1):
             await RisingEdge(dut.clk)
         dut.rxm_verdict_valid.value = 1
@@ -426,7 +458,7 @@ class ParserTb:
                 errors.append(f"{tag}: {len(mine)} payload words without a session")
             return errors
         start, end = exp["pay"]
-        delivered = rec["delivered"]
+        delivered = rec["real"]
         if end <= start:
             if mine:
                 errors.append(f"{tag}: payload words for an empty payload")
@@ -452,6 +484,13 @@ class ParserTb:
             short = len(delivered) < end
             if lasts[0]["trunc"] != int(short):
                 errors.append(f"{tag}: trunc {lasts[0]['trunc']}, expected {int(short)}")
+            # A frame cut short ends with the word holding its last byte before the FCS
+            if short and rec["ended"] and delivered:
+                word = max((len(delivered) - 1) // 4, start // 4)
+                want_cycle = rec["word_cycles"][word] + 1
+                if lasts[0]["cycle"] != want_cycle:
+                    errors.append(f"{tag}: last word in cycle {lasts[0]['cycle']}, "
+                                  f"expected {want_cycle}")
         return errors
 
 
@@ -795,3 +834,25 @@ async def payload_length_limits(dut):
     reasons = [r["expect"]["reason"] for r in recs]
     assert reasons == [0, 0] + [TRUNCATED] * 16, reasons
     assert all(r["expect"]["session"] is not None for r in recs)
+
+
+@cocotb.test()
+async def fcs_never_payload(dut):
+    """A frame cut short ends its payload with its last byte before the FCS, at every lane
+    phase, and its FCS bytes never reach the payload stream."""
+    tb = await setup(dut, default_sessions())
+    rng = random.Random(7)
+    recs = []
+    u = udp_frame(5000, payload=message_bytes(rng, 80))
+    t = tcp_frame(6000, payload=message_bytes(rng, 80))
+    v = udp_frame(5000, payload=message_bytes(rng, 80), vlan=12)
+    for frame in (u, t, v):
+        header = len(frame) - 80
+        for cut in range(header - 2, header + 12):
+            recs.append(await tb.send(frame[:cut]))
+    # Runts holding the first bytes of the payload, as a 49-byte frame does
+    for cut in range(43, 50):
+        recs.append(await tb.send(u[:cut]))
+    await tb.settle()
+    tb.check(recs)
+    assert sum(r["expect"]["reason"] == TRUNCATED for r in recs) == len(recs)

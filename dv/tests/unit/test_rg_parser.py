@@ -14,7 +14,7 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/amb_rg_parser.v"]
 TESTS = ["headers_match", "forced_rejects", "not_checked", "session_table", "hitless_update",
          "truncation_and_padding", "inbound_kinds", "random_mix", "no_session_rejects",
-         "payload_length_limits"]
+         "payload_length_limits", "fcs_never_payload"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
