@@ -52,11 +52,11 @@ SKIP = re.compile(r"^\s*(//|`|module|endmodule|input|output|parameter|localparam
 
 
 def unit_files():
-    """Unit name to its RTL files (a unit's sub-modules share its prefix)."""
+    """Unit name to its RTL file. A sub-module file (amb_rg_state_update.v) is a unit of its own."""
     units = {}
     for path in sorted((ROOT / "rtl").glob("amb_*.v")):
         name = path.stem[len("amb_"):]
-        if name == "t2t":
+        if name in ("t2t", "rg"):
             continue
         units.setdefault(name, []).append(path)
     return units
@@ -129,6 +129,11 @@ def draw(args):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     units = unit_files()
+    if args.units:
+        unknown = sorted(set(args.units) - set(units))
+        if unknown:
+            raise SystemExit(f"mutants: no RTL for units {' '.join(unknown)}")
+        units = {name: units[name] for name in args.units}
     pool = {"control": [], "data": []}
     for unit, paths in units.items():
         for path in paths:
@@ -400,6 +405,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--test", action="append", default=[],
                              help="unit=pytest node, or *=node as the default")
+    draw_parser.add_argument("--units", nargs="*",
+                             help="draw only over these units (rtl/amb_<unit>.v)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--ci", action="store_true", help="only rows marked for CI")
     run_parser.add_argument("--only", nargs="*")
