@@ -391,8 +391,10 @@ class RgModel:
         self.exposure = {}
         self.history = {}
         self.tcp = [(0, False)] * 32
-        self.buckets = [{"fill": cycle, "burst": 0, "refill": 0, "takes": []} for _ in range(32)]
+        self.buckets = [[{"fill": cycle, "burst": 0, "refill": 0}] for _ in range(32)]
+        self.takes = [[] for _ in range(32)]
         self.counters = [0] * len(COUNTERS)
+        self.slack = [0] * len(COUNTERS)
         self.loose_counters = set()
         self.log = []
         self.log_events = []
@@ -447,8 +449,19 @@ class RgModel:
         index = COUNTER_INDEX[name]
         self.counters[index] = (self.counters[index] + n) & MASK32
 
+    def _maybe(self, name, n=1):
+        """An event the specification may or may not count."""
+        self.slack[COUNTER_INDEX[name]] += n
+
     def counter(self, name):
         return self.counters[COUNTER_INDEX[name]]
+
+    def counter_window(self, index):
+        """(lowest, highest) value counter index may read, or None when it is open."""
+        if COUNTERS[index] in self.loose_counters:
+            return None
+        low = self.counters[index]
+        return low, low + self.slack[index]
 
     # Registers
     @staticmethod
@@ -533,8 +546,6 @@ class RgModel:
             head = self._log_head(cycle)
             if head is None:
                 return 0, 0
-            if addr == REG_LOG_HEAD0 and head.get("loose_class"):
-                return None, 0
             return self.log_words(head)[(addr - REG_LOG_HEAD0) // 4], 0
         if REG_TBL_DATA0 <= addr < REG_TBL_DATA0 + 64:
             word = (addr - REG_TBL_DATA0) // 4
@@ -543,6 +554,25 @@ class RgModel:
         if COUNTERS[index] in self.loose_counters:
             return None, 0
         return self.counters[index], 0
+
+    def decided_bits(self, addr, cycle):
+        """Mask of the bits of a register read that the specification fixes."""
+        addr &= 0xFFFC
+        if addr not in (REG_LOG_HEAD0, REG_LOG_SEQ):
+            return MASK32
+        head = self._log_head(cycle)
+        if head is None:
+            return MASK32
+        loose = self.frames[head["frame"]].loose
+        mask = MASK32
+        if addr == REG_LOG_HEAD0:
+            if "session" in loose:
+                mask &= ~((0x1F << 17) | (1 << 24) | (1 << 27))
+            if head.get("loose_class"):
+                mask &= ~(0x7 << 5)
+        elif "session" in loose:
+            mask = 0
+        return mask
 
     @staticmethod
     def log_words(rec):
@@ -645,8 +675,8 @@ class RgModel:
             session = Session.decode(entry)
             self.sessions[index].append((cycle, session))
             self.session_raw.setdefault(index, []).append((cycle, entry))
-            self.buckets[index] = {"fill": cycle, "burst": session.rate_burst,
-                                   "refill": session.rate_refill, "takes": []}
+            self.buckets[index].append({"fill": cycle, "burst": session.rate_burst,
+                                        "refill": session.rate_refill})
         elif table == DESC:
             self.desc.setdefault(index, []).append((cycle, entry))
         elif table == LIMIT:
@@ -691,6 +721,7 @@ class RgModel:
     def _apply_host(self, key, kind, payload):
         if kind == "clear":
             self.counters = [0] * len(COUNTERS)
+            self.slack = [0] * len(COUNTERS)
             self.loose_counters = set()
             return
         table, write, index, entry, cycle = payload
@@ -815,10 +846,10 @@ class RgModel:
             frame.mac = "OK"
 
         # Parsing and extraction
-        if frame.mac in ("OK", "FCS", "RUNT", "OVERSIZE"):
+        if frame.mac in ("OK", "FCS", "RUNT", "OVERSIZE", "ABORT"):
             self._parse(frame)
             if frame.mac == "OVERSIZE":
-                frame.loose |= {"session", "counters"}
+                frame.loose.add("session")
 
         # Verdict cycle
         last_e = None
@@ -842,6 +873,9 @@ class RgModel:
 
     def _parse(self, frame):
         body = frame.data[:-4] if len(frame.data) >= 4 else b""
+        if frame.aborted:
+            # No FCS is known, so every byte before the abort is frame data
+            body = frame.data[:frame.length]
         if frame.mac == "OVERSIZE":
             body = frame.data[:self.max_frame(frame.start_cycle) & ~3]
         s = frame.start_cycle
@@ -897,7 +931,7 @@ class RgModel:
         truncated = len(body) < l3 + total
         if truncated:
             frame.frame_reasons.append(R["TRUNCATED"])
-            frame.loose |= {"session", "counters"}
+            frame.loose.add("session")
         if proto not in (6, 17):
             return
         if len(body) < l4 + (8 if proto == 17 else 20):
@@ -1003,17 +1037,20 @@ class RgModel:
                     if checked > 8:
                         msg.fail = R["CAP"]
                     else:
-                        msg.checked = True
                         self._fields(frame, msg, desc[1], session, body, start, available, cut)
+                        msg.checked = not cut or msg.instr_arrived
                         e = msg.last_cycle + 4
                         if cut:
-                            e = byte_cycle(s, available - 1) + 4
-                        if prev_e is not None:
+                            e = frame.term_cycle + 4
+                        if not msg.checked:
+                            e = None
+                        elif prev_e is not None:
                             e = max(e, prev_e + 1)
-                        prev_e = e
-                        msg.extract_cycle = e
-                        msg.read_cycle = e + 2
-                        msg.check_cycle = e + 5
+                        if e is not None:
+                            prev_e = e
+                            msg.extract_cycle = e
+                            msg.read_cycle = e + 2
+                            msg.check_cycle = e + 5
             if cut:
                 msg.cut = True
                 if msg.fail is None:
@@ -1043,9 +1080,13 @@ class RgModel:
             if role.signed and raw >> (8 * role.width - 1):
                 raw -= 1 << (8 * role.width)
             values[f] = raw
-        if last is None:
-            last = byte_cycle(s, base + 7)
-        msg.last_cycle = last
+        header_end = max(session.len_offset + 1 + session.len_w2,
+                         session.type_offset + 1 + session.type_w2)
+        header_cycle = byte_cycle(s, base + header_end - 1)
+        msg.last_cycle = header_cycle if last is None else max(last, header_cycle)
+        instr = roles[0]
+        msg.instr_arrived = (instr.enable and instr.offset + instr.width <= msg.size
+                             and base + instr.offset + instr.width <= available)
 
         # DESC
         desc_fault = not (roles[0].enable and roles[2].enable and roles[3].enable)
@@ -1102,12 +1143,16 @@ class RgModel:
 
     def tokens_at(self, session, cycle):
         """Tokens in the session's bucket at the start of cycle."""
-        bucket = self.buckets[session]
+        bucket = self.buckets[session][0]
+        for epoch in self.buckets[session]:
+            if epoch["fill"] < cycle:
+                bucket = epoch
         tokens = bucket["burst"]
         refill = bucket["refill"]
         if refill == 0:
             return None
-        takes = sorted(bucket["takes"])
+        # A session write refills the bucket, so only later takes count
+        takes = sorted(t for t in self.takes[session] if t[0] > bucket["fill"])
         events = []
         tick = bucket["fill"] + refill
         while tick < cycle:
@@ -1134,13 +1179,19 @@ class RgModel:
                        and f.number < frame.number and f.verdict_cycle >= first_read]
 
         for msg in frame.messages:
-            if msg.fail == R["FRAMING"]:
+            if msg.fail == R["FRAMING"] and not msg.cut:
                 continue
             if msg.unknown:
-                self._count("MSG_UNKNOWN")
+                name = "MSG_UNKNOWN"
             elif msg.cls is not None:
-                self._count(("MSG_NEW", "MSG_REPLACE", "MSG_CANCEL", "MSG_PASS",
-                             "MSG_BLOCK")[min(msg.cls, BLOCK)])
+                name = ("MSG_NEW", "MSG_REPLACE", "MSG_CANCEL", "MSG_PASS",
+                        "MSG_BLOCK")[min(msg.cls, BLOCK)]
+            else:
+                continue
+            if msg.cut or frame.mac == "OVERSIZE":
+                self._maybe(name)
+            else:
+                self._count(name)
         if frame.checked:
             session = frame.session_entry
             tcp_state = self.tcp[frame.session]
@@ -1189,15 +1240,11 @@ class RgModel:
             else:
                 self._count("RX_FRAMES")
                 self._count("RX_ABORT")
-                if frame.length >= 42:
-                    self.loose_counters |= set(MSG_COUNTERS)
             return
         if reason:
             frame.outcome = "reject"
         elif frame.mac == "FCS":
             frame.outcome = "inbound"
-            if frame.late:
-                frame.loose.add("counters")
         elif frame.late:
             frame.outcome = "reject"
             reason = R["LATE"]
@@ -1219,10 +1266,8 @@ class RgModel:
                          "OVERSIZE": "RX_OVERSIZE"}[frame.mac])
         if frame.poisoned:
             self._count("TX_POISONED")
-        if frame.late and reason == R["LATE"]:
+        if frame.late:
             self._count("LATE_VERDICT")
-        elif frame.late:
-            self.loose_counters.add("LATE_VERDICT")
 
         # Frame counters and commit
         if frame.outcome == "reject":
@@ -1240,9 +1285,6 @@ class RgModel:
                     self._count("TCP_RETRANS")
                 else:
                     self._commit(frame)
-        if "counters" in frame.loose:
-            self.loose_counters |= set(MSG_COUNTERS) | {"TX_POISONED", "LATE_VERDICT",
-                                                        "FRAMES_REJECTED", "REJ_LATE"}
 
     def _check_messages(self, frame, session, earlier):
         pending_same = []
@@ -1289,7 +1331,7 @@ class RgModel:
             # Cumulative
             cumulative = []
             charge_ok = (msg.instr is not None and msg.side is not None and q is not None
-                         and not msg.cut)
+                         and not msg.cut and not msg.desc_fault)
             if charge_ok:
                 record = self.exposure_at(msg.instr, r)
                 open_buy, open_sell = record.open_buy, record.open_sell
@@ -1324,7 +1366,12 @@ class RgModel:
                 if tokens <= pending:
                     cumulative.append(R["RATE"])
             msg.cumulative = min(cumulative) if cumulative else None
-            self._count("MSG_CHECK_FAIL" if msg.per_order or msg.cumulative else "MSG_CHECK_PASS")
+            if msg.cut or frame.mac == "OVERSIZE":
+                self._maybe("MSG_CHECK_PASS")
+                self._maybe("MSG_CHECK_FAIL")
+            else:
+                self._count("MSG_CHECK_FAIL" if msg.per_order or msg.cumulative
+                            else "MSG_CHECK_PASS")
             pending_same.append(msg)
 
     def _commit(self, frame):
@@ -1341,7 +1388,7 @@ class RgModel:
                 self._set_exposure(msg.instr, record, v)
         taken = len([m for m in frame.messages if m.checked])
         if taken and frame.session_entry.rate_refill:
-            self.buckets[frame.session]["takes"].append((v, taken))
+            self.takes[frame.session].append((v, taken))
         if frame.tcp:
             expected, valid = self.tcp[frame.session]
             if frame.tcp_class == "empty":

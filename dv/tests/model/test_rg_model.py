@@ -1,4 +1,17 @@
-"""Risk gate model self-tests against hand-worked cases of the interface specification."""
+"""Risk gate model self-tests against hand-worked cases of the interface specification.
+
+The specification leaves these open, so the model marks them and no test checks them:
+
+- SESSION_VALID, SESSION, TCP and SEQ of a frame rejected with MAX_FRAME, HEADER, IP_CSUM
+  or TRUNCATED, on the reject port and in the log,
+- CLASS of a FRAMING failure whose length or type field lies outside the payload, and of
+  one at a payload shorter than FIRST_OFFSET,
+- whether a message that the frame's end cuts short counts in its class counter and in
+  MSG_CHECK_PASS or MSG_CHECK_FAIL (each may read one higher per such message),
+- the message counters of a frame longer than MAX_FRAME (the same allowance),
+- the cycle in which a frame or a message is counted, so counters are compared only while
+  no frame is in flight and CNT_CLEAR is written only then.
+"""
 
 import sys
 import zlib
@@ -479,3 +492,119 @@ def test_poisoned_fcs_value():
     b.settle()
     want = (zlib.crc32(f.data[:-4]) ^ M.MASK32).to_bytes(4, "little")
     assert f.expected_fcs() == want and want != f.data[-4:]
+
+
+# Message header in L, cut messages, aborted frames and tokens
+def cut_frame(payload, keep):
+    """A UDP frame whose bytes stop keep bytes into the payload, with the IPv4 total length
+    of the whole payload and a good FCS."""
+    whole = udp(payload, pad=False)
+    start = E.l4_payload_offset(whole)
+    return E.with_fcs(whole[:start + keep])
+
+
+def test_header_after_the_role_fields_sets_l():
+    sessions = E.standard_sessions()
+    sessions[E.S_UDP] = E.layout_session(len_offset=7, type_offset=6)
+    b = Bench(sessions=sessions)
+    roles = dict(instr=M.RoleField(0, 2, enable=True), side=M.RoleField(2, 1, enable=True),
+                 price=M.RoleField(3, 2, signed=True, enable=True),
+                 qty=M.RoleField(5, 1, enable=True))
+    b.table(M.DESC, E.S_UDP * 16 + 12, E.order_descriptor(0x33, M.NEW, **roles).entry())
+    message = (X).to_bytes(2, "big") + bytes([E.BUY]) + (10000).to_bytes(2, "big") \
+        + bytes([4, 0x33, 8])
+    heartbeat = bytes(6) + bytes([E.T_PASS, 8])
+    f = b.frame(udp(heartbeat * 3, message))
+    start = E.l4_payload_offset(f.data)
+    msg = f.messages[3]
+    assert msg.checked and msg.last_cycle == M.byte_cycle(f.start_cycle, start + 24 + 7)
+    assert f.verdict_cycle == msg.last_cycle + 13
+    b.settle()
+    assert f.outcome == "pass" and b.model.committed_exposure(XI).open_buy == 4
+
+
+def test_desc_failure_makes_no_charge():
+    b = Bench(limits={XI: E.open_limit(max_open_buy=150)})
+    no_price = E.order(X, qty=100, type_code=E.T_NO_PRICE)
+    first = b.frame(udp(no_price), gap=3)
+    b.model.queue[-1].verdict_cycle += 40
+    b.model.last_verdict = b.model.queue[-1].verdict_cycle
+    second = b.frame(udp(E.order(X, qty=100)))
+    b.settle(120)
+    assert first.reason == R["DESC"] and not first.messages[0].charge
+    # The second frame's verdict waits for the first one's, so only its checks count
+    assert first.verdict_cycle >= second.messages[0].read_cycle
+    assert second.messages[0].cumulative is None and second.reason == R["LATE"]
+
+
+def test_cut_message_leaves_after_the_frame_end():
+    b = Bench()
+    payload = E.heartbeat() * 3 + E.order(X, qty=5)
+    f = b.frame(cut_frame(payload, 24 + 10))
+    msg = f.messages[3]
+    assert msg.cut and msg.checked and msg.extract_cycle == f.term_cycle + 4
+    assert f.verdict_cycle == f.term_cycle + 13
+    b.settle()
+    assert f.outcome == "reject" and f.reason == R["TRUNCATED"] and f.poisoned
+    assert f.late == (f.verdict_cycle >= f.fcs_cycle + 14)
+    assert b.counter("LATE_VERDICT") == int(f.late) and b.counter("REJ_LATE") == 0
+    assert b.counter("MSG_PASS") == 3
+    new = M.COUNTER_INDEX["MSG_NEW"]
+    assert b.model.counter_window(new) == (0, 1)
+    assert not f.committed and b.model.committed_exposure(XI).open_buy == 0
+
+
+def test_cut_before_the_key_never_leaves_extraction():
+    b = Bench()
+    payload = E.heartbeat() * 3 + E.order(X, qty=5)
+    f = b.frame(cut_frame(payload, 24 + 4))
+    msg = f.messages[3]
+    assert msg.cut and not msg.checked and msg.extract_cycle is None
+    assert f.verdict_cycle == f.mac_cycle + 3
+    b.settle()
+    assert f.reason == R["TRUNCATED"]
+
+
+def test_aborted_frame_counts_its_messages_and_holds_its_charge():
+    b = Bench(limits={XI: E.open_limit(max_open_buy=150)})
+    data = udp(E.order(X, qty=100), E.order(X, qty=7))
+    start = E.l4_payload_offset(data)
+    f = b.frame(data, gap=1, abort_at=start + 16 + 9)
+    assert f.aborted and f.messages[0].checked and f.messages[1].cut
+    assert f.messages[1].extract_cycle == f.term_cycle + 4
+    assert f.verdict_cycle == f.messages[1].extract_cycle + 9
+    b.model.queue[-1].verdict_cycle += 20
+    b.model.last_verdict = b.model.queue[-1].verdict_cycle
+    second = b.frame(udp(E.order(X, qty=100)))
+    b.settle()
+    assert f.outcome == "abort" and f.record is None and not f.committed
+    assert f.verdict_cycle >= second.messages[0].read_cycle
+    assert second.messages[0].cumulative == R["OPEN"]
+    for name, value in (("RX_FRAMES", 2), ("RX_ABORT", 1), ("RX_OK", 1), ("MSG_NEW", 2),
+                        ("FRAMES_REJECTED", 1), ("FRAMES_PASSED", 0), ("MSG_CHECK_PASS", 1),
+                        ("MSG_CHECK_FAIL", 1)):
+        assert b.counter(name) == value, name
+    assert b.model.committed_exposure(XI).open_buy == 0
+
+
+def test_refill_phase_and_refill_before_take():
+    sessions = E.standard_sessions()
+    sessions[E.S_UDP] = E.layout_session(rate_refill=100, rate_burst=2)
+    b = Bench(sessions=sessions)
+    a = b.model.buckets[E.S_UDP][-1]["fill"]
+    model = b.model
+    model.takes[E.S_UDP] += [(a + 20, 2), (a + 200, 1)]
+    assert model.tokens_at(E.S_UDP, a + 1) == 2
+    assert model.tokens_at(E.S_UDP, a + 21) == 0
+    assert model.tokens_at(E.S_UDP, a + 100) == 0 and model.tokens_at(E.S_UDP, a + 101) == 1
+    # Refill to 2 first, then the take in the same cycle leaves 1
+    assert model.tokens_at(E.S_UDP, a + 200) == 1 and model.tokens_at(E.S_UDP, a + 201) == 1
+
+
+def test_a_late_rejected_frame_counts_in_late_verdict():
+    b = Bench(delay=13)
+    f = b.frame(udp(E.block(), E.order(X, E.BUY, qty=5), pad=False))
+    b.settle()
+    assert f.late and f.reason == R["BLOCK"] and f.poisoned
+    assert b.counter("LATE_VERDICT") == 1 and b.counter("REJ_LATE") == 0
+    assert b.counter("REJ_BLOCK") == 1
