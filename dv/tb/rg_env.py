@@ -347,6 +347,12 @@ class RgEnv:
         """Pulse rst_n; the first cycle after the internal reset is self.reset_end."""
         start = cycle_now()
         self.flush(start - 1)
+
+        # Frames still arriving are cut by the reset
+        model = self.model
+        model.queue = [frame for frame in model.queue if frame.term_cycle < start]
+        self.awaiting_override = [frame for frame in self.awaiting_override
+                                  if frame.term_cycle < start]
         self.dut.rst_n.value = 0
         self.reset_start = start
         self.reset_windows.append([start, None])
@@ -429,14 +435,15 @@ class RgEnv:
         return rx
 
     async def _register(self):
-        """Hand each frame to the model once its last word is on the pins."""
+        """Hand each frame to the model as its /S/ goes out, since a frame with a bad
+        preamble gets its verdict long before its last word."""
         while True:
             if self.registered < len(self.sent):
                 rx = self.sent[self.registered]
-                await rx.done.wait()
+                await rx.started.wait()
                 self.registered += 1
-                # A frame that meets a reset is cut and leaves as idle or without its /S/
-                cut = any(rx.term_cycle >= begin and (end is None or rx.start_cycle < end)
+                # A frame that starts in reset leaves as idle or without its /S/
+                cut = any(rx.start_cycle >= begin and (end is None or rx.start_cycle < end)
                           for begin, end in self.reset_windows)
                 if rx.register and not cut:
                     rx.result = self.model.rx_frame(
@@ -628,8 +635,19 @@ class RgEnv:
         want, want_err = self.model.reg_read(addr, first)
         if err != want_err:
             self.error("read 0x%03x: pslverr %d, expected %d" % (addr, err, want_err))
+        index = ((addr & 0xFFFC) - M.REG_CNT_BASE) // 4
+        if not want_err and 0 <= index < len(M.COUNTERS):
+            window = self.model.counter_window(index)
+            if window is not None and not window[0] <= value <= window[1]:
+                self.error("%s reads %d, model %s" % (
+                    M.COUNTERS[index], value,
+                    window[0] if window[0] == window[1] else "%d to %d" % window))
+            self.last_access = done
+            return value
+        mask &= self.model.decided_bits(addr, first)
         if want is not None and (value & mask) != (want & mask):
-            self.error("read 0x%03x = 0x%08x, model 0x%08x" % (addr, value, want))
+            self.error("read 0x%03x = 0x%08x, model 0x%08x under mask 0x%08x"
+                       % (addr, value, want, mask))
         self.last_access = done
         return value
 
