@@ -874,8 +874,8 @@ class RgModel:
     def _parse(self, frame):
         body = frame.data[:-4] if len(frame.data) >= 4 else b""
         if frame.aborted:
-            # No FCS is known, so every byte before the abort is frame data
-            body = frame.data[:frame.length]
+            # The four bytes before the abort are taken as its FCS, as before a /T/
+            body = frame.data[:max(0, frame.length - 4)]
         if frame.mac == "OVERSIZE":
             body = frame.data[:self.max_frame(frame.start_cycle) & ~3]
         s = frame.start_cycle
@@ -1041,7 +1041,7 @@ class RgModel:
                         msg.checked = not cut or msg.instr_arrived
                         e = msg.last_cycle + 4
                         if cut:
-                            e = frame.term_cycle + 4
+                            e = byte_cycle(s, available - 1) + 4
                         if not msg.checked:
                             e = None
                         elif prev_e is not None:

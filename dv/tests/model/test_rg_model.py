@@ -542,8 +542,9 @@ def test_cut_message_leaves_after_the_frame_end():
     payload = E.heartbeat() * 3 + E.order(X, qty=5)
     f = b.frame(cut_frame(payload, 24 + 10))
     msg = f.messages[3]
-    assert msg.cut and msg.checked and msg.extract_cycle == f.term_cycle + 4
-    assert f.verdict_cycle == f.term_cycle + 13
+    last = M.byte_cycle(f.start_cycle, f.length - 5)
+    assert msg.cut and msg.checked and msg.extract_cycle == last + 4
+    assert f.verdict_cycle == last + 13
     b.settle()
     assert f.outcome == "reject" and f.reason == R["TRUNCATED"] and f.poisoned
     assert f.late == (f.verdict_cycle >= f.fcs_cycle + 14)
@@ -569,9 +570,9 @@ def test_aborted_frame_counts_its_messages_and_holds_its_charge():
     b = Bench(limits={XI: E.open_limit(max_open_buy=150)})
     data = udp(E.order(X, qty=100), E.order(X, qty=7))
     start = E.l4_payload_offset(data)
-    f = b.frame(data, gap=1, abort_at=start + 16 + 9)
+    f = b.frame(data, gap=1, abort_at=start + 16 + 13)
     assert f.aborted and f.messages[0].checked and f.messages[1].cut
-    assert f.messages[1].extract_cycle == f.term_cycle + 4
+    assert f.messages[1].extract_cycle == M.byte_cycle(f.start_cycle, start + 16 + 8) + 4
     assert f.verdict_cycle == f.messages[1].extract_cycle + 9
     b.model.queue[-1].verdict_cycle += 20
     b.model.last_verdict = b.model.queue[-1].verdict_cycle
