@@ -25,7 +25,9 @@ module amb_rg_parser_chk (
     input wire rp_stream,
     input wire rp_fr_sent,
     input wire [31:0] sess_tcp,
-    input wire [31:0] sess_any_src
+    input wire [31:0] sess_any_src,
+    input wire pin_term,
+    input wire [2:0] pin_ctl_lane
 );
 
   // Armed after the first reset
@@ -123,6 +125,32 @@ module amb_rg_parser_chk (
   assert property (@(posedge clk) disable iff (chk_off)
       rr_rp_req && host_free && !rp_tbl_ack |=> rp_tbl_ack);
 
+  // FCS bytes never in the payload
+  // A payload word in cycle c came from the pins in c - 3, so /T/ on the pins in c - 2 marks
+  // the FCS lanes of this word, and /T/ in c - 3 makes this whole word FCS.
+  reg [2:0] chk_term_lane_1;
+  reg [2:0] chk_term_lane_2;
+  reg [2:0] chk_term_lane_3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_term_lane_1 <= 3'd4;
+      chk_term_lane_2 <= 3'd4;
+      chk_term_lane_3 <= 3'd4;
+    end else begin
+      chk_term_lane_1 <= pin_term ? pin_ctl_lane : 3'd4;
+      chk_term_lane_2 <= chk_term_lane_1;
+      chk_term_lane_3 <= chk_term_lane_2;
+    end
+  end
+
+  wire [3:0] chk_fcs_lanes = (chk_term_lane_3 != 3'd4) ? 4'b1111 :
+      (chk_term_lane_2 == 3'd4) ? 4'b0000 : ~((4'b0001 << chk_term_lane_2[1:0]) - 4'b0001);
+
+  a_fcs_not_payload :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rp_pl_valid |-> (rp_pl_be & chk_fcs_lanes) == 4'b0000);
+
   // Walk state
   a_state_legal :
   assert property (@(posedge clk) disable iff (chk_off) rp_state <= 3'd5);
@@ -159,5 +187,7 @@ bind amb_rg_parser amb_rg_parser_chk u_rg_parser_chk (
     .rp_stream(rp_stream),
     .rp_fr_sent(rp_fr_sent),
     .sess_tcp(sess_tcp),
-    .sess_any_src(sess_any_src)
+    .sess_any_src(sess_any_src),
+    .pin_term(pin_term),
+    .pin_ctl_lane(pin_ctl_lane)
 );
