@@ -86,10 +86,7 @@ module amb_rg_state (
   input wire [AMB_MSGNUM_W-1:0] rx_rec_msg;
   input wire [TAG_W-1:0] rx_rec_frame;
   input wire rx_rec_abandon;
-  // A charge depends on the lookup, side and quantity only, never on the descriptor check
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire rx_rec_desc_ok;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire rx_rec_side_ok;
   input wire rx_rec_buy;
   input wire [QTY_W-1:0] rx_rec_qty;
@@ -217,6 +214,7 @@ module amb_rg_state (
   reg [AMB_MSGNUM_W-1:0] rs_rec_msg_s5;
   reg [TAG_W-1:0] rs_rec_frame_s5;
   reg rs_rec_abandon_s5;
+  reg rs_rec_desc_ok_s5;
   reg rs_rec_side_ok_s5;
   reg rs_rec_buy_s5;
   reg [QTY_W-1:0] rs_rec_qty_s5;
@@ -233,6 +231,7 @@ module amb_rg_state (
     rs_rec_msg_s5 <= rx_rec_msg;
     rs_rec_frame_s5 <= rx_rec_frame;
     rs_rec_abandon_s5 <= rx_rec_abandon;
+    rs_rec_desc_ok_s5 <= rx_rec_desc_ok;
     rs_rec_side_ok_s5 <= rx_rec_side_ok;
     rs_rec_buy_s5 <= rx_rec_buy;
     rs_rec_qty_s5 <= rx_rec_qty;
@@ -293,8 +292,8 @@ module amb_rg_state (
       rs_charge_s6 <= 1'b0;
     end else begin
       rs_valid_s6 <= rs_rec_valid_s5;
-      rs_charge_s6 <= rs_rec_valid_s5 && !rs_rec_abandon_s5 && rs_join_hit_s5 &&
-          rs_rec_side_ok_s5 && (rs_rec_qty_s5 != {QTY_W{1'b0}});
+      rs_charge_s6 <= rs_rec_valid_s5 && !rs_rec_abandon_s5 && rs_rec_desc_ok_s5 &&
+          rs_join_hit_s5 && rs_rec_side_ok_s5 && (rs_rec_qty_s5 != {QTY_W{1'b0}});
     end
   end
 

@@ -9,6 +9,8 @@ module amb_rg_state_chk #(
     input logic lk_valid,
     input logic rx_rec_valid,
     input logic [3:0] rx_rec_msg,
+    input logic rx_rec_desc_ok,
+    input logic rx_rec_abandon,
     input logic rec_valid_s5,
     input logic [3:0] rec_msg_s5,
     input logic [3:0] lk_msg,
@@ -78,6 +80,11 @@ module amb_rg_state_chk #(
   assert property (@(posedge clk) disable iff (checks_off) rx_rec_valid |-> ##5 rs_msg == $past(rx_rec_msg, 5));
   a_record_only :
   assert property (@(posedge clk) disable iff (checks_off) rs_valid |-> $past(rx_rec_valid, 5));
+
+  // A record with a DESC failure or cut short makes no charge
+  a_no_charge :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rx_rec_valid && (!rx_rec_desc_ok || rx_rec_abandon) |=> ##1 !charge_s6);
 
   // The pending table never overflows
   a_pending_room :
@@ -153,6 +160,8 @@ bind amb_rg_state amb_rg_state_chk #(
     .lk_valid(lk_valid),
     .rx_rec_valid(rx_rec_valid),
     .rx_rec_msg(rx_rec_msg),
+    .rx_rec_desc_ok(rx_rec_desc_ok),
+    .rx_rec_abandon(rx_rec_abandon),
     .rec_valid_s5(rs_rec_valid_s5),
     .rec_msg_s5(rs_rec_msg_s5),
     .lk_msg(lk_msg),

@@ -60,8 +60,10 @@ def command_entry(sell, qty):
 
 
 class Record:
-    def __init__(self, e, frame, index, qty, buy=1, hit=1, side_ok=1, abandon=0, lk_early=0):
+    def __init__(self, e, frame, index, qty, buy=1, hit=1, side_ok=1, abandon=0, lk_early=0,
+                 desc_ok=1):
         self.e = e
+        self.desc_ok = desc_ok
         self.frame = frame
         self.index = index
         self.qty = qty
@@ -74,7 +76,7 @@ class Record:
 
     @property
     def charge(self):
-        return bool(not self.abandon and self.hit and self.side_ok and self.qty)
+        return bool(not self.abandon and self.desc_ok and self.hit and self.side_ok and self.qty)
 
     @property
     def read_cycle(self):
@@ -303,6 +305,7 @@ class Bench:
                 dut.rx_rec_msg.value = rec.msg
                 dut.rx_rec_frame.value = rec.frame & 3
                 dut.rx_rec_abandon.value = rec.abandon
+                dut.rx_rec_desc_ok.value = rec.desc_ok
                 dut.rx_rec_side_ok.value = rec.side_ok
                 dut.rx_rec_buy.value = rec.buy
                 dut.rx_rec_qty.value = rec.qty
@@ -627,6 +630,29 @@ async def lookup_queue(dut):
     await bench.run(cycle + 140)
     bench.check()
     check_final(bench, cmds)
+
+
+@cocotb.test()
+async def desc_no_charge(dut):
+    """A NEW whose descriptor lacks its instrument field still looks up key zero, which is in
+    the key table, but makes no charge, pending or committed."""
+    bench = Bench(dut)
+    await bench.start()
+    cycle = 10
+    recs = [Record(cycle, 0, 70, 100, desc_ok=0), Record(cycle + 2, 0, 71, 5)]
+    bench.add_frame(recs, cycle + 20, True)
+    # Reads of the instrument while the frame waits for its verdict and after its commit
+    later = [Record(cycle + 4, 0, 70, 0), Record(cycle + 30, 0, 70, 0)]
+    bench.add_frame(later, cycle + 45, False)
+    cmds = await read_final(bench, (70, 71), cycle + 80)
+    await bench.run(cycle + 140)
+    for r in later:
+        got = bench.seen[r.e + RECORD_AT]
+        assert got["open_buy"] == 0, "read of cycle %d saw open buy %d" % (r.e, got["open_buy"])
+    bench.check()
+    check_final(bench, cmds)
+    assert cmds[0].rdata == exposure_entry(0, 0, 0), "descriptor failure charged %x" % cmds[0].rdata
+    assert cmds[1].rdata == exposure_entry(5, 0, 0)
 
 
 @cocotb.test()

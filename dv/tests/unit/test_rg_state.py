@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
 TESTS = ["init_sweep", "limits_whole", "exposure_commands", "rg1_handoff", "discard_window",
-         "host_races", "lookup_queue", "random_mix"]
+         "host_races", "lookup_queue", "desc_no_charge", "random_mix"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
