@@ -298,10 +298,11 @@ As in Amber-T2T. The parser uses ``rxm_valid``, ``rxm_data``, ``rxm_be``, ``rxm_
 ``rxm_verdict_valid`` and say why a frame failed. ``rxm_frame_start`` goes to the verdict
 unit, which takes the /S/ timestamp from it.
 
-The parser also takes ``xgmii_rxd`` and ``xgmii_rxc`` from the pins and finds /T/ there.
-The MAC passes the FCS on as data and shows a frame's end two cycles after the pins, so
-without the pins a frame cut short would send its FCS bytes as payload and end only at the
-MAC's verdict.
+The parser also takes ``xgmii_rxc`` from the pins and finds the control character that
+ends each frame there. The MAC passes the FCS on as data and shows a frame's end two
+cycles after the pins, so without the pins a frame cut short would send its FCS bytes as
+payload and end only at the MAC's verdict. The four bytes before an abort are taken as
+its FCS in the same way.
 
 Parser to extract
 ~~~~~~~~~~~~~~~~~
@@ -509,8 +510,10 @@ The state unit takes ``lk_valid``, ``lk_msg``, ``lk_hit`` and ``lk_index`` into 
 queue (or straight through when the record is already there) and joins each result with
 the record of the same ``MSG`` in E + 1. It uses ``rx_rec_valid``, ``rx_rec_msg``,
 ``rx_rec_frame``, ``rx_rec_abandon``, ``rx_rec_desc_ok``, ``rx_rec_side_ok``,
-``rx_rec_buy`` and ``rx_rec_qty``. A record makes a charge when it is not abandoned,
-``lk_hit``, ``rx_rec_side_ok`` and ``rx_rec_qty`` above 0.
+``rx_rec_buy`` and ``rx_rec_qty``. A record makes a charge when it is not abandoned and
+has ``rx_rec_desc_ok``, ``lk_hit``, ``rx_rec_side_ok`` and ``rx_rec_qty`` above 0. A record
+with a ``DESC`` failure still looks up a key (zero for a missing instrument field), which
+can be in the key tables, so ``rx_rec_desc_ok`` must gate the charge.
 
 State to check
 ~~~~~~~~~~~~~~
@@ -585,6 +588,13 @@ An abandoned record gives a result with both reasons 0 and still takes a pending
 so ``rv_tok_count`` is simply the frame's record count. Its frame always carries a
 ``FRAMING`` reason from extraction.
 
+The check unit keeps the session of every record that holds a pending token in a
+32-entry queue, oldest first. Verdicts come in frame order and each releases a whole
+frame, so a release of ``rv_tok_count`` tokens (and the take on commit) goes to the
+session at the head of the queue. We do not use ``rv_tok_session`` for this, because a
+frame with a header reason (``TRUNCATED`` after an abort, for example) carries session 0
+in its frame record but can still have sent records.
+
 Verdict to delay line, state and check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -616,7 +626,8 @@ All registered, in the verdict cycle V.
        commit
    * - ``rv_tok_session``, ``rv_tok_count``
      - 5, 4
-     - the frame's session and number of records
+     - the frame record's session (0 without ``rx_fr_checked_frame``) and the frame's
+       number of records
 
 The verdict unit forms a frame's verdict in the first cycle in which its frame record and
 all of its results are there and the previous frame is done, and registers it. It owns E

@@ -93,8 +93,10 @@ module amb_rg_check (
   localparam integer POS_SUM_W = OPEN_W + 3;
   localparam integer BAND_W = PX_W + 2;
 
-  // Tokens
+  // Tokens, with room for four frames of eight records
   localparam integer PENDING_TOK_W = 6;
+  localparam integer TOKQ_DEPTH = 32;
+  localparam integer TOKQ_AW = 5;
 
   // Record fields carried down the pipeline
   localparam integer REC_MSG = 0;
@@ -162,7 +164,11 @@ module amb_rg_check (
 
   input wire rv_tok_valid;
   input wire rv_tok_commit;
+  // The frame record's session is zero for a frame with a header reason, which can still
+  // have sent records, so tokens are released against the records' own session instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SAW-1:0] rv_tok_session;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [CNT_W-1:0] rv_tok_count;
 
   output reg rc_res_valid;
@@ -340,6 +346,37 @@ module amb_rg_check (
   wire [RATE_W-1:0] rc_tbl_refill = rr_tbl_wdata[AMB_RG_SESSION_RATE_REFILL_LSB+:RATE_W];
   wire [RATE_W-1:0] rc_tbl_burst = rr_tbl_wdata[AMB_RG_SESSION_RATE_BURST_LSB+:RATE_W];
 
+  // Sessions of records with pending tokens, oldest first. Verdicts come in frame order
+  // and release whole frames, so a release starts at the oldest record.
+  reg [SAW-1:0] rc_tokq[0:TOKQ_DEPTH-1];
+  reg [TOKQ_AW-1:0] rc_tokq_rd_q;
+  reg [TOKQ_AW-1:0] rc_tokq_wr_q;
+  reg [TOKQ_AW:0] rc_tokq_count_q;
+
+  wire [SAW-1:0] rc_release_session = rc_tokq[rc_tokq_rd_q];
+  wire [TOKQ_AW:0] rc_release_count = rv_tok_valid ?
+      {{(TOKQ_AW + 1 - CNT_W) {1'b0}}, rv_tok_count} : {(TOKQ_AW + 1) {1'b0}};
+
+  always @(posedge clk) begin
+    if (rc_valid_s[9]) begin
+      rc_tokq[rc_tokq_wr_q] <= rc_session_s9;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rc_tokq_rd_q <= {TOKQ_AW{1'b0}};
+      rc_tokq_wr_q <= {TOKQ_AW{1'b0}};
+      rc_tokq_count_q <= {(TOKQ_AW + 1) {1'b0}};
+    end else begin
+      if (rc_valid_s[9]) begin
+        rc_tokq_wr_q <= rc_tokq_wr_q + 1'b1;
+      end
+      rc_tokq_rd_q <= rc_tokq_rd_q + rc_release_count[TOKQ_AW-1:0];
+      rc_tokq_count_q <= rc_tokq_count_q + {{TOKQ_AW{1'b0}}, rc_valid_s[9]} - rc_release_count;
+    end
+  end
+
   wire rc_rate_on_s9 = (rc_refill[rc_session_s9] != {RATE_W{1'b0}});
   wire [PENDING_TOK_W-1:0] rc_pending_s9 = rc_pending[rc_session_s9];
   wire [RATE_W-1:0] rc_tokens_s9 = rc_tokens[rc_session_s9];
@@ -367,14 +404,14 @@ module amb_rg_check (
         rc_refilled[session] = {1'b0, rc_burst[session]};
       end
       rc_take[session] = {(RATE_W + 1) {1'b0}};
-      if (rv_tok_valid && rv_tok_commit && rv_tok_session == session[SAW-1:0] &&
+      if (rv_tok_valid && rv_tok_commit && rc_release_session == session[SAW-1:0] &&
           rc_refill[session] != {RATE_W{1'b0}}) begin
         rc_take[session] = {{(RATE_W + 1 - CNT_W) {1'b0}}, rv_tok_count};
       end
       rc_pending_add[session] = {
         {(PENDING_TOK_W - 1) {1'b0}}, rc_valid_s[9] && rc_session_s9 == session[SAW-1:0]
       };
-      rc_pending_release[session] = (rv_tok_valid && rv_tok_session == session[SAW-1:0]) ?
+      rc_pending_release[session] = (rv_tok_valid && rc_release_session == session[SAW-1:0]) ?
           {{(PENDING_TOK_W - CNT_W) {1'b0}}, rv_tok_count} : {PENDING_TOK_W{1'b0}};
     end
   end
@@ -430,7 +467,7 @@ module amb_rg_check (
   wire rc_sell_s10 = rc_side_ok_s10 && !rc_rec_s[10][REC_BUY];
 
   // Open and position are judged only for a message that makes a charge
-  wire rc_exposure_check_s10 = rc_hit_s10 && rc_rec_s[10][REC_QTY_OK];
+  wire rc_exposure_check_s10 = rc_hit_s10 && rc_rec_s[10][REC_QTY_OK] && rc_rec_s[10][REC_DESC_OK];
   wire signed [BAND_W-1:0] rc_price_wide_s10 = {
     {(BAND_W - PX_W) {rc_price_s10[PX_W-1]}}, rc_price_s10
   };

@@ -18,8 +18,9 @@ module amb_rg_check_chk #(
     input logic rc_ev_check_pass,
     input logic rc_ev_check_fail,
     input logic rv_tok_valid,
-    input logic [4:0] rv_tok_session,
     input logic [3:0] rv_tok_count,
+    input logic [4:0] release_session,
+    input logic [5:0] tokq_count,
     input logic [5:0] pending[SESSIONS],
     input logic [15:0] tokens[SESSIONS],
     input logic [15:0] burst[SESSIONS],
@@ -72,10 +73,16 @@ module amb_rg_check_chk #(
   assert property (@(posedge clk) disable iff (checks_off)
       (rc_ev_check_pass || rc_ev_check_fail) |-> rc_res_valid);
 
-  // Pending tokens never go below zero or past what three frames can hold
+  // A release never passes the queued records, and pending tokens never go below zero or
+  // past what four frames can hold
+  a_tokq_bound :
+  assert property (@(posedge clk) disable iff (checks_off) tokq_count <= 6'd32);
+  a_tokq_release :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rv_tok_valid |-> int'(tokq_count) >= int'(rv_tok_count));
   a_tokens_released :
   assert property (@(posedge clk) disable iff (checks_off)
-      rv_tok_valid |-> int'(pending[rv_tok_session]) + 1 >= int'(rv_tok_count));
+      rv_tok_valid |-> int'(pending[release_session]) >= int'(rv_tok_count));
   for (genvar s = 0; s < SESSIONS; s++) begin : g_session
     a_pending_bound :
     assert property (@(posedge clk) disable iff (checks_off) pending[s] <= 6'd32);
@@ -110,8 +117,9 @@ bind amb_rg_check amb_rg_check_chk #(
     .rc_ev_check_pass(rc_ev_check_pass),
     .rc_ev_check_fail(rc_ev_check_fail),
     .rv_tok_valid(rv_tok_valid),
-    .rv_tok_session(rv_tok_session),
     .rv_tok_count(rv_tok_count),
+    .release_session(rc_release_session),
+    .tokq_count(rc_tokq_count_q),
     .pending(rc_pending),
     .tokens(rc_tokens),
     .burst(rc_burst),

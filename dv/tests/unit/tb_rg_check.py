@@ -74,8 +74,8 @@ def cumul_reason(rec, rate_fail):
     sell = rec["side_ok"] and not rec["buy"]
     q = rec["qty"]
     pos = to_signed(rec["position"], 48)
-    # Open and position need the quantity and side that make a charge
-    if rec["hit"] and rec["qty_ok"]:
+    # Open and position need the descriptor, quantity and side that make a charge
+    if rec["hit"] and rec["qty_ok"] and rec["desc_ok"]:
         if (buy and rec["open_buy"] + q > rec["max_open_buy"]) or (
                 sell and rec["open_sell"] + q > rec["max_open_sell"]):
             return OPEN
@@ -132,6 +132,7 @@ class Bench:
         self.records = {}
         self.kill = {}
         self.tokens = {}
+        self.port_sessions = {}
         self.loads = {}
         self.model = Buckets()
         self.expected = {}
@@ -162,8 +163,12 @@ class Bench:
     def session_write(self, cycle, session, refill, burst):
         self.loads[cycle] = (session, refill, burst)
 
-    def tok(self, cycle, session, count, commit):
+    def tok(self, cycle, session, count, commit, port_session=None):
+        """A frame verdict for `count` records of `session`. port_session is what the frame
+        record carries on rv_tok_session when it differs from the records' session."""
         self.tokens[cycle] = (session, count, commit)
+        if port_session is not None:
+            self.port_sessions[cycle] = port_session
 
     def release_in_frames(self, size=8):
         """Release the pending tokens of every run of `size` records, as frame verdicts do."""
@@ -218,6 +223,8 @@ class Bench:
         dut.rv_tok_valid.value = 1 if tok else 0
         if tok:
             dut.rv_tok_session.value, dut.rv_tok_count.value, dut.rv_tok_commit.value = tok
+            if c in self.port_sessions:
+                dut.rv_tok_session.value = self.port_sessions[c]
 
     async def run(self, cycles):
         """Run to cycle `cycles` plus the pipeline depth, comparing every result."""
@@ -510,6 +517,39 @@ async def tokens(dut):
     bench.tok(325, 5, 2, 0)
     bench.add(330, base_record(session=5, msg=2))
     await bench.run(360)
+
+
+@cocotb.test()
+async def release_own_session(dut):
+    """Frames cut short or aborted carry session 0 in their frame record, but their pending
+    tokens go back to the session of their records."""
+    bench = Bench(dut)
+    await bench.start()
+    bench.session_write(2, 1, 0xFFFF, 3)
+    cycle = 10
+    msg = 0
+    # Four discarded frames of one NEW each, recorded against session 0
+    for _ in range(4):
+        bench.add(cycle, base_record(session=1, msg=msg & 15, frame=msg & 3))
+        bench.tok(cycle + 10, 1, 1, 0, port_session=0)
+        msg += 1
+        cycle += 14
+    # Session 1 still holds three tokens, so a frame of three passes and a fourth fails RATE
+    for n in range(4):
+        bench.add(cycle + n, base_record(session=1, msg=(msg + n) & 15, frame=msg & 3))
+    bench.tok(cycle + 14, 1, 4, 0, port_session=0)
+    # A truncated frame with a whole message and one cut short, then a clean frame on
+    # session 0 that must see no pending tokens of session 1
+    cycle += 20
+    bench.session_write(cycle, 0, 0xFFFF, 1)
+    cycle += 6
+    bench.add(cycle, base_record(session=1, msg=0))
+    bench.add(cycle + 3, base_record(session=1, msg=1, abandon=1))
+    bench.tok(cycle + 13, 1, 2, 0, port_session=0)
+    bench.add(cycle + 16, base_record(session=0, msg=2))
+    bench.tok(cycle + 30, 0, 1, 1)
+    await bench.run(cycle + 40)
+    assert bench.model.pending == [0] * SESSIONS
 
 
 @cocotb.test()

@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
 TESTS = ["order_limits", "cumulative_limits", "each_reason", "first_reason_order", "saturation",
-         "tokens", "take_on_every_refill_phase", "random_mix"]
+         "tokens", "release_own_session", "take_on_every_refill_phase", "random_mix"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
