@@ -102,6 +102,8 @@ module amb_rg_regs #(
   localparam integer LOG_AW = 5;
   localparam integer DELAY_W = 5;
   localparam integer TBL_INDEX_W = 13;
+  localparam integer FRAME_LIMIT = 1 << AMB_RG_PL_OFF_W;
+  localparam [AMB_FOFF_W-1:0] MAX_FRAME_TOP = FRAME_LIMIT[AMB_FOFF_W-1:0];
   localparam [CNT_INDEX_W-1:0] CNT_COUNT = AMB_RG_CNT_N[CNT_INDEX_W-1:0];
   localparam integer DESC_TOTAL = AMB_RG_SESSIONS * AMB_RG_DESC_PER_SESSION;
   localparam [TBL_INDEX_W:0] SESSION_ENTRIES = AMB_RG_SESSIONS[TBL_INDEX_W:0];
@@ -413,6 +415,11 @@ module amb_rg_regs #(
   assign pslverr = rst_n && (pwrite ? (rr_access && rr_wr_err) : (rr_rd_wait_q && rr_rd_err_q));
   assign prdata  = rr_rdata_q;
 
+  // Payload offsets are 11 bits, so a longer MAX_FRAME is stored as 2,048
+  wire [AMB_FOFF_W-1:0] rr_max_frame_field = pwdata[AMB_FOFF_W-1:0];
+  wire [AMB_FOFF_W-1:0] rr_max_frame_wr = (rr_max_frame_field > MAX_FRAME_TOP) ? MAX_FRAME_TOP :
+      rr_max_frame_field;
+
   // Control and configuration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,7 +435,7 @@ module amb_rg_regs #(
         rr_ctrl_kill_q <= pwdata[AMB_RG_CTRL_KILL];
       end
       if (rr_wr_ok && rr_sel_max_frame) begin
-        rr_max_frame_q <= pwdata[AMB_FOFF_W-1:0];
+        rr_max_frame_q <= rr_max_frame_wr;
       end
       if (rr_wr_ok && rr_sel_default) begin
         rr_default_pass_q <= pwdata[AMB_RG_DEFAULT_ACTION_PASS];
@@ -555,7 +562,9 @@ module amb_rg_regs #(
   wire rr_read_done = !rr_cmd_we_q && (rr_lk_ack || rr_rp_ack || rr_rx_ack || rr_rs_ack ||
       rr_rv_ack);
 
-  // Table command state
+  // Table command state. A request clears in the cycle after its ack, and TBL_CMD is
+  // refused until every request has cleared, so each request stays low for at least one
+  // cycle between commands. The state and check units rely on that gap.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rr_cmd_table_q <= {AMB_TBL_ID_W{1'b0}};

@@ -114,6 +114,20 @@ module amb_rg_regs_chk (
   ap_ack_rv :
   assert property (@(posedge clk) disable iff (!rst_n) rv_tbl_ack |-> rr_rv_req);
 
+  // Every request drops for a cycle after its ack, before the next command can raise it
+  ap_gap_lk :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_lk_req && lk_ta_ack |=> !rr_lk_req);
+  ap_gap_rp :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rp_req && rp_tbl_ack |=> !rr_rp_req);
+  ap_gap_rx :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rx_req && rx_tbl_ack |=> !rr_rx_req);
+  ap_gap_rs :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rs_req && rs_tbl_ack |=> !rr_rs_req);
+  ap_gap_rc :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rc_req && rc_tbl_ack |=> !rr_rc_req);
+  ap_gap_rv :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rv_req && rv_tbl_ack |=> !rr_rv_req);
+
   // Reject log
   ap_log_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rr_log_count_q <= 6'd32);

@@ -30,6 +30,16 @@ READ_ONLY = {ID, VERSION, STATUS, CYCLE_LO, CYCLE_HI, DELAY_REG, TBL_STATUS, LOG
 # Writable bits of each read-write register
 RW_MASKS = {CTRL: 0x1, MAX_FRAME: 0x3FFF, DEFAULT_ACTION: 0x1, IRQ_MASK: 0x1,
             HASH_SEED0: MASK32, HASH_SEED1: MASK32, TBL_CMD: 0x10F, TBL_INDEX: 0x1FFF}
+# The gate supports frames of up to 2,048 bytes
+MAX_FRAME_TOP = 2048
+
+
+def stored(addr, value):
+    """The value a read-write register holds after a write of value."""
+    value &= RW_MASKS[addr]
+    if addr == MAX_FRAME:
+        value = min(value, MAX_FRAME_TOP)
+    return value
 
 # Tables: name, entries, entry width in bits, owning units, write-only
 SESSION, DESC, LIMIT, KEY0, KEY1, EXPOSURE, RELEASE, FILL, TCP_SEQ = range(9)
@@ -263,27 +273,42 @@ async def reset_and_map(dut):
 async def rw_fields(dut):
     """Every read-write register keeps exactly its own bits, and write-only ones read 0."""
     bench = await start(dut, seed=2)
-    for addr, mask in RW_MASKS.items():
+    for addr in RW_MASKS:
         if addr == TBL_CMD:
             continue
         for value in (MASK32, 0x5A5A_A5A5, 0):
             await bench.write(addr, value)
             got = await bench.read(addr)
-            assert got == value & mask, f"{addr:#05x}: wrote {value:#x}, read {got:#x}"
+            want = stored(addr, value)
+            assert got == want, f"{addr:#05x}: wrote {value:#x}, read {got:#x}, want {want:#x}"
     await bench.write(HASH_SEED0, 0x1357_9BDF)
     await bench.write(HASH_SEED1, 0x2468_ACE0)
-    await bench.write(MAX_FRAME, 9000)
+    await bench.write(MAX_FRAME, 1800)
     await bench.write(DEFAULT_ACTION, 1)
     await bench.cyc()
     assert bench.snap["rr_hash_seed0"] == 0x1357_9BDF
     assert bench.snap["rr_hash_seed1"] == 0x2468_ACE0
-    assert bench.snap["rr_max_frame"] == 9000 and bench.snap["rr_default_pass"] == 1
+    assert bench.snap["rr_max_frame"] == 1800 and bench.snap["rr_default_pass"] == 1
     assert await bench.read(KILL_CLEAR) == 0
     # Staging words hold any value
     value = bench.rng.getrandbits(512)
     await bench.stage(value)
     assert await bench.staged() == value
     assert await bench.read(DELAY_REG) == DELAY
+
+
+@cocotb.test()
+async def max_frame_limit(dut):
+    """MAX_FRAME stores a written length of up to 2,048 bytes and 2,048 for anything above."""
+    bench = await start(dut, seed=5)
+    cases = [(64, 64), (1522, 1522), (2047, 2047), (2048, 2048), (2049, 2048), (9000, 2048),
+             (0x3FFF, 2048), (MASK32, 2048), (0x0001_0005, 5), (0x0001_0801, 2048), (0, 0)]
+    for value, want in cases:
+        await bench.write(MAX_FRAME, value)
+        await bench.cyc()
+        assert bench.snap["rr_max_frame"] == want, f"wrote {value:#x}: port {bench.snap['rr_max_frame']}"
+        got = await bench.read(MAX_FRAME)
+        assert got == want, f"wrote {value:#x}: read {got:#x}, want {want:#x}"
 
 
 @cocotb.test()
@@ -649,3 +674,35 @@ async def busy_refusals(dut):
     assert [a["unit"] for a in bench.unit_seen] in (["rp", "rc"], ["rc", "rp"])
     assert all(a["wdata"] == stage and a["index"] == 3 for a in bench.unit_seen)
     await bench.write(TBL_INDEX, 9)
+
+
+@cocotb.test()
+async def request_gap(dut):
+    """Commands written as soon as BUSY clears, against units that ack at once, raise each
+    request once per command and drop it in the cycle after its ack."""
+    bench = await start(dut, seed=10)
+    bench.unit_delay = {name: (1, 1) for name in UNITS}
+    trace = []
+    bench.monitors.append(lambda b: trace.append(
+        {name: (b.snap[req], b.inputs[ack]) for name, (req, ack, _) in UNITS.items()}))
+    accepted = {name: 0 for name in UNITS}
+    tables = [LIMIT, SESSION, FILL, LIMIT, TCP_SEQ, SESSION, KEY0, DESC, EXPOSURE, RELEASE]
+    for table in tables * 2:
+        tries = 0
+        while True:
+            _, err, _, _ = await bench.apb(TBL_CMD, True, table | 1 << 8)
+            if not err:
+                break
+            tries += 1
+            assert tries < 50, f"table {table} command refused for too long"
+        for unit in owners(table, 1):
+            accepted[unit] += 1
+    assert await bench.wait_done() == 0
+    for name in UNITS:
+        levels = [cycle[name][0] for cycle in trace]
+        rises = sum(1 for before, now in zip([0] + levels, levels) if now and not before)
+        assert rises == accepted[name], f"{name}: {rises} requests for {accepted[name]} commands"
+        for t in range(len(trace) - 1):
+            req, ack = trace[t][name]
+            if req and ack:
+                assert not trace[t + 1][name][0], f"{name} request held after its ack"

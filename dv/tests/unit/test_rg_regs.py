@@ -11,8 +11,9 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from tb.runner import ROOT, RTL, run  # noqa: E402
 
-TESTS = ["reset_and_map", "rw_fields", "kill", "init_done", "cycle_counter", "counters",
-         "reject_log", "table_commands", "table_errors", "busy_refusals"]
+TESTS = ["reset_and_map", "rw_fields", "max_frame_limit", "kill", "init_done", "cycle_counter",
+         "counters", "reject_log", "table_commands", "table_errors", "busy_refusals",
+         "request_gap"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
