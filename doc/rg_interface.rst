@@ -713,8 +713,8 @@ ignores writes.
      - ``MAX_FRAME``
      - RW
      - 1522
-     - bits 13:0, the longest accepted frame in bytes, FCS included (the gate supports
-       frames of up to 2,048 bytes, see Parsing)
+     - bits 13:0, the longest accepted frame in bytes, FCS included (a written value above
+       2,048 is stored as 2,048)
    * - 0x018
      - ``DEFAULT_ACTION``
      - RW
@@ -810,8 +810,7 @@ Notes on individual registers:
 - ``STATUS.INIT_DONE`` is 0 from reset until initialization ends, and ``KILL_PIN`` resets
   to 0. ``DELAY`` reads the parameter value.
 - Clearing ``KILL_PIN`` while the synchronized pin is still high has no lasting effect.
-- A ``LOG_POP`` write while the log is empty is refused with ``pslverr``. A pop and a new
-  entry in the same cycle both apply.
+- A ``LOG_POP`` write while the log is empty is refused with ``pslverr``.
 - While ``TBL_STATUS.BUSY`` is set, writes to ``TBL_CMD``, ``TBL_INDEX`` and every
   ``TBL_DATA`` word are refused with ``pslverr`` and leave the register unchanged.
 - Writing ``MAX_FRAME`` takes effect for frames whose /S/ arrives after the write.
@@ -1290,7 +1289,9 @@ the access cycle of the host's ``TBL_CMD`` write and B the cycle in which ``BUSY
    * - Token refill and take in the same cycle
      - both apply, the refill first and capped at ``RATE_BURST``
    * - ``LOG_POP`` and a new entry in the same cycle
-     - both apply
+     - both apply when the log is not full. When it is full, the pop removes the oldest
+       entry and the new entry is dropped and counted in ``LOG_OVERFLOW``, because the log
+       is judged full at the start of the cycle
    * - Table staging or command write while a command is busy
      - refused with ``pslverr``, nothing changes
 
