@@ -366,7 +366,6 @@ module amb_rg #(
   amb_rg_parser u_parser (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .xgmii_rxd(xgmii_rxd),
       .xgmii_rxc(xgmii_rxc),
       .rxm_valid(rxm_valid),
       .rxm_data(rxm_data),
