@@ -7,7 +7,6 @@
 module amb_rg_parser (
     clk,
     rst_n,
-    xgmii_rxd,
     xgmii_rxc,
     rxm_valid,
     rxm_data,
@@ -125,7 +124,6 @@ module amb_rg_parser (
 
   input wire clk;
   input wire rst_n;
-  input wire [AMB_DATA_W-1:0] xgmii_rxd;
   input wire [AMB_BE_W-1:0] xgmii_rxc;
   input wire rxm_valid;
   input wire [AMB_DATA_W-1:0] rxm_data;
@@ -366,11 +364,12 @@ module amb_rg_parser (
 
   // Frame end from the pins
   // The MAC passes the FCS on as data and shows the frame's end two cycles after the pins.
-  // We find /T/ on the pins instead, so that the FCS of a frame cut short never enters the
-  // payload and its last word is marked as it leaves. The MAC word of pins cycle t - 2 is
-  // here in cycle t, with the pins of cycle t - 1 in a register and those of t live.
+  // We find the control character that ends the frame on the pins instead, so that the FCS
+  // of a frame cut short never enters the payload and its last word is marked as it
+  // leaves. The four bytes before an abort are taken as its FCS in the same way. The MAC
+  // word of pins cycle t - 2 is here in cycle t, with the pins of cycle t - 1 in a register
+  // and those of t live.
   reg [2:0] pin_ctl_lane;
-  reg pin_term;
 
   integer pin_lane;
   always @* begin
@@ -380,36 +379,27 @@ module amb_rg_parser (
         pin_ctl_lane = pin_lane[2:0];
       end
     end
-    case (pin_ctl_lane)
-      3'd0: pin_term = xgmii_rxd[7:0] == AMB_XGMII_TERM;
-      3'd1: pin_term = xgmii_rxd[15:8] == AMB_XGMII_TERM;
-      3'd2: pin_term = xgmii_rxd[23:16] == AMB_XGMII_TERM;
-      3'd3: pin_term = xgmii_rxd[31:24] == AMB_XGMII_TERM;
-      default: pin_term = 1'b0;
-    endcase
   end
 
-  reg rp_pin_ctl;
-  reg rp_pin_term;
-  reg [1:0] rp_pin_term_lane;
+  wire pin_end = pin_ctl_lane != 3'd4;
+  reg rp_pin_end;
+  reg [1:0] rp_pin_end_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rp_pin_ctl <= 1'b0;
-      rp_pin_term <= 1'b0;
-      rp_pin_term_lane <= 2'd0;
+      rp_pin_end <= 1'b0;
+      rp_pin_end_lane <= 2'd0;
     end else begin
-      rp_pin_ctl <= pin_ctl_lane != 3'd4;
-      rp_pin_term <= pin_term;
-      rp_pin_term_lane <= pin_ctl_lane[1:0];
+      rp_pin_end <= pin_end;
+      rp_pin_end_lane <= pin_ctl_lane[1:0];
     end
   end
 
-  // The FCS ends the frame in the next word, or fills the next word when /T/ is in lane 0
-  // of the word after it. A partial MAC word is the /T/ word and holds only FCS bytes.
+  // The FCS ends the frame in the next word, or fills the next word when the end is in
+  // lane 0 of the word after it. A partial MAC word is the /T/ word and holds only FCS.
   wire full_word = rxm_be == {AMB_BE_W{1'b1}};
-  wire term_after = pin_term && (pin_ctl_lane == 3'd0) && !rp_pin_ctl;
-  wire frame_end = !full_word || rp_pin_term || term_after;
+  wire end_after = pin_end && (pin_ctl_lane == 3'd0) && !rp_pin_end;
+  wire frame_end = !full_word || rp_pin_end || end_after;
   reg [AMB_BE_W-1:0] real_lanes;
   reg [2:0] real_count;
 
@@ -417,14 +407,14 @@ module amb_rg_parser (
     if (!full_word) begin
       real_lanes = {AMB_BE_W{1'b0}};
       real_count = 3'd0;
-    end else if (rp_pin_term) begin
-      case (rp_pin_term_lane)
+    end else if (rp_pin_end) begin
+      case (rp_pin_end_lane)
         2'd0: real_lanes = 4'b0000;
         2'd1: real_lanes = 4'b0001;
         2'd2: real_lanes = 4'b0011;
         default: real_lanes = 4'b0111;
       endcase
-      real_count = {1'b0, rp_pin_term_lane};
+      real_count = {1'b0, rp_pin_end_lane};
     end else begin
       real_lanes = {AMB_BE_W{1'b1}};
       real_count = 3'd4;

@@ -26,7 +26,6 @@ module amb_rg_parser_chk (
     input wire rp_fr_sent,
     input wire [31:0] sess_tcp,
     input wire [31:0] sess_any_src,
-    input wire pin_term,
     input wire [2:0] pin_ctl_lane
 );
 
@@ -126,8 +125,8 @@ module amb_rg_parser_chk (
       rr_rp_req && host_free && !rp_tbl_ack |=> rp_tbl_ack);
 
   // FCS bytes never in the payload
-  // A payload word in cycle c came from the pins in c - 3, so /T/ on the pins in c - 2 marks
-  // the FCS lanes of this word, and /T/ in c - 3 makes this whole word FCS.
+  // A payload word in cycle c came from the pins in c - 3, so a control character on the
+  // pins in c - 2 marks the FCS lanes of this word, and one in c - 3 makes it all FCS.
   reg [2:0] chk_term_lane_1;
   reg [2:0] chk_term_lane_2;
   reg [2:0] chk_term_lane_3;
@@ -138,7 +137,7 @@ module amb_rg_parser_chk (
       chk_term_lane_2 <= 3'd4;
       chk_term_lane_3 <= 3'd4;
     end else begin
-      chk_term_lane_1 <= pin_term ? pin_ctl_lane : 3'd4;
+      chk_term_lane_1 <= pin_ctl_lane;
       chk_term_lane_2 <= chk_term_lane_1;
       chk_term_lane_3 <= chk_term_lane_2;
     end
@@ -188,6 +187,5 @@ bind amb_rg_parser amb_rg_parser_chk u_rg_parser_chk (
     .rp_fr_sent(rp_fr_sent),
     .sess_tcp(sess_tcp),
     .sess_any_src(sess_any_src),
-    .pin_term(pin_term),
     .pin_ctl_lane(pin_ctl_lane)
 );

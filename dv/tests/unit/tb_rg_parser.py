@@ -241,7 +241,6 @@ class ParserTb:
             getattr(dut, name).value = 0
         dut.rxm_data.value = 0
         dut.rxm_be.value = 0
-        dut.xgmii_rxd.value = 0x07070707
         dut.xgmii_rxc.value = 0xF
         dut.rxm_offset.value = 0
         dut.rr_tbl_table.value = 0
@@ -329,29 +328,28 @@ class ParserTb:
         wire = with_fcs(frame)
         # The MAC drops the word that aborts a frame, so a cut frame ends on a whole word
         words = wire if cut is None else wire[:cut - cut % 4]
-        real = frame if cut is None else words
+        # The four bytes before an abort count as its FCS, but an over-length frame goes on
+        # with data on the pins after the MAC has stopped
+        ended = inbound != "oversize"
+        if cut is None:
+            real = frame
+        else:
+            real = words[:max(0, len(words) - 4)] if ended else words
         rec = dict(frame=frame, wire=wire, delivered=words, real=real, inbound=inbound,
-                   word_cycles=[], ended=cut is None)
+                   word_cycles=[], ended=ended)
 
-        # The pins run two cycles ahead of the MAC words, and /T/ follows the FCS
-        pins = []
-        for offset in range(0, len(words), 4):
-            chunk = words[offset:offset + 4]
-            pins.append((int.from_bytes(chunk.ljust(4, b"\x00"), "little"), 0))
+        # Control lanes on the pins, two cycles ahead of the MAC words
+        pins = [0] * ((len(words) + 3) // 4)
         if cut is None:
             lanes = len(wire) % 4
             if lanes == 0:
-                pins.append((0x070707FD, 0xF))
+                pins.append(0xF)
             else:
-                data = int.from_bytes(wire[-lanes:], "little")
-                for lane in range(lanes, 4):
-                    data |= (0xFD if lane == lanes else 0x07) << (8 * lane)
-                pins[-1] = (data, 0xF & ~((1 << lanes) - 1))
+                pins[-1] = 0xF & ~((1 << lanes) - 1)
+        after = 0xF if ended else 0
 
         def drive_pins(index):
-            data, ctrl = pins[index] if index < len(pins) else (0x07070707, 0xF)
-            dut.xgmii_rxd.value = data
-            dut.xgmii_rxc.value = ctrl
+            dut.xgmii_rxc.value = pins[index] if index < len(pins) else after
 
         for index in range(2):
             await RisingEdge(dut.clk)
@@ -484,9 +482,10 @@ class ParserTb:
             short = len(delivered) < end
             if lasts[0]["trunc"] != int(short):
                 errors.append(f"{tag}: trunc {lasts[0]['trunc']}, expected {int(short)}")
-            # A frame cut short ends with the word holding its last byte before the FCS
-            if short and rec["ended"] and delivered:
-                word = max((len(delivered) - 1) // 4, start // 4)
+            # A frame cut short ends with the word holding its last byte before the FCS, or
+            # with its first payload word, and at its verdict when the MAC sent neither
+            word = max((len(delivered) - 1) // 4, start // 4)
+            if short and rec["ended"] and delivered and word < len(rec["word_cycles"]):
                 want_cycle = rec["word_cycles"][word] + 1
                 if lasts[0]["cycle"] != want_cycle:
                     errors.append(f"{tag}: last word in cycle {lasts[0]['cycle']}, "
@@ -853,6 +852,9 @@ async def fcs_never_payload(dut):
     # Runts holding the first bytes of the payload, as a 49-byte frame does
     for cut in range(43, 50):
         recs.append(await tb.send(u[:cut]))
+    assert all(r["expect"]["reason"] == TRUNCATED for r in recs)
+    # Aborts inside the payload, whose last four bytes count as their FCS
+    for cut in range(44, 68, 4):
+        recs.append(await tb.send(u, inbound="abort", cut=cut))
     await tb.settle()
     tb.check(recs)
-    assert sum(r["expect"]["reason"] == TRUNCATED for r in recs) == len(recs)
