@@ -344,12 +344,14 @@ L + 4 (L as in The constant delay, header bytes included). When two messages hav
 last bytes in the same word by that count, the second leaves one cycle later (E = L + 5).
 A message that the frame's end cuts short after its instrument field arrived leaves in the
 fourth cycle after the word holding the frame's last byte before its FCS was on
-``xgmii_rxd``. The FCS bytes never count as message bytes. A message that the frame's end
-cuts short before its key left never leaves extraction, and a frame none of whose
+``xgmii_rxd``. The FCS bytes never count as message bytes, and the four bytes before the
+control character that aborts a frame are taken as its FCS. A message that the frame's
+end cuts short before its key left never leaves extraction, and a frame none of whose
 checked messages leaves has no E, so its verdict comes in ``max(M + 3, V(F - 1) + 1)``.
-``rej_valid`` is high in cycle V(F) for a rejected frame. Verdicts of pass and inbound failure are not visible at a port, but their
-cycle follows the same rule, because it decides when charges leave (see Exposure and
-pending charges).
+
+``rej_valid`` is high in cycle V(F) for a rejected frame. Verdicts of pass and inbound
+failure are not visible at a port, but their cycle follows the same rule, because it
+decides when charges leave (see Exposure and pending charges).
 
 Parsing
 -------
