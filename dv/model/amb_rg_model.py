@@ -76,6 +76,7 @@ REG_CNT_BASE = 0x100
 ID_VALUE = 0x414D5247
 VERSION_VALUE = 0x00010000
 MAX_FRAME_RESET = 1522
+MAX_FRAME_LIMIT = 2048
 
 CTRL_KILL = 1 << 0
 CTRL_CNT_CLEAR = 1 << 1
@@ -603,7 +604,7 @@ class RgModel:
                 self.kill_clears.append(cycle)
             return 0
         if addr == REG_MAX_FRAME:
-            self.regs["max_frame"].append((cycle + 1, value & 0x3FFF))
+            self.regs["max_frame"].append((cycle + 1, min(value & 0x3FFF, MAX_FRAME_LIMIT)))
             return 0
         if addr == REG_DEFAULT_ACTION:
             self.settle(cycle)
@@ -1041,7 +1042,8 @@ class RgModel:
                         msg.checked = not cut or msg.instr_arrived
                         e = msg.last_cycle + 4
                         if cut:
-                            e = byte_cycle(s, available - 1) + 4
+                            # A record that left before the frame's end is not held back
+                            e = min(msg.last_cycle, byte_cycle(s, available - 1)) + 4
                         if not msg.checked:
                             e = None
                         elif prev_e is not None:

@@ -609,3 +609,11 @@ def test_a_late_rejected_frame_counts_in_late_verdict():
     assert f.late and f.reason == R["BLOCK"] and f.poisoned
     assert b.counter("LATE_VERDICT") == 1 and b.counter("REJ_LATE") == 0
     assert b.counter("REJ_BLOCK") == 1
+
+
+def test_max_frame_stops_at_2048():
+    b = Bench()
+    b.write(M.REG_MAX_FRAME, 3000)
+    assert b.read(M.REG_MAX_FRAME) == (2048, 0)
+    b.write(M.REG_MAX_FRAME, 2047)
+    assert b.read(M.REG_MAX_FRAME) == (2047, 0)
