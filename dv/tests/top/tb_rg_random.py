@@ -60,7 +60,7 @@ if ONLY_KINDS:
 HEADER_FAULTS = ("double_vlan", "version", "ihl_low", "ihl_past", "mf", "frag",
                  "total_short", "udp_length", "tcp_doff_low", "tcp_doff_high")
 MULTIPLIERS = (1, 1, 1, 2, 3, 10, 25, 100, 65535)
-RATE_REFILL = 0xFFFF
+RATE_REFILLS = (150, 400, 1000, 3000)
 
 
 def weighted(rng, table):
@@ -165,18 +165,10 @@ class RandomBench:
       of frames still in flight on that instrument do race the command.
     - A frame between a SESSION or DESC write and the end of the command may use either
       entry, so the session is held off the same way.
-    - The cycle in which a SESSION write restarts the refill count is not fixed, so the
-      rate-limited session refills every 65,535 cycles and is rewritten, which fills its
-      bucket, before each burst. No refill falls inside a burst.
     - A new key is used by traffic only after its slot write has ended. Keys moved by a
       cuckoo insert stay in use, since a moved key is always found with the same index.
     - Counters are read, and CNT_CLEAR and DEFAULT_ACTION written, only between bursts,
       because the cycle in which a frame counts is not fixed.
-    - The frame's end never cuts a NEW or REPLACE message. A truncated frame ends inside a
-      CANCEL or PASS message or inside its TCP header, and a runt carries whole messages or
-      ends inside its headers.
-    - Frames with a bad preamble are short, so the environment hands them to the model
-      before their early verdict is compared.
     """
 
     def __init__(self, env, seed):
@@ -380,7 +372,7 @@ class RandomBench:
                           enable=True, tcp=kind == "tcp", any_src_port=kind == "any",
                           key_space=self.spaces[index % 2])
             if rate:
-                fields.update(rate_refill=RATE_REFILL, rate_burst=rng.randint(1, 4))
+                fields.update(rate_refill=rng.choice(RATE_REFILLS), rate_burst=rng.randint(1, 4))
             session = Session(index, kind == "tcp", dport, sport, fields, rate)
             session.descs = self.random_descriptors(session)
             await env.table_write(T.SESSION, index, session.entry())
@@ -557,8 +549,9 @@ class RandomBench:
                 instruments.add(instrument.index)
         self.tail_length = 0
         if kind == "truncated":
-            # End on a message that is never checked, since the frame's end will cut it
-            data, _ = self.message(session, rng.choice(["cancel", "pass"]), budget - used)
+            # End on a message of any kind, which the frame's end will cut
+            tail = rng.choice(["new", "new", "replace", "cancel", "pass"])
+            data, _ = self.message(session, tail, budget - used)
             if data is not None:
                 messages.append(data)
                 self.tail_length = len(data)
@@ -735,8 +728,9 @@ class RandomBench:
         if kind == "bad_fcs":
             data = F.corrupt_fcs(data)
         elif kind == "preamble":
-            # A short frame, so the model has it before its early verdict is checked
-            data = F.order_frame(bytes(rng.getrandbits(8) for _ in range(rng.randint(0, 60))),
+            # Long frames too, whose verdict comes well before their last word
+            size = rng.choice([rng.randint(0, 60), rng.randint(60, self.max_frame - 64)])
+            data = F.order_frame(bytes(rng.getrandbits(8) for _ in range(size)),
                                  dst=GATEWAY, dport=session.dport, sport=session.sport)
             meta["instruments"] = set()
             position = rng.randint(0, 6)
@@ -994,14 +988,7 @@ class RandomBench:
             model.settle(first - 1)
             head = model._log_head(first)
             want = model.log_words(head)[word] if head is not None else 0
-            mask = MASK32
-            if head is not None:
-                loose = model.frames[head["frame"]].loose
-                if "session" in loose:
-                    mask &= ~((0x1F << 17) | (1 << 24) | (1 << 27)) if word == 0 else MASK32
-                    mask &= 0 if word == 2 else MASK32
-                if "class" in loose and word == 0:
-                    mask &= ~(0x7 << 5)
+            mask = model.decided_bits(addr, first)
             if err or (value & mask) != (want & mask):
                 env.error("%s read 0x%08x (pslverr %d), model 0x%08x under mask 0x%08x" % (
                     names[word], value, err, want, mask))
@@ -1039,7 +1026,7 @@ class RandomBench:
         env = self.env
         stop = Event()
         self.burst_frames = []
-        # Refill the rate-limited buckets, which gain no token within a burst
+        # Refill the rate-limited buckets and restart their refill count
         for session in self.sessions:
             if session.rate:
                 await env.table_write(T.SESSION, session.index, session.entry())
@@ -1111,9 +1098,11 @@ async def run_seed(dut, seed):
     outcomes = {}
     for frame in env.model.frames:
         outcomes[frame.outcome] = outcomes.get(frame.outcome, 0) + 1
-    retrans = env.model.counter("TCP_RETRANS")
+    # From the frames, since a CNT_CLEAR between bursts may have cleared the counter
+    retrans = len([frame for frame in env.model.frames
+                   if frame.tcp_class == "retrans" and frame.outcome == "pass"])
     summary = dict(bench.stats, seed=seed, reasons=reasons, outcomes=outcomes,
-                   cycles=int(cycle_now()), tcp_retrans_counted=retrans)
+                   cycles=int(cycle_now()), tcp_retrans_passed=retrans)
     RESULTS.mkdir(parents=True, exist_ok=True)
     (RESULTS / ("seed_%d.json" % seed)).write_text(json.dumps(summary, indent=1, sort_keys=True)
                                                    + "\n")
