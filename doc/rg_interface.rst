@@ -199,10 +199,11 @@ on ``xgmii_rxd``.
 
 A frame whose end cuts a checked message short is always rejected (``TRUNCATED``, ``RUNT``
 or ``FRAMING`` as given under Verdicts), and its verdict can come after its first FCS byte
-has left, even with ``DELAY`` at 14. This is because the cut message's record leaves
-extraction only after the frame's end (see Verdict cycle). Such a frame still leaves
-poisoned and reports its own reason, never ``LATE``. It counts in ``LATE_VERDICT`` exactly
-when the delay line saw it late, that is when V(F) >= F1 + ``DELAY`` as above.
+has left, even with ``DELAY`` at 14. This happens when the cut message's record waits a
+cycle behind another record that ends in the same word (see Verdict cycle). Such a frame
+still leaves poisoned and reports its own reason, never ``LATE``. It counts in
+``LATE_VERDICT`` exactly when the delay line saw it late, that is when V(F) >= F1 +
+``DELAY`` as above.
 
 Frames are tracked on the raw words: every /S/ in lane 0 opens a frame and /T/ closes it.
 A frame that ends in /E/, another control character, /S/ or idle before /T/ is aborted
