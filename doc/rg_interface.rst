@@ -199,10 +199,11 @@ on ``xgmii_rxd``.
 
 A frame whose end cuts a checked message short is always rejected (``TRUNCATED``, ``RUNT``
 or ``FRAMING`` as given under Verdicts), and its verdict can come after its first FCS byte
-has left, even with ``DELAY`` at 14. This is because the cut message's record leaves
-extraction only after the frame's end (see Verdict cycle). Such a frame still leaves
-poisoned and reports its own reason, never ``LATE``. It counts in ``LATE_VERDICT`` exactly
-when the delay line saw it late, that is when V(F) >= F1 + ``DELAY`` as above.
+has left, even with ``DELAY`` at 14. This happens when the cut message's record waits a
+cycle behind another record that ends in the same word (see Verdict cycle). Such a frame
+still leaves poisoned and reports its own reason, never ``LATE``. It counts in
+``LATE_VERDICT`` exactly when the delay line saw it late, that is when V(F) >= F1 +
+``DELAY`` as above.
 
 Frames are tracked on the raw words: every /S/ in lane 0 opens a frame and /T/ closes it.
 A frame that ends in /E/, another control character, /S/ or idle before /T/ is aborted
@@ -343,12 +344,15 @@ cycle in which the frame's last checked message leaves message extraction, norma
 L + 4 (L as in The constant delay, header bytes included). When two messages have their
 last bytes in the same word by that count, the second leaves one cycle later (E = L + 5).
 A message that the frame's end cuts short after its instrument field arrived leaves in the
-fourth cycle after the frame's last word was on ``xgmii_rxd``. A message that the frame's
+fourth cycle after the word holding the frame's last byte before its FCS was on
+``xgmii_rxd``. The FCS bytes never count as message bytes, and the four bytes before the
+control character that aborts a frame are taken as its FCS. A message that the frame's
 end cuts short before its key left never leaves extraction, and a frame none of whose
 checked messages leaves has no E, so its verdict comes in ``max(M + 3, V(F - 1) + 1)``.
-``rej_valid`` is high in cycle V(F) for a rejected frame. Verdicts of pass and inbound failure are not visible at a port, but their
-cycle follows the same rule, because it decides when charges leave (see Exposure and
-pending charges).
+
+``rej_valid`` is high in cycle V(F) for a rejected frame. Verdicts of pass and inbound
+failure are not visible at a port, but their cycle follows the same rule, because it
+decides when charges leave (see Exposure and pending charges).
 
 Parsing
 -------
@@ -712,8 +716,8 @@ ignores writes.
      - ``MAX_FRAME``
      - RW
      - 1522
-     - bits 13:0, the longest accepted frame in bytes, FCS included (the gate supports
-       frames of up to 2,048 bytes, see Parsing)
+     - bits 13:0, the longest accepted frame in bytes, FCS included (a written value above
+       2,048 is stored as 2,048)
    * - 0x018
      - ``DEFAULT_ACTION``
      - RW
@@ -809,8 +813,7 @@ Notes on individual registers:
 - ``STATUS.INIT_DONE`` is 0 from reset until initialization ends, and ``KILL_PIN`` resets
   to 0. ``DELAY`` reads the parameter value.
 - Clearing ``KILL_PIN`` while the synchronized pin is still high has no lasting effect.
-- A ``LOG_POP`` write while the log is empty is refused with ``pslverr``. A pop and a new
-  entry in the same cycle both apply.
+- A ``LOG_POP`` write while the log is empty is refused with ``pslverr``.
 - While ``TBL_STATUS.BUSY`` is set, writes to ``TBL_CMD``, ``TBL_INDEX`` and every
   ``TBL_DATA`` word are refused with ``pslverr`` and leave the register unchanged.
 - Writing ``MAX_FRAME`` takes effect for frames whose /S/ arrives after the write.
@@ -1289,7 +1292,9 @@ the access cycle of the host's ``TBL_CMD`` write and B the cycle in which ``BUSY
    * - Token refill and take in the same cycle
      - both apply, the refill first and capped at ``RATE_BURST``
    * - ``LOG_POP`` and a new entry in the same cycle
-     - both apply
+     - both apply when the log is not full. When it is full, the pop removes the oldest
+       entry and the new entry is dropped and counted in ``LOG_OVERFLOW``, because the log
+       is judged full at the start of the cycle
    * - Table staging or command write while a command is busy
      - refused with ``pslverr``, nothing changes
 

@@ -1,4 +1,5 @@
-"""Cocotb tests of amb_rg_parser, driving the receive MAC stream with scapy frames."""
+"""Cocotb tests of amb_rg_parser, driving the receive MAC stream and the pins with scapy
+frames."""
 
 import random
 import struct
@@ -240,6 +241,7 @@ class ParserTb:
             getattr(dut, name).value = 0
         dut.rxm_data.value = 0
         dut.rxm_be.value = 0
+        dut.xgmii_rxc.value = 0xF
         dut.rxm_offset.value = 0
         dut.rr_tbl_table.value = 0
         dut.rr_tbl_index.value = 0
@@ -324,9 +326,35 @@ class ParserTb:
         """
         dut = self.dut
         wire = with_fcs(frame)
-        words = wire if cut is None else wire[:cut]
-        rec = dict(frame=frame, wire=wire, delivered=words, inbound=inbound, word_cycles=[])
-        for offset in range(0, len(words), 4):
+        # The MAC drops the word that aborts a frame, so a cut frame ends on a whole word
+        words = wire if cut is None else wire[:cut - cut % 4]
+        # The four bytes before an abort count as its FCS, but an over-length frame goes on
+        # with data on the pins after the MAC has stopped
+        ended = inbound != "oversize"
+        if cut is None:
+            real = frame
+        else:
+            real = words[:max(0, len(words) - 4)] if ended else words
+        rec = dict(frame=frame, wire=wire, delivered=words, real=real, inbound=inbound,
+                   word_cycles=[], ended=ended)
+
+        # Control lanes on the pins, two cycles ahead of the MAC words
+        pins = [0] * ((len(words) + 3) // 4)
+        if cut is None:
+            lanes = len(wire) % 4
+            if lanes == 0:
+                pins.append(0xF)
+            else:
+                pins[-1] = 0xF & ~((1 << lanes) - 1)
+        after = 0xF if ended else 0
+
+        def drive_pins(index):
+            dut.xgmii_rxc.value = pins[index] if index < len(pins) else after
+
+        for index in range(2):
+            await RisingEdge(dut.clk)
+            drive_pins(index)
+        for k, offset in enumerate(range(0, len(words), 4)):
             chunk = words[offset:offset + 4]
             await RisingEdge(dut.clk)
             if offset == 0 and host is not None:
@@ -336,10 +364,12 @@ class ParserTb:
             dut.rxm_offset.value = offset
             dut.rxm_data.value = int.from_bytes(chunk.ljust(4, b"\x00"), "little")
             dut.rxm_be.value = (1 << len(chunk)) - 1
+            drive_pins(k + 2)
             rec["word_cycles"].append(self.cycle + 1)
         await RisingEdge(dut.clk)
         dut.rxm_valid.value = 0
         dut.rxm_sof.value = 0
+        drive_pins(len(pins))
         for _ in range(verdict_gap - 1):
             await RisingEdge(dut.clk)
         dut.rxm_verdict_valid.value = 1
@@ -426,7 +456,7 @@ class ParserTb:
                 errors.append(f"{tag}: {len(mine)} payload words without a session")
             return errors
         start, end = exp["pay"]
-        delivered = rec["delivered"]
+        delivered = rec["real"]
         if end <= start:
             if mine:
                 errors.append(f"{tag}: payload words for an empty payload")
@@ -452,6 +482,14 @@ class ParserTb:
             short = len(delivered) < end
             if lasts[0]["trunc"] != int(short):
                 errors.append(f"{tag}: trunc {lasts[0]['trunc']}, expected {int(short)}")
+            # A frame cut short ends with the word holding its last byte before the FCS, or
+            # with its first payload word, and at its verdict when the MAC sent neither
+            word = max((len(delivered) - 1) // 4, start // 4)
+            if short and rec["ended"] and delivered and word < len(rec["word_cycles"]):
+                want_cycle = rec["word_cycles"][word] + 1
+                if lasts[0]["cycle"] != want_cycle:
+                    errors.append(f"{tag}: last word in cycle {lasts[0]['cycle']}, "
+                                  f"expected {want_cycle}")
         return errors
 
 
@@ -795,3 +833,28 @@ async def payload_length_limits(dut):
     reasons = [r["expect"]["reason"] for r in recs]
     assert reasons == [0, 0] + [TRUNCATED] * 16, reasons
     assert all(r["expect"]["session"] is not None for r in recs)
+
+
+@cocotb.test()
+async def fcs_never_payload(dut):
+    """A frame cut short ends its payload with its last byte before the FCS, at every lane
+    phase, and its FCS bytes never reach the payload stream."""
+    tb = await setup(dut, default_sessions())
+    rng = random.Random(7)
+    recs = []
+    u = udp_frame(5000, payload=message_bytes(rng, 80))
+    t = tcp_frame(6000, payload=message_bytes(rng, 80))
+    v = udp_frame(5000, payload=message_bytes(rng, 80), vlan=12)
+    for frame in (u, t, v):
+        header = len(frame) - 80
+        for cut in range(header - 2, header + 12):
+            recs.append(await tb.send(frame[:cut]))
+    # Runts holding the first bytes of the payload, as a 49-byte frame does
+    for cut in range(43, 50):
+        recs.append(await tb.send(u[:cut]))
+    assert all(r["expect"]["reason"] == TRUNCATED for r in recs)
+    # Aborts inside the payload, whose last four bytes count as their FCS
+    for cut in range(44, 68, 4):
+        recs.append(await tb.send(u, inbound="abort", cut=cut))
+    await tb.settle()
+    tb.check(recs)
