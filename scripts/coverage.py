@@ -12,7 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 COVERAGE = ROOT / "build" / "coverage"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
-FILELIST = ROOT / "rtl" / "amb_t2t.f"
+FILELISTS = [ROOT / "rtl" / "amb_t2t.f", ROOT / "rtl" / "amb_rg.f"]
 COVERS = ROOT / "dv" / "sva" / "amb_cover.sv"
 THRESHOLD = 90.0
 
@@ -24,13 +24,17 @@ def show(path):
         return str(path)
 
 
-def shipped_files():
+def listed_files(filelist):
     files = []
-    for line in FILELIST.read_text().splitlines():
+    for line in filelist.read_text().splitlines():
         line = line.split("//")[0].strip()
         if line and not line.startswith(("+", "-")):
             files.append(line)
     return files
+
+
+def shipped_files():
+    return sorted({f for filelist in FILELISTS for f in listed_files(filelist)})
 
 
 def read_waivers(waivers):
@@ -205,6 +209,24 @@ def main():
     branch_pct = percent(totals[2], totals[3])
     report.append(f"{'total rtl/':36s} {totals[0]:5d}/{totals[1]:<5d}{line_pct:5.1f}% "
                   f"{totals[2]:5d}/{totals[3]:<5d}{branch_pct:5.1f}%")
+
+    # Each block on its own, shared units counted in both
+    below_blocks = []
+    for filelist in FILELISTS:
+        own = [f for f in listed_files(filelist) if f in lines]
+        block = [0, 0, 0, 0]
+        for path in own:
+            block[0] += sum(1 for c in lines[path].values() if c > 0)
+            block[1] += len(lines[path])
+            block[2] += sum(1 for c in branches.get(path, {}).values() if c > 0)
+            block[3] += len(branches.get(path, {}))
+        block_line = percent(block[0], block[1])
+        block_branch = percent(block[2], block[3])
+        label = f"total {show(filelist)}"
+        report.append(f"{label:36s} {block[0]:5d}/{block[1]:<5d}{block_line:5.1f}% "
+                      f"{block[2]:5d}/{block[3]:<5d}{block_branch:5.1f}%")
+        if block_line < threshold or block_branch < threshold:
+            below_blocks.append(show(filelist))
     report.append(f"{len(runs)} runs merged, annotated sources in "
                   f"{show(annotated)}")
 
@@ -228,7 +250,7 @@ def main():
     print("\n".join(report))
 
     # Verdict
-    below = line_pct < threshold or branch_pct < threshold
+    below = line_pct < threshold or branch_pct < threshold or bool(below_blocks)
     if not files:
         print("coverage: FAIL, no rtl/ file has coverage data")
         return 1
