@@ -714,6 +714,10 @@ class RandomBench:
             }[fault])
             if fault == "ihl_past":
                 body = body[:8]
+            if rng.random() < 0.3:
+                # A header fault wins over the session match, so it also fails without one
+                args["dport"] = UNUSED_PORT
+                meta["instruments"] = set()
             meta["fault"] = fault
         if kind == "ip_csum":
             args["bad_ip_csum"] = True
