@@ -357,11 +357,27 @@ async def rg5_bad_preamble_with_good_fcs(dut):
     result = await env.send_wait(E.tcp_frame(E.order(X, qty=9), seq))
     assert result.outcome == "pass"
 
+    # Long frames, whose verdict comes some 350 cycles before their last word
+    long_frame = udp(*[E.order(X, qty=1)] * 90)
+    preamble = bytearray(M.PREAMBLE)
+    preamble[6] = 0xD4
+    before = (await env.exposure(XI)).open_buy
+    sent = [env.send(long_frame, preamble=bytes(preamble), gap_words=1),
+            env.send(udp(E.order(X, qty=2)), gap_words=1),
+            env.send(long_frame, preamble=bytes(preamble), gap_words=1)]
+    for rx in sent:
+        await rx.done.wait()
+    await env.cycles(40)
+    assert [rx.result.reason for rx in sent] == [R["PREAMBLE"], 0, R["PREAMBLE"]]
+    assert sent[0].result.verdict_cycle < sent[0].term_cycle - 300
+    assert (await env.exposure(XI)).open_buy == before + 2
+
     # Frames that arrive during the sweeps after a reset
     await env.reset(wait_init=False)
     await env.reg_write(M.REG_DEFAULT_ACTION, 1)
     for k in range(5):
-        result = await env.send_wait(udp(E.order(X, qty=9)), start_at=env.reset_end + 400 * k)
+        data = udp(*[E.order(X, qty=9)] * (1 if k < 4 else 90))
+        result = await env.send_wait(data, start_at=env.reset_end + 400 * k)
         assert result.reason == R["INIT"] and result.poisoned
     await env.wait_init()
     await env.check_counters()
