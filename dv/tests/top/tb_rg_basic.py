@@ -355,6 +355,14 @@ async def aborted_frames(dut):
     assert record.open_buy == 1, record
     assert env.model.counter("RX_ABORT") == 5
 
+    # Frames whose end cuts an order before and after its instrument field
+    body = udp(E.heartbeat() * 3, E.order(X, qty=3), pad=False)[:-4]
+    start = E.l4_payload_offset(body)
+    for keep, checked in ((24 + 4, False), (24 + 10, True)):
+        result = await env.send_wait(E.with_fcs(body[:start + keep]))
+        assert result.reason == R["TRUNCATED"] and result.messages[3].checked == checked
+    assert (await env.exposure(XI)).open_buy == 1
+
     # Frames of a few bytes: under four bytes they leave unchanged, from four poisoned
     for size in (0, 1, 3, 4, 5, 11):
         result = await env.send_wait(bytes(range(0x30, 0x30 + size)))
