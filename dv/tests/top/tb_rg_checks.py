@@ -9,6 +9,10 @@ from tb.rg_env import BUY, SELL, start_env
 
 X, XI = E.INSTRUMENTS[0]
 BIG = (1 << 32) - 1
+
+# One order in a minimum UDP frame: its check cycle E + 5 and its verdict, after the /S/
+CHECK_AFTER_START = 25
+VERDICT_AFTER_START = 29
 S48 = (1 << 47) - 1
 
 
@@ -233,6 +237,39 @@ async def rate_buckets(dut):
     await env.table_write(M.SESSION, E.S_UDP, E.layout_session().entry())
     results = await env.send_all([udp(*[order] * 8)] * 4)
     assert all(r.outcome == "pass" for r in results)
+    await env.finish()
+
+
+@cocotb.test()
+async def refill_phase_and_order(dut):
+    """Tokens arrive in cycles a + k * RATE_REFILL after the session write in cycle a, and
+    count for a check from the next cycle. A refill and a take in one cycle apply the refill
+    first, capped at RATE_BURST."""
+    env = await start_env(dut)
+    refill = 300
+    session = E.layout_session(rate_refill=refill, rate_burst=1)
+    sessions = E.standard_sessions()
+    sessions[E.S_UDP] = session
+    await env.setup(sessions=sessions)
+    order = udp(E.order(X, qty=1))
+
+    # Check cycle E + 5 one before, on and one after the refill cycle
+    for offset, passes in ((-1, False), (0, False), (1, True)):
+        access = await env.table_write(M.SESSION, E.S_UDP, session.entry())
+        assert (await env.send_wait(order)).outcome == "pass"
+        rx = env.send(order, start_at=access + refill + offset - CHECK_AFTER_START)
+        result = await env.wait_done(rx)
+        assert result.messages[0].check_cycle == access + refill + offset
+        assert (result.outcome == "pass") == passes, offset
+
+    # A take in the refill cycle leaves the bucket empty
+    access = await env.table_write(M.SESSION, E.S_UDP, session.entry())
+    rx = env.send(order, start_at=access + refill - VERDICT_AFTER_START)
+    result = await env.wait_done(rx)
+    assert result.outcome == "pass" and result.verdict_cycle == access + refill
+    result = await env.send_wait(order)
+    assert result.reason == R["RATE"]
+    assert result.messages[0].check_cycle < access + 2 * refill
     await env.finish()
 
 

@@ -35,6 +35,7 @@ def test_rg_basic(testcase, seed):
     ("host_exposure_commands", 24),
     ("rate_buckets", 25),
     ("message_header_layouts", 26),
+    ("refill_phase_and_order", 27),
 ])
 def test_rg_checks(testcase, seed):
     run_rg_top("tb_rg_checks", testcase, seed)
