@@ -345,7 +345,8 @@ L + 4 (L as in The constant delay, header bytes included). When two messages hav
 last bytes in the same word by that count, the second leaves one cycle later (E = L + 5).
 A message that the frame's end cuts short after its instrument field arrived leaves in the
 fourth cycle after the word holding the frame's last byte before its FCS was on
-``xgmii_rxd``. The FCS bytes never count as message bytes, and the four bytes before the
+``xgmii_rxd``, or at L + 4 when its header and role fields had all arrived before that
+word. The FCS bytes never count as message bytes, and the four bytes before the
 control character that aborts a frame are taken as its FCS. A message that the frame's
 end cuts short before its key left never leaves extraction, and a frame none of whose
 checked messages leaves has no E, so its verdict comes in ``max(M + 3, V(F - 1) + 1)``.
@@ -644,13 +645,16 @@ An entry holds the same facts as the reject port in cycle V:
      - the reported reason code
    * - ``MSG_VALID``, ``MSG_INDEX``, ``CLASS``
      - set for a message reason (codes 11 to 26 except ``LATE``), with the message's index
-       and class (its descriptor's class, or PASS for an unknown type)
+       and class (its descriptor's class, or PASS for an unknown type and for a
+       ``FRAMING`` failure whose length or type field lies outside the payload)
    * - ``SESSION_VALID``, ``SESSION``
-     - set when the frame matched a session
+     - set when the frame matched a session, and clear for every frame rejected with
+       ``MAX_FRAME``, ``HEADER``, ``IP_CSUM`` or ``TRUNCATED``
    * - ``INSTR_VALID``, ``INSTR``
      - set when the failing message's key was found, with its instrument index
    * - ``TCP``, ``SEQ``
-     - set for a TCP segment of a session, with its sequence number
+     - set for a TCP segment of a session, with its sequence number, and clear for the
+       same four reasons
    * - ``TS``
      - the receive timestamp of the frame's /S/
 
@@ -993,7 +997,13 @@ reaches /T/ and is not an inbound failure counts in exactly one of ``FRAMES_PASS
 exactly one ``REJ_`` counter. Message counters count what extraction finds while the frame
 streams, whatever the verdict. A checked message counts in exactly one of
 ``MSG_CHECK_PASS`` and ``MSG_CHECK_FAIL``, judged on every check whether or not the frame
-turns out to be a retransmission.
+turns out to be a retransmission. A message that the frame's end cuts short counts in its
+class counter, and in ``MSG_CHECK_PASS`` or ``MSG_CHECK_FAIL`` only when its record left
+extraction. Extraction of a frame longer than ``MAX_FRAME`` ends at the word in which it
+passes ``MAX_FRAME``, and a message cut there counts as cut short by the frame's end.
+
+A frame's counters count in its cycle V, its MAC counters in its cycle M, and a message's
+counters in the cycle E in which it leaves extraction.
 
 Tables
 ------
