@@ -359,6 +359,8 @@ def prove_one(row, timeout):
     dest.mkdir(parents=True)
     shutil.copy2(ROOT / row["file"], dest / "gold.v")
     (dest / "gate.v").write_text(gate)
+    # A proof of a unit with sub-modules reads them from this copy
+    shutil.copytree(ROOT / "rtl", dest / "rtl")
     for header in (ROOT / "rtl" / "include").glob("*.vh"):
         shutil.copy2(header, dest / header.name)
     shutil.copy2(proof, dest / proof.name)
