@@ -291,23 +291,23 @@ def expect_entry_layouts(text, expect):
     assert not missing, "no layout found for %s" % sorted(missing)
 
 
-def header_defines():
-    return set(re.findall(r"^#define (\w+)", HEADER.read_text(), re.M))
+def header_defines(header=HEADER):
+    return set(re.findall(r"^#define (\w+)", header.read_text(), re.M))
 
 
-def evaluate(exprs, tmp_path):
+def evaluate(exprs, tmp_path, header=HEADER):
     """Compile a program that prints every expression and return {expr: value}."""
     gcc = shutil.which("gcc")
     assert gcc, "gcc not found"
     source = tmp_path / "values.c"
-    lines = ["#include <stdio.h>", '#include "amb_t2t_regs.h"', "int main(void) {"]
+    lines = ["#include <stdio.h>", '#include "%s"' % header.name, "int main(void) {"]
     for i, expr in enumerate(exprs):
         lines.append('  printf("%%d %%llu\\n", %d, (unsigned long long)(%s));' % (i, expr))
     lines += ["  return 0;", "}"]
     source.write_text("\n".join(lines) + "\n")
     binary = tmp_path / "values"
     subprocess.run([gcc, "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic",
-                    "-I", str(HEADER.parent), str(source), "-o", str(binary)], check=True)
+                    "-I", str(header.parent), str(source), "-o", str(binary)], check=True)
     out = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
     values = {}
     for line in out.splitlines():
@@ -316,13 +316,13 @@ def evaluate(exprs, tmp_path):
     return values
 
 
-def check(expect, tmp_path):
-    defines = header_defines()
+def check(expect, tmp_path, header=HEADER):
+    defines = header_defines(header)
     missing = sorted({re.match(r"\w+", expr).group(0) for expr, _, _ in expect.items}
                      - defines)
     assert not missing, "header lacks %s" % missing
     exprs = sorted({expr for expr, _, _ in expect.items})
-    values = evaluate(exprs, tmp_path)
+    values = evaluate(exprs, tmp_path, header)
     wrong = ["%s = %d, spec %d (%s)" % (expr, values[expr], value, where)
              for expr, value, where in expect.items if values[expr] != value]
     assert not wrong, "\n".join(wrong)

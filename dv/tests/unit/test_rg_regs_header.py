@@ -1,8 +1,6 @@
 """Check sw/amb_rg_regs.h against the tables and layouts of doc/rg_interface.rst."""
 
 import re
-import shutil
-import subprocess
 from pathlib import Path
 
 import pytest
@@ -215,40 +213,11 @@ def expect_entry_layouts(text, expect):
 
 
 def header_defines():
-    return set(re.findall(r"^#define (\w+)", HEADER.read_text(), re.M))
-
-
-def evaluate(exprs, tmp_path):
-    """Compile a program that prints every expression and return {expr: value}."""
-    gcc = shutil.which("gcc")
-    assert gcc, "gcc not found"
-    source = tmp_path / "values.c"
-    lines = ["#include <stdio.h>", '#include "%s"' % HEADER.name, "int main(void) {"]
-    for i, expr in enumerate(exprs):
-        lines.append('  printf("%%d %%llu\\n", %d, (unsigned long long)(%s));' % (i, expr))
-    lines += ["  return 0;", "}"]
-    source.write_text("\n".join(lines) + "\n")
-    binary = tmp_path / "values"
-    subprocess.run([gcc, "-O2", "-std=c99", "-Wall", "-Wextra", "-Werror", "-pedantic",
-                    "-I", str(HEADER.parent), str(source), "-o", str(binary)], check=True)
-    out = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
-    values = {}
-    for line in out.splitlines():
-        index, value = line.split()
-        values[exprs[int(index)]] = int(value)
-    return values
+    return base.header_defines(HEADER)
 
 
 def check(expect, tmp_path):
-    defines = header_defines()
-    missing = sorted({re.match(r"\w+", expr).group(0) for expr, _, _ in expect.items}
-                     - defines)
-    assert not missing, "header lacks %s" % missing
-    exprs = sorted({expr for expr, _, _ in expect.items})
-    values = evaluate(exprs, tmp_path)
-    wrong = ["%s = %d, spec %d (%s)" % (expr, values[expr], value, where)
-             for expr, value, where in expect.items if values[expr] != value]
-    assert not wrong, "\n".join(wrong)
+    base.check(expect, tmp_path, HEADER)
 
 
 @pytest.fixture(scope="module")
@@ -311,7 +280,7 @@ def test_header_agrees_with_rtl_regmap(tmp_path):
         names[name] = found[0] if found else None
     missing = sorted(n for n, h in names.items() if h is None)
     assert not missing, "header lacks %s" % missing
-    values = evaluate(sorted(set(names.values())), tmp_path)
+    values = base.evaluate(sorted(set(names.values())), tmp_path, HEADER)
     wrong = ["%s = %d, RTL %s = %d" % (h, values[h], n, rtl[n]) for n, h in names.items()
              if values[h] != rtl[n]]
     assert not wrong, "\n".join(wrong)
