@@ -7,6 +7,15 @@ every update against that instrument's rule and sends a pre-built order from one
 templates on the XGMII transmit interface, normally before the triggering frame has
 finished arriving. Every message layout, rule and template is set at run time through APB.
 
+This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
+every feature of the requirements and every functional target met. Its layout is not
+closed: of its twelve units, laid out alone at the layout sizes, three are routed with no
+violation at either corner and the other nine were stopped before the end of routing (see
+Layout and Known issues).
+
+The repository also holds the first companion block, the Amber risk gate, which is
+described in its own section below. It is usable alone and is not part of release 1.0.
+
 ```
  xgmii_rxd/rxc                                                     xgmii_txd/txc
  ---> rx_mac --> hdr_parser --> field_extract --+--> price_scale --+           ^
@@ -40,20 +49,24 @@ finished arriving. Every message layout, rule and template is set at run time th
 - Order builder and transmit MAC: template patching of price, quantity, order ID and
   IPv4 identification, incremental IPv4 and UDP checksums, padding, FCS, poisoning and
   the 1,518-byte cap, host frames at frame boundaries.
-- Registers: indirect table access through staging registers, 29 counters, cycle
-  timestamps of both start characters, and a C register header in `sw/`.
+- Registers: APB with no wait states and a registered response, indirect table access
+  through staging registers, 29 counters, cycle timestamps of both start characters, and
+  a C register header in `sw/`.
+- Unit boundaries: every unit output comes from a flop, a RAM or the unit's own logic
+  behind them, except the one path listed in the microarchitecture (kill to the order
+  handover), and `make elab` checks that list.
 
 ## Repository
 
 | Path | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, with `amb_t2t.f` as the file list |
-| `rtl/include/` | localparam include files for sizes, encodings and the register map |
+| `rtl/` | RTL, one module per file, with `amb_t2t.f` and `amb_rg.f` as the file lists of the two blocks |
+| `rtl/include/` | localparam include files for sizes, encodings and the register maps |
 | `rtl/common/` | RAM, synchronizer and reset synchronizer wrappers, fakeram models |
-| `dv/` | reference model, testbench, bound checkers, unit, top-level and gate-level tests, formal harnesses |
-| `doc/` | interface specification, microarchitecture, design review and test plan |
+| `dv/` | reference models, testbenches, bound checkers, unit, top-level and gate-level tests, formal harnesses, mutant table |
+| `doc/` | interface specifications, microarchitectures, design review and test plan of both blocks |
 | `syn/` | OpenROAD flow configuration, constraints and the unit boundary budgets |
-| `sw/` | C register header |
+| `sw/` | C register headers |
 
 ## Building and testing
 
@@ -71,107 +84,130 @@ make lint elab test
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang over the shipped file list, with and without the RAM macros |
-| `make elab` | Yosys reads the whole design and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | every unit and top-level cocotb test and the model self-tests; with `AMB_COVERAGE=1` it also leaves the coverage data |
-| `make coverage` | line and branch coverage of the RTL, from the last coverage test run or a new one |
-| `make formal` | SymbiYosys proofs (`dv/formal/README.rst`) |
+| `make lint` | Verilator `-Wall` and slang over both blocks' file lists, with and without the RAM macros |
+| `make elab` | Yosys reads each block and fails on latches, loops, undriven or multiply driven nets, and on an input-to-output path of an Amber-T2T unit that the microarchitecture does not list |
+| `make test` | every unit and top-level cocotb test of both blocks and the model self-tests; with `AMB_COVERAGE=1` it also leaves the coverage data |
+| `make coverage` | line and branch coverage of the RTL, per block and over `rtl/`, from the last coverage test run or a new one |
+| `make formal` | SymbiYosys proofs of Amber-T2T (`dv/formal/README.rst`) |
 | `make formal-mutants` | deliberate test bugs in instrument state, each run against its proof |
-| `make mutants` | runs the mutant table against the tests named in it |
-| `make synth` | ASAP7 synthesis of the full-size design through the OpenROAD flow, then data-path timing of the netlist |
-| `make pnr` | layout of every unit at the layout sizes, then the figures of each (see Layout) |
-| `make gate`, `make gate-x` | gate-level checks of the whole block synthesized at the layout sizes (see Gate-level checks) |
+| `make mutants` | runs the mutant table of both blocks against the tests named in it |
+| `make synth`, `make synth-rg` | ASAP7 synthesis of Amber-T2T or the risk gate at full size through the OpenROAD flow, then data-path timing of the netlist |
+| `make -C syn budgets` | the unit boundary budgets of Amber-T2T (see Layout) |
+| `make pnr` | layout of every Amber-T2T unit at the layout sizes, then the figures of each (see Layout) |
+| `make -C syn place-block` | global placement of the whole Amber-T2T block at the layout sizes and the worst paths between units |
+| `make gate`, `make gate-x` | gate-level checks of Amber-T2T synthesized at the layout sizes (see Gate-level checks) |
 
 To run single tests with pytest, put `build/venv/bin` first on `PATH` as the Makefile does,
 because Verilator's build scripts call `python3` and must get the virtual environment's.
 
-`.ci/run` installs what it needs and runs `make setup`, the test command, `make formal`,
-`make coverage` and `make mutants`. With `JOBS=2` the whole run took 45 minutes on this
-machine while layout runs kept its load average above 20. Its stages used 2,660
-processor-seconds, about 22 minutes of two idle cores.
+`.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
+`make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
+24 minutes with `JOBS=8` on this machine while layout and synthesis runs shared it. Its
+stages used 4,916 processor-seconds, about 41 minutes of two idle cores. The longest stage
+is the mutants' equivalence proofs, 14 minutes on one core beside the formal tasks.
 
 ## Layout
 
 The whole block at the layout sizes (`FEED_AW` 3, `INSTR_AW` 8, `TMPL_AW` 4) synthesizes to
-204,492 cells with 54 fakeram macros. The flow routes about 30,000 cells an hour on this
+204,677 cells with 54 fakeram macros. The flow routes about 30,000 cells an hour on this
 machine, so one run of the whole block would not finish in a working day. We therefore lay
 out each of the twelve units alone, at the layout sizes, from the same `syn/config.mk` and
 `syn/constraints.sdc`. Sizes that are not size parameters (fields per descriptor,
-descriptors per feed, queue depths, 64-bit datapaths) are as shipped. Cell counts, largest
-first:
-
-| Unit | Cells | Largest consumers |
-| --- | --- | --- |
-| `amb_instr_state` | 57,192 | four waiting rows and four write-buffer rows of 582 bits, each compared and forwarded at the merge |
-| `amb_field_extract` | 49,987 | the 4,096-bit type table in flops (about 20,000), nine capture multiplexers (about 11,000), the field context |
-| `amb_order_builder` | 21,025 | template patching and the checksum update |
-| `amb_price_scale` | 19,675 | three 64 by 16-bit multiplies in 16 by 16-bit partial products, with saturation |
-| `amb_hdr_parser` | 18,803 | eight feed entries in flops and the header checks |
-| `amb_rule_engine` | 14,854 | rule compares and the exact 66-bit spread test |
-| `amb_commit_ctrl` | 11,158 | the order queue and 64-bit order IDs |
-| `amb_regs` | 7,963 | counters, timestamps and the read multiplexer |
-| `amb_table_access` | 5,990 | 512-bit staging and read-data selection |
-| `amb_instr_lookup` | 4,450 | hashes and the 8-way compare |
-| `amb_tx_mac` | 2,078 | CRC and lane alignment |
-| `amb_rx_mac` | 1,679 | CRC and frame checks |
-
-These are the unit runs' own synthesis counts. The type table is held in flops because it
-is exactly 4,096 bits at 8 feeds, the most the flow keeps out of macros.
+descriptors per feed, queue depths, 64-bit datapaths) are as shipped. The largest units
+are `amb_instr_state` (about 57,000 cells, mostly the four waiting rows and four
+write-buffer rows of 582 bits compared and forwarded at the merge) and `amb_field_extract`
+(about 50,000, of which the 4,096-bit type table in flops is about 20,000). The type table
+is held in flops because it is exactly 4,096 bits at 8 feeds, the most the flow keeps out
+of macros.
 
 A unit's port delays come from `syn/unit_budgets.sdc`, which `make -C syn budgets`
-generates with `syn/budgets.tcl`. It synthesizes the whole block hierarchically, times it,
-and splits the slack of every path that crosses a unit boundary evenly between the unit
-that drives the port and the unit that loads it. Ports that are block ports keep the
-block's own delays (20% of the period, and 50 ps minimum), and every port has separate
-minimum and maximum delays. Because the flops at the far end of a port share the clock
-tree with the unit's own, port delays are counted from the clock pin of one of the unit's
-flops. Without that, hold repair after clock tree synthesis added buffers worth the whole
-insertion delay on every input and ran out of its buffer allowance.
+generates with `syn/budgets.tcl`. It synthesizes the whole block hierarchically at the
+layout sizes, times it before placement, and shares the slack of every path that crosses
+a unit boundary among the units on the path in proportion to their own delays. For each
+unit port we take the latest arrival at the port and the earliest required time after it,
+over all bits and both edges, as one path. The port's boundary time is that arrival scaled
+by the period over the path's whole delay. For example, a port reached 100 ps after the
+clock with 600 ps of logic after it gets a boundary time of 100 x 3,200 / 700 = 457 ps,
+so the driving unit has 457 ps for its 100 ps of logic and the loading unit 2,743 ps for
+its 600 ps. A unit in the middle of a path gets the difference of its two ports' boundary
+times. Block ports keep the block's own delays (20% of the period), every port has a 50 ps
+minimum delay, and delays are counted from a clock pin of one of the unit's flops, since
+the flops at the far end of a port share the clock tree with the unit's own. The committed
+budgets were generated from the RTL with the registered unit boundaries, where the worst
+slack of the whole block before placement is +1,593 ps.
 
 Placement runs without its timing- and routability-driven passes on a core of 35%
 utilization, and timing is repaired after placement and after clock tree synthesis.
-Table access gets 7% utilization because its 4,211 pins need the die edge. The state and
-rule RAM tiles are placed in rows by `syn/macro_rows.tcl` because the macro placer took
-over 10 minutes on each without finishing. The top level's own logic (counter increment
-wiring, the reset and kill synchronizers) is not part of any unit and is not laid out.
+Table access gets 7% utilization because its pins need the die edge. RAM tiles are placed
+in rows by `syn/macro_rows.tcl`. The top level's own logic (counter increment wiring, the
+reset and kill synchronizers) is not part of any unit and is not laid out.
 
 `make pnr` ends with `scripts/pnr_report.py`, which reads each unit's reports and prints
 per corner the worst setup and hold slack, WNS and TNS, routed and unrouted nets, router
 DRC violations, and cells and macros (times in ps). It fails when a report is missing, so
 `make pnr` fails until every unit has been routed.
 
-The layout was run on the RTL before the extractor's reset change and the transmit MAC's
-lane-loop change, and `amb_rx_mac` was placed with the timing-driven pass still on. Two
-units were routed to the end. Their `make pnr` figures:
+This is the third attempt at the layout. It ran on the release RTL against the regenerated
+budgets, several units at a time on one 8-core machine with 23 GB. `amb_rx_mac`,
+`amb_tx_mac` and `amb_price_scale` are routed to the end. Their `make pnr` figures (times
+in ps):
 
 ```
-design      WC setup WS     WNS       TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rx_mac       853.44    0.00      0.00       35.55  0.00  0.00      1139.97  0.00  0.00       32.12  0.00  0.00    2044         0    0   2200       0
-amb_tx_mac       -22.02  -22.02  -1016.70       46.89  0.00  0.00         1.15  0.00  0.00       30.75  0.00  0.00    3130         0    0   3413       2
+design      WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rx_mac       264.25  0.00  0.00       35.02  0.00  0.00       350.50  0.00  0.00       35.39  0.00  0.00    2125         0    0   2281       0
+amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  0.00       19.83  0.00  0.00    3165         0    0   3518       2
+amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00       30.82  0.00  0.00   20862         0    0  21617       0
 ```
 
-The other ten reached clock tree synthesis and were stopped in global or detailed routing,
-because the run had to end. Their figures after clock tree synthesis and its timing repair,
-at the slow corner with placement wire estimates, are:
+The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
+now gone, is closed. The other units were stopped before the end of routing, because
+detailed routing of a unit of about 20,000 cells took over an hour and a half and needed 5
+to 7 GB, and the run had to end. Their figures at the last stage they finished, at the slow corner
+with global routing parasitics:
 
-| Unit | Setup WS (ps) | TNS (ps) | Hold violations | Worst path |
+| Unit | Cells | Stopped in | WC setup WS after global route (ps) | Hold violations |
 | --- | --- | --- | --- | --- |
-| `amb_instr_state` | +512 | 0 | 0 | |
-| `amb_field_extract` | -41 | -335 | 0 | `hp_ctx_keyspace` to `fx_key_space`, a pass-through port |
-| `amb_price_scale` | +3 | 0 | 0 | |
-| `amb_hdr_parser` | +706 | 0 | 0 | |
-| `amb_instr_lookup` | +304 | 0 | 0 | |
-| `amb_rule_engine` | +642 | 0 | 0 | |
-| `amb_commit_ctrl` | +10 | 0 | 0 | |
-| `amb_order_builder` | -33 | -61 | 0 | `tx_ob_ready` to `ob_ord_ready`, combinational through the unit |
-| `amb_regs` | +438 | 0 | 0 | |
-| `amb_table_access` | -243 | -7,372 | 0 | `rg_tbl_addr` to `ta_tbl_rdata`, combinational through the unit |
+| `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
+| `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
+| `amb_order_builder` | 20,686 | detailed routing, first pass, stopped to leave memory to the full-size synthesis | +107 | 0 |
+| `amb_hdr_parser` | 18,803 | detailed routing, second pass (5,517 violations after the first) | +73 | 0 |
+| `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
+| `amb_commit_ctrl` | 11,158 | detailed routing, first pass | +193 | 0 |
+| `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
+| `amb_table_access` | 5,134 | global routing (+72 ps after clock tree synthesis) | not reached | 0 after clock tree synthesis |
+| `amb_instr_lookup` | 4,450 | detailed routing, first pass | +1 | 0 |
 
-Every failing path runs from an input port straight to an output port. The budget splits
-such a path's slack between the units at its two ends and leaves the unit in the middle
-no time for its own wires, so these are misses of the budget rather than of the logic. In
-the whole block before placement the same paths have positive slack (the register read
-path, for example, +675 ps at full size).
+`amb_instr_state` was laid out against the budgets before their regeneration, because its
+run was started first. Its logic and ports did not change, but its port delays did, so its
+figure is indicative only.
+
+`make -C syn place-block` places the whole block to measure the wires between units. It
+takes the `make -C syn synth-reduced` netlist, runs the floorplan with the RAM macros in
+rows and global placement without its timing- and routability-driven passes, buffers
+high-fanout nets and long wires in memory, and times setup at the WC corner with placement
+parasitics. It lists the 20 worst paths whose start and end points lie in different units
+and the worst slack of each pair of units. The target stops after two hours of run time
+and says so.
+
+The run on the release RTL finished the floorplan and global placement of the 204,677
+cells in 1 hour 53 minutes of its two-hour limit. The report that follows placement (an
+in-memory `repair_design` of 213,160 nets, then timing) was still running at the limit, so
+the target stopped and failed as it should. `make -C syn place-block-run` then ran the
+report alone on the placed design, which the flow found up to date. After the buffering,
+at WC with placement parasitics, every path between two units has positive slack and the
+worst path of the whole block has +28.9 ps. The tightest unit pairs:
+
+| From | To | Worst slack (ps) | Endpoints |
+| --- | --- | --- | --- |
+| `u_instr_lookup` | `u_instr_state` | +98.6 | 3,141 |
+| `u_hdr_parser` | `u_field_extract` | +239.0 | 4,873 |
+| `u_instr_lookup` | `u_rule_engine` | +429.5 | 164 |
+| `u_field_extract` | `u_price_scale` | +735.1 | 559 |
+| `u_field_extract` | `u_instr_lookup` | +912.4 | 147 |
+
+The worst is the lookup's key register into the state RAM's row address, the path the
+full-size synthesis also names as the most at risk. This placement has no clock tree and no
+routing, so these figures do not replace a routed whole block.
 
 ## Gate-level checks
 
@@ -187,8 +223,8 @@ access on. `dv/gate/README.rst` has the details.
 
 ## Measured results
 
-Each figure was measured by the make target named beside it. Targets are the
-requirements' figures.
+Each figure was measured by the make target named beside it, on the release RTL unless
+the row says otherwise. Targets are the requirements' figures.
 
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -196,10 +232,10 @@ requirements' figures.
 | Throughput at line rate | no loss | no loss over 240 back-to-back minimum-size frames with a 5-byte gap, over 1,518 and 1,522-byte frames of back-to-back 8-byte messages, and over 2,825 random frames on four seeds, about 40% of them at the 5-byte gap, with random layouts, failures and racing host writes | `make test` (`test_performance[throughput_*]`, `test_random_line_rate`) |
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
-| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,711 cells, 330,769 um2; worst data-path setup slack +675 ps at the slow corner before placement, with no wire load. The three worst paths run from `paddr` through the register read multiplexer to `prdata` | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac` is routed with no violation at either corner. `amb_tx_mac` is routed with no DRC violation and no hold violation but -22 ps WNS at WC on a pass-through port. The other ten units were not routed, and three of them end clock tree synthesis with negative setup slack on port-to-port paths (see Layout) | `make pnr` |
-| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,493-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere. Both ran on the netlist of the RTL before the extractor's loop-index change, which changes no logic | `make gate`, `make gate-x` |
-| Line and branch coverage of `rtl/` | 90% | 98.1% of lines (1,848 of 1,883) and 98.2% of branches (2,172 of 2,211), all 37 cover points of the test plan hit | `make coverage` |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other nine were stopped before the end of routing, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
+| Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
 | Formal | ordering, loss, duplication, progress | 20 of 20 proof and cover tasks pass (order queue, table commands, bank swap, and instrument state against a model of the specified state, its queues and the rule FIFO, all unbounded), and the 9 deliberate faults of `dv/formal/run.py` are each caught | `make formal`, `make formal-mutants` |
 
@@ -207,10 +243,97 @@ requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after two attempts | The first attempt laid out the whole block and did not leave global placement in an hour. The second laid out the units alone. `amb_rx_mac` is routed clean and `amb_tx_mac` is routed with -22 ps WNS at WC (`ob_ts` to `tx_ts_rx`, a pass-through port), both with no DRC violation. The other ten were stopped before the end of routing, so their routed timing, hold at BC and DRC are not measured. After clock tree synthesis `amb_table_access` has -243 ps WNS, `amb_field_extract` -41 ps and `amb_order_builder` -33 ps, each on a port-to-port path. The budget should give the unit in the middle of such a path its own share, and table access would gain most from a register on its read data. |
-| Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. Wire delay between units and the top level's own logic are outside every layout, and a port that only passes a signal through a unit (the extractor's `fx_key_space` and `fx_key_bank`) gets no share of the cycle for that wire. |
-| Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. It was measured on the RTL before the extractor's reset and loop-index changes, which add a reset to 40 flops and change no path. The APB read multiplexer (+675 ps) and the lookup index into the state RAM address (+871 ps, through the slot RAM row select) are the paths most at risk once wires are added. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, the worst being `amb_hdr_parser` at +73 ps, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
+| Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends global routing at +1 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | The model predicts wait-for-check queue-full drops from an empty queue, but drops that depend on when orders leave the queue (send-and-poison frames with more than eight fires, fires while a host frame or earlier order holds the transmitter, a wait-for-check frame behind queued orders of earlier frames) and rate-limit drops are declared by the tests through the model's hooks (`queue_full`, `queue_free`, `advance_cycles`), after the test has checked the timing that makes them certain. |
-| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Five rows (M07, M10, M13, M17, M30) have text that repeats in their file, so their line numbers must be updated when lines above them move, or the run reports `line-gone` and fails. |
+| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Rows whose text repeats in their file (M07, M10, M13, M17, M30, M34 and M59) need their line numbers updated when lines above them move, or the run reports `line-gone` and fails. |
 | Tests have no wall-clock limit of their own | A hung simulation stops at the testbench's cycle watchdog, but a hang outside simulated time would only end at the CI time limit. Mutant runs stop after 900 s. |
+
+## Amber risk gate
+
+The Amber risk gate is an inline pre-trade risk check on the order path of one 10GBASE-R
+port, at 312.5 MHz on ASAP7. Every frame from an order source (an Amber-T2T engine, an
+order-entry TCP engine or a host NIC) enters on a 32-bit XGMII receive interface and leaves
+on a 32-bit XGMII transmit interface exactly `DELAY` cycles later (14 by default). While
+the frame passes, the gate parses the order messages it carries and checks each against
+per-instrument limits and the open exposure that earlier orders built up. A frame that
+carries a rejected order leaves with a corrupted FCS, so the next MAC drops it. The gate
+has its own top (`amb_rg`), file list (`rtl/amb_rg.f`), specification
+(`doc/rg_interface.rst`), microarchitecture (`doc/rg_architecture.rst`), register header
+(`sw/amb_rg_regs.h`), model (`dv/model/amb_rg_model.py`) and tests, and needs nothing from
+Amber-T2T at run time. It reuses the receive MAC, instrument lookup, price scaler and the
+common wrappers of Amber-T2T unchanged.
+
+```
+ xgmii_rxd/rxc --+--> rx_mac --> rg_parser --> rg_extract --+--> price_scale --------+
+                 |                                          +--> instr_lookup --> rg_state --> rg_check
+                 |                  frame facts                                                 |
+                 |                 +-------------------------> rg_verdict <---- message results -+
+                 |                 |                             |   commit or discard, tokens,
+                 v                 |                             |   reject log, rej_* port
+            rg_delay <---- frame action ---------------------------+
+                 |
+                 +--> xgmii_txd/txc
+ APB ---> rg_regs (registers, counters, reject log, table access) --- host port of every table
+```
+
+### Features
+
+- Delay line: a constant delay of 2 to 16 cycles for every word, frame and gap; its own
+  frame tracking on the raw words and its own CRC of each frame as sent; a rejected
+  frame's FCS replaced by that CRC inverted; frames that the receive MAC does not take or
+  drops, and late verdicts, poisoned whatever `DEFAULT_ACTION` says; aborted frames passed
+  as they arrived; idle during reset.
+- Parser: Ethernet with one optional 802.1Q tag, IPv4 with header checksum, options and
+  fragments, UDP and TCP; 32 sessions on destination address, destination port, source
+  port and protocol, with the source-port wildcard for UDP only; `DEFAULT_ACTION`
+  resetting to reject, ARP always passing, and forced rejects of a second tag, fragments,
+  options past the frame, a bad header checksum and L4 lengths that disagree with IPv4.
+- Message extraction: framing by the session's length field from its first-message
+  offset, 16 type codes per session, classes NEW, REPLACE, CANCEL, PASS and BLOCK, an
+  unknown-type policy, instrument, side, price and quantity fields at any offset 0 to 511
+  of 1 to 8 bytes in either byte order, a signed price option, side by field or fixed by
+  the descriptor, and the cap of 8 NEW and REPLACE messages per frame.
+- State: limit and exposure RAMs of 4,096 rows, a pending-charge table with the hand-off
+  of design review row RG-1, commit and discard in frame order, and the host exposure
+  commands read, write, release and fill with the underflow floor, all in one ordered
+  pipeline.
+- Checks: kill, instrument found and enabled, side, quantity, price collar and notional
+  (64 by 32 bits in 16 by 16-bit partial products), open quantity and position in
+  saturating 48-bit arithmetic, and per-session token buckets with pending tokens counted
+  as spent, each with its first failing reason. CANCEL and PASS always pass.
+- Verdicts: frame order, the per-session TCP sequence register with SYN, RST, FIN and a
+  host command, retransmissions checked but not charged, the 32-entry reject log with its
+  overflow counter and interrupt, and the reject port `rej_*` in the verdict cycle.
+- Registers: APB with no write wait state and one read wait state, 51 counters, the /S/
+  timestamp, and indirect table access for sessions, descriptors, key tables, limits,
+  exposure and TCP sequence commands, each entry written in one RAM write or flop load.
+
+### Measured results
+
+Targets are the figures of the gate's plan, Amber risk gate architecture, Targets and
+invariants.
+
+| Item | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Delay | every word leaves exactly D cycles after it arrives, D at most 16, for every layout | `DELAY` 14. Every output word of every top-level test equals the input word 14 cycles earlier except the FCS of a poisoned frame. Over the 768 worst-case frames (the last field or message header ending in the last payload byte of a minimum frame, with the instrument last and with the price last, every start lane, field widths and both byte orders) no verdict is late, the verdict comes at most 13 cycles after the last field byte, and the worst margin between `rej_valid` and the first FCS byte on `xgmii_txd` is 1 cycle | `make test` (`test_rg_delay_worst`, every gate top-level test) |
+| Throughput | no loss and no added gap at line rate with minimum frames at the minimum gap; 8 messages of 8 bytes in one frame all checked | no loss or added gap over 2,080 random frames on four seeds, about 80% at the minimum gap, frames of eight 8-byte orders all checked, and frames of 40 CANCELs passing at line rate | `make test` (`test_rg_random`, `eight_short_orders_per_frame`, `rg3_cancels_while_killed`) |
+| Poisoning | good FCS if and only if the inbound FCS was good and the model passes every check | every frame's FCS checked with zlib against the model's decision in every gate top-level test, including every reason code, bad preambles and SFDs, frames during the sweep and late verdicts | `make test` |
+| Exposure | matches the model after every frame and host command; no charge lost or counted twice | every touched exposure record read back and compared after every burst and at the end of the random test and of every directed test; the RG-1 test sweeps gaps of 2 to 40 words at limits where the second order passes only if the first counts once | `make test` (`test_rg_random`, `rg1_back_to_back_charges_every_gap`) |
+| Hitless update | a check never sees half a limit record; a frame uses one session entry throughout | limit, session and descriptor writes racing traffic on the same instrument and session, with either entry accepted only inside the specified window | `make test` (`test_rg_top`) |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 447,359 cells, 207,878 um2 and 130 fakeram macros; worst data-path setup slack +862 ps at the slow corner before placement, with no wire load. The worst paths are the state unit's pending sums (+862 ps), the extractor's quantity capture (+910 ps) and the verdict unit's sequence update (+937 ps). Measured on the RTL before the last round of fixes (see Known issues) | `make synth-rg` |
+| Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,987 of 2,022) and 98.4% of branches (2,327 of 2,366). The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup | `make coverage` |
+| Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
+
+### Known issues
+
+| Issue | Reason |
+| --- | --- |
+| No formal proofs of the gate | The gate has bound concurrent assertions in simulation (pending-table bounds, record pairing, frame and timestamp queues, never-late frames) but no SymbiYosys proof yet. |
+| No layout of the gate | Only the full-size synthesis and its timing before placement were run. |
+| The model leaves a few counts open | The gate model allows one extra count per cut message in the message counters and compares counters only when no frame is in flight, because it counts at frame granularity. The specification states the exact rule (Counters). |
+| Input-to-output paths of gate units are not checked | The `make elab` path check covers Amber-T2T's units only. |
+| Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
+| Full-size synthesis figure is from an earlier snapshot | `make synth-rg` ran once, on the RTL before the last round of fixes (the parser's FCS handling, the token release by session, the charge gate on `DESC`, the `MAX_FRAME` limit). None of these touches the paths it reported. |
