@@ -243,7 +243,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, the worst being `amb_hdr_parser` at +73 ps, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, the tightest being `amb_instr_lookup` at +1 ps, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends global routing at +1 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
