@@ -93,7 +93,8 @@ class Expect:
         self.items.append((expr, value, where))
 
 
-def expect_register_map(text, expect):
+def expect_register_map(text, expect, prefix="AMB_", cnt_base=None):
+    """Register addresses, reset values and fields of the spec's register map table."""
     tables = list_tables(text)
     rows = find_table(tables, ["Address", "Name", "Access", "Reset", "Fields"])
     assert len(rows) > 20
@@ -115,13 +116,15 @@ def expect_register_map(text, expect):
                 high = int(names[1][len(base):])
                 assert (last - first) // 4 == high - low, where
                 for n in range(low, high + 1):
-                    expect.add("AMB_REG_%s(%d)" % (base, n), first + 4 * (n - low), where)
-                expect.add("AMB_REG_%s" % names[0], first, where)
-                expect.add("AMB_REG_%s" % names[1], last, where)
+                    expect.add(prefix + "REG_%s(%d)" % (base, n), first + 4 * (n - low), where)
+                expect.add(prefix + "REG_%s" % names[0], first, where)
+                expect.add(prefix + "REG_%s" % names[1], last, where)
                 group = base
             elif name == "counters":
-                expect.add("AMB_REG_CNT_BASE", first, where)
-                expect.add("AMB_REG_CNT(AMB_CNT_N - 1u)", last, where)
+                if cnt_base is not None:
+                    assert first == cnt_base, where
+                expect.add(prefix + "REG_CNT_BASE", first, where)
+                expect.add(prefix + "REG_CNT(%sCNT_N - 1u)" % prefix, last, where)
                 group = "CNT"
             else:
                 raise AssertionError("cannot parse " + where)
@@ -137,7 +140,7 @@ def expect_register_map(text, expect):
                 full.append(part)
             regs = list(zip(full, addresses))
             for reg, addr in regs:
-                expect.add("AMB_REG_%s" % reg, addr, where)
+                expect.add(prefix + "REG_%s" % reg, addr, where)
             group = None
 
         # Reset values
@@ -145,9 +148,9 @@ def expect_register_map(text, expect):
             pass
         elif regs:
             for reg, _ in regs:
-                expect.add("AMB_REG_%s_RESET" % reg, number(reset), where)
+                expect.add(prefix + "REG_%s_RESET" % reg, number(reset), where)
         else:
-            expect.add("AMB_REG_%s_RESET" % group, number(reset), where)
+            expect.add(prefix + "REG_%s_RESET" % group, number(reset), where)
 
         # Fields
         for match in re.finditer(r"\bbits? " + BITS + r"(?:\s+" + NAME + ")?", fields):
@@ -156,9 +159,9 @@ def expect_register_map(text, expect):
             field = regs[0][0]
             if match.group(3):
                 field += "_" + match.group(3)
-            expect.add("AMB_%s_SHIFT" % field, lsb, where)
-            expect.add("AMB_%s_WIDTH" % field, width, where)
-            expect.add("AMB_%s_MASK" % field, ((1 << width) - 1) << lsb, where)
+            expect.add(prefix + "%s_SHIFT" % field, lsb, where)
+            expect.add(prefix + "%s_WIDTH" % field, width, where)
+            expect.add(prefix + "%s_MASK" % field, ((1 << width) - 1) << lsb, where)
         named = set(re.findall(NAME, fields))
         claimed = set(m.group(3) for m in re.finditer(r"\bbits? " + BITS + r"\s+" + NAME, fields))
         assert named <= claimed, "%s: fields %s not parsed" % (where, named - claimed)

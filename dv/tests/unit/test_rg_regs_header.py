@@ -25,74 +25,7 @@ ERR_NAMES = [("done", "NONE"), ("no such table", "TABLE"), ("index out of range"
 
 
 def expect_register_map(text, expect):
-    rows = base.find_table(base.list_tables(text), ["Address", "Name", "Access", "Reset",
-                                                    "Fields"])
-    assert len(rows) > 20
-    for row in rows:
-        assert len(row) == 5, "register row %s" % row
-        address, name, access, reset, fields = row
-        where = "register map row %s" % name
-        assert access in ("RO", "RW", "WO"), where
-
-        # Names and addresses
-        if " to " in address:
-            first, last = [base.number(a) for a in address.split(" to ")]
-            names = re.findall(NAME, name)
-            if names:
-                assert len(names) == 2, where
-                stem = re.sub(r"\d+$", "", names[0])
-                low = int(names[0][len(stem):])
-                high = int(names[1][len(stem):])
-                assert (last - first) // 4 == high - low, where
-                for n in range(low, high + 1):
-                    expect.add("AMB_RG_REG_%s(%d)" % (stem, n), first + 4 * (n - low), where)
-                expect.add("AMB_RG_REG_%s" % names[0], first, where)
-                expect.add("AMB_RG_REG_%s" % names[1], last, where)
-                group = stem
-            elif name == "counters":
-                assert first == CNT_BASE, where
-                expect.add("AMB_RG_REG_CNT_BASE", first, where)
-                expect.add("AMB_RG_REG_CNT(AMB_RG_CNT_N - 1u)", last, where)
-                group = "CNT"
-            else:
-                raise AssertionError("cannot parse " + where)
-            regs = []
-        else:
-            addresses = [base.number(a) for a in address.split(",")]
-            names = re.findall(r"``([A-Z_][A-Z0-9_]*)``", name)
-            assert len(names) == len(addresses), where
-            full = []
-            for part in names:
-                if part.startswith("_"):
-                    part = re.sub(r"_[A-Z]+$", "", full[0]) + part
-                full.append(part)
-            regs = list(zip(full, addresses))
-            for reg, addr in regs:
-                expect.add("AMB_RG_REG_%s" % reg, addr, where)
-            group = None
-
-        # Reset values
-        if reset == "see text" or (access == "WO" and not reset):
-            pass
-        elif regs:
-            for reg, _ in regs:
-                expect.add("AMB_RG_REG_%s_RESET" % reg, base.number(reset), where)
-        else:
-            expect.add("AMB_RG_REG_%s_RESET" % group, base.number(reset), where)
-
-        # Fields
-        for match in re.finditer(r"\bbits? " + BITS + r"(?:\s+" + NAME + ")?", fields):
-            lsb, width = base.bit_range(match.group(1), match.group(2))
-            assert len(regs) == 1, where
-            field = regs[0][0]
-            if match.group(3):
-                field += "_" + match.group(3)
-            expect.add("AMB_RG_%s_SHIFT" % field, lsb, where)
-            expect.add("AMB_RG_%s_WIDTH" % field, width, where)
-            expect.add("AMB_RG_%s_MASK" % field, ((1 << width) - 1) << lsb, where)
-        named = set(re.findall(NAME, fields))
-        claimed = set(m.group(3) for m in re.finditer(r"\bbits? " + BITS + r"\s+" + NAME, fields))
-        assert named <= claimed, "%s: fields %s not parsed" % (where, named - claimed)
+    base.expect_register_map(text, expect, prefix="AMB_RG_", cnt_base=CNT_BASE)
 
 
 def expect_counters(text, expect):
