@@ -825,9 +825,9 @@ Notes on individual registers:
 Counters
 --------
 
-Counters are 32 bits and wrap. ``CTRL.CNT_CLEAR`` clears all of them in one cycle, and an
-event in that same cycle is not counted. The counter at index n is at address
-0x100 + 4n.
+Counters are 32 bits and wrap. A ``CTRL.CNT_CLEAR`` write in access cycle a clears all of
+them at the end of cycle a, so an event in cycle a is not counted and one in a + 1 is. The
+counter at index n is at address 0x100 + 4n.
 
 .. list-table::
    :header-rows: 1
@@ -995,15 +995,53 @@ The MAC counters follow Amber-T2T's rules: a received frame counts in exactly on
 reaches /T/ and is not an inbound failure counts in exactly one of ``FRAMES_PASSED``,
 ``FRAMES_REJECTED``, ``FRAMES_DEFAULT_PASS`` and ``FRAMES_ARP``, and each rejected frame in
 exactly one ``REJ_`` counter. Message counters count what extraction finds while the frame
-streams, whatever the verdict. A checked message counts in exactly one of
-``MSG_CHECK_PASS`` and ``MSG_CHECK_FAIL``, judged on every check whether or not the frame
-turns out to be a retransmission. A message that the frame's end cuts short counts in its
-class counter, and in ``MSG_CHECK_PASS`` or ``MSG_CHECK_FAIL`` only when its record left
-extraction. Extraction of a frame longer than ``MAX_FRAME`` ends at the word in which it
-passes ``MAX_FRAME``, and a message cut there counts as cut short by the frame's end.
+streams, whatever the verdict. A message counts in its class counter, or in
+``MSG_UNKNOWN``, once its length and type fields have arrived and its size is good, so the
+message of a ``FRAMING`` failure and every message after it are not counted. A checked
+message counts in exactly one of ``MSG_CHECK_PASS`` and ``MSG_CHECK_FAIL``, judged on every
+check whether or not the frame turns out to be a retransmission.
 
-A frame's counters count in its cycle V, its MAC counters in its cycle M, and a message's
-counters in the cycle E in which it leaves extraction.
+A message that the frame's end cuts short counts in its class counter when its length and
+type fields lie before the frame's end. It counts in ``MSG_CHECK_PASS`` or
+``MSG_CHECK_FAIL`` only when its record left extraction whole, that is when its length and
+type fields and every role field that its record waits for (the bytes that set L in The
+constant delay) lie before the frame's end. It is then judged on its checks like any other
+message. A record that leaves with the frame's end inside it, because its instrument field
+arrived and a later field did not, counts in neither. The frame's end is its last byte
+before the FCS. Extraction of a frame longer than ``MAX_FRAME`` stops before the word that
+holds byte ``MAX_FRAME`` + 1, so there the frame's end is byte 4 x floor(``MAX_FRAME`` / 4)
+and the message it falls in counts as cut short.
+
+For example, take a 16-byte NEW message with its length and type fields at message offsets
+0 and 1, the instrument at 2 to 5 and the quantity at 12 to 15. If the frame's end falls
+after message byte 0, the message counts nowhere. If it falls after byte 1 and before byte
+15, the message counts in ``MSG_NEW`` only. With all 16 bytes before the FCS the message
+also counts in ``MSG_CHECK_PASS`` or ``MSG_CHECK_FAIL``.
+
+Each counter counts in the cycle below, and a read whose first access cycle comes after
+that cycle sees the event. S is the cycle of the frame's /S/, M, V and E are as in Verdict
+cycle, F1 is the cycle of the first FCS byte on ``xgmii_rxd`` and H is the cycle in which
+the later of a message's length and type fields ends on ``xgmii_rxd``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Cycle
+   * - ``RX_FRAMES``
+     - S + 3
+   * - the other ``RX_`` counters
+     - M
+   * - ``MSG_NEW`` to ``MSG_UNKNOWN``
+     - H + 4, two messages of one word together
+   * - ``MSG_CHECK_PASS``, ``MSG_CHECK_FAIL``
+     - E + 8
+   * - ``TX_POISONED``, ``LATE_VERDICT``
+     - F1 + ``DELAY``, as the first FCS byte leaves
+   * - ``RELEASE_UNDERFLOW``
+     - a cycle after the ``TBL_CMD`` write and before ``BUSY`` clears
+   * - every other counter
+     - V
 
 Tables
 ------
