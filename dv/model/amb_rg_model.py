@@ -276,6 +276,8 @@ class MsgResult:
     qty: Optional[int] = None
     price: Optional[int] = None
     charge: bool = False
+    header_cycle: Optional[int] = None  # H, the later of the length and type fields
+    whole: bool = True                  # every byte the record waits for arrived
     last_cycle: Optional[int] = None    # L
     extract_cycle: Optional[int] = None  # E
     read_cycle: Optional[int] = None    # R = E + 2
@@ -315,6 +317,8 @@ class FrameResult:
     messages: List[MsgResult] = field(default_factory=list)
     frame_reasons: List[int] = field(default_factory=list)
     decided: bool = False
+    checks_done: bool = False
+    late_counted: bool = False
     outcome: str = ""                   # pass, inbound, reject, abort
     reason: int = 0
     late: bool = False
@@ -394,9 +398,8 @@ class RgModel:
         self.tcp = [(0, False)] * 32
         self.buckets = [[{"fill": cycle, "burst": 0, "refill": 0}] for _ in range(32)]
         self.takes = [[] for _ in range(32)]
-        self.counters = [0] * len(COUNTERS)
-        self.slack = [0] * len(COUNTERS)
-        self.loose_counters = set()
+        self.events = []
+        self.clears = []
         self.log = []
         self.log_events = []
         self.kill_levels = [(cycle - 100, False)]
@@ -446,23 +449,33 @@ class RgModel:
         return self._at(self.regs["ctrl_kill"], cycle - 1) or self.kill_pin_status(cycle)
 
     # Counters
-    def _count(self, name, n=1):
-        index = COUNTER_INDEX[name]
-        self.counters[index] = (self.counters[index] + n) & MASK32
+    def _count(self, name, cycle, frame=None):
+        """An event counted at the edge that ends cycle."""
+        self.events.append((int(cycle), COUNTER_INDEX[name], frame))
 
-    def _maybe(self, name, n=1):
-        """An event the specification may or may not count."""
-        self.slack[COUNTER_INDEX[name]] += n
+    def counter_at(self, index, cycle, early=True):
+        """Counter index as a read with first access cycle `cycle` finds it."""
+        cleared = max([a for a in self.clears if a < cycle], default=None)
+        if early:
+            self._early_checks(cycle)
+        count = 0
+        for when, which, _ in self.events:
+            if which == index and when < cycle and (cleared is None or when > cleared):
+                count += 1
+        return count & MASK32
 
-    def counter(self, name):
-        return self.counters[COUNTER_INDEX[name]]
+    def counter(self, name, cycle=None):
+        """Counter value after every event the model knows of, or as read in cycle."""
+        if cycle is None:
+            cycle = max([when + 1 for when, _, _ in self.events] + self.clears + [0]) + 1
+        return self.counter_at(COUNTER_INDEX[name], cycle, early=False)
 
-    def counter_window(self, index):
-        """(lowest, highest) value counter index may read, or None when it is open."""
-        if COUNTERS[index] in self.loose_counters:
-            return None
-        low = self.counters[index]
-        return low, low + self.slack[index]
+    def recount_reason(self, frame, reason):
+        """The port showed one of a frame's allowed reasons, so count that one."""
+        old = COUNTER_INDEX["REJ_" + REASONS[frame.reason]]
+        new = COUNTER_INDEX["REJ_" + REASONS[reason]]
+        self.events = [(when, new if which == old and tag == frame.number else which, tag)
+                       for when, which, tag in self.events]
 
     # Registers
     @staticmethod
@@ -551,10 +564,7 @@ class RgModel:
         if REG_TBL_DATA0 <= addr < REG_TBL_DATA0 + 64:
             word = (addr - REG_TBL_DATA0) // 4
             return (self.staging[word] if self.staging_known[word] else None), 0
-        index = (addr - REG_CNT_BASE) // 4
-        if COUNTERS[index] in self.loose_counters:
-            return None, 0
-        return self.counters[index], 0
+        return self.counter_at((addr - REG_CNT_BASE) // 4, cycle), 0
 
     def decided_bits(self, addr, cycle):
         """Mask of the bits of a register read that the specification fixes."""
@@ -597,7 +607,9 @@ class RgModel:
         if addr == REG_CTRL:
             self.regs["ctrl_kill"].append((cycle, bool(value & CTRL_KILL)))
             if value & CTRL_CNT_CLEAR:
-                self.host_queue.append((cycle + 0.5, "clear", None))
+                if self.busy and self.regs["tbl_cmd"] & 0xF in (RELEASE, FILL):
+                    raise ModelUndefined("CNT_CLEAR while a RELEASE or FILL command is busy")
+                self.clears.append(cycle)
             return 0
         if addr == REG_KILL_CLEAR:
             if value & 1:
@@ -720,11 +732,6 @@ class RgModel:
 
     # Time-ordered host events
     def _apply_host(self, key, kind, payload):
-        if kind == "clear":
-            self.counters = [0] * len(COUNTERS)
-            self.slack = [0] * len(COUNTERS)
-            self.loose_counters = set()
-            return
         table, write, index, entry, cycle = payload
         if table in (EXPOSURE, RELEASE, FILL):
             record = self.exposure.get(index, Exposure())
@@ -738,11 +745,11 @@ class RgModel:
                 record = Exposure(record.open_buy, record.open_sell, record.position)
                 if side == 0:
                     if qty > record.open_buy:
-                        self._count("RELEASE_UNDERFLOW")
+                        self._count("RELEASE_UNDERFLOW", key)
                     record.open_buy = max(0, record.open_buy - qty)
                 else:
                     if qty > record.open_sell:
-                        self._count("RELEASE_UNDERFLOW")
+                        self._count("RELEASE_UNDERFLOW", key)
                     record.open_sell = max(0, record.open_sell - qty)
                 if table == FILL:
                     move = qty if side == 0 else -qty
@@ -866,8 +873,47 @@ class RgModel:
         self.last_verdict = v
         if abort_at is not None and frame.mac != "INIT":
             frame.mac = "ABORT"
+        self._count_early(frame)
         self.queue.append(frame)
         return frame
+
+    def _count_early(self, frame):
+        """Events whose cycle and whose happening the frame's bytes decide at its /S/."""
+        tag = frame.number
+
+        # Receive MAC
+        if frame.mac == "INIT":
+            self._count("RX_INIT_DROP", frame.mac_cycle, tag)
+        elif frame.mac == "PREAMBLE":
+            self._count("RX_PREAMBLE_ERR", frame.mac_cycle, tag)
+        else:
+            self._count("RX_FRAMES", frame.start_cycle + 3, tag)
+            self._count({"OK": "RX_OK", "FCS": "RX_FCS_ERR", "RUNT": "RX_RUNT",
+                         "OVERSIZE": "RX_OVERSIZE", "ABORT": "RX_ABORT"}[frame.mac],
+                        frame.mac_cycle, tag)
+
+        # Message classes, when the header is framed
+        for msg in frame.messages:
+            if msg.cls is None or (msg.fail == R["FRAMING"] and not msg.cut):
+                continue
+            if msg.unknown:
+                name = "MSG_UNKNOWN"
+            else:
+                name = CLASS_NAMES[min(msg.cls, BLOCK)]
+                name = "MSG_" + name
+            self._count(name, msg.header_cycle + 4, tag)
+
+        # A late frame is poisoned at the output whatever its verdict turns out to be
+        late = (not frame.aborted and frame.fcs_cycle is not None
+                and frame.verdict_cycle >= frame.fcs_cycle + self.delay)
+        if late:
+            self._count_late(frame)
+
+    def _count_late(self, frame):
+        frame.late_counted = True
+        self._count("LATE_VERDICT", frame.fcs_cycle + self.delay, frame.number)
+        if frame.length >= 4:
+            self._count("TX_POISONED", frame.fcs_cycle + self.delay, frame.number)
 
     def _session_at(self, index, cycle):
         return self._at(self.sessions[index], cycle)
@@ -1004,6 +1050,9 @@ class RgModel:
             size = length + session.len_adjust
             msg.size = size
             msg.type_value = type_value
+            header_end = max(session.len_offset + 1 + session.len_w2,
+                             session.type_offset + 1 + session.type_w2)
+            msg.header_cycle = byte_cycle(s, start + pos + header_end - 1)
 
             # Descriptor match, which also gives a framing failure its class
             desc = None
@@ -1039,11 +1088,16 @@ class RgModel:
                         msg.fail = R["CAP"]
                     else:
                         self._fields(frame, msg, desc[1], session, body, start, available, cut)
-                        msg.checked = not cut or msg.instr_arrived
+                        msg.checked = not cut or msg.whole or msg.instr_arrived
                         e = msg.last_cycle + 4
                         if cut:
-                            # A record that left before the frame's end is not held back
-                            e = min(msg.last_cycle, byte_cycle(s, available - 1)) + 4
+                            # A record that left before the frame's end is not held back.
+                            # Past MAX_FRAME the end is the word that passes it, whose
+                            # bytes are not extracted.
+                            end_word = byte_cycle(s, available - 1)
+                            if frame.mac == "OVERSIZE":
+                                end_word = byte_cycle(s, self.max_frame(s))
+                            e = min(msg.last_cycle, end_word) + 4
                         if not msg.checked:
                             e = None
                         elif prev_e is not None:
@@ -1076,6 +1130,7 @@ class RgModel:
             cycle = byte_cycle(s, base + end - 1)
             last = cycle if last is None else max(last, cycle)
             if base + end > available:
+                msg.whole = False
                 continue
             chunk = body[base + role.offset:base + end]
             raw = int.from_bytes(chunk, "little" if role.le else "big")
@@ -1173,27 +1228,7 @@ class RgModel:
         frame.decided = True
         retrans_possible = False
 
-        # Earlier charges still pending for this frame's checks
-        first_read = min([m.read_cycle for m in frame.messages if m.checked], default=None)
-        earlier = []
-        if first_read is not None:
-            earlier = [f for f in self.frames_since_reset if f.decided and f is not frame
-                       and f.number < frame.number and f.verdict_cycle >= first_read]
-
-        for msg in frame.messages:
-            if msg.fail == R["FRAMING"] and not msg.cut:
-                continue
-            if msg.unknown:
-                name = "MSG_UNKNOWN"
-            elif msg.cls is not None:
-                name = ("MSG_NEW", "MSG_REPLACE", "MSG_CANCEL", "MSG_PASS",
-                        "MSG_BLOCK")[min(msg.cls, BLOCK)]
-            else:
-                continue
-            if msg.cut or frame.mac == "OVERSIZE":
-                self._maybe(name)
-            else:
-                self._count(name)
+        earlier = self._earlier(frame)
         if frame.checked:
             session = frame.session_entry
             tcp_state = self.tcp[frame.session]
@@ -1206,7 +1241,8 @@ class RgModel:
                 else:
                     frame.frame_reasons.append(R["SEQUENCE"])
             retrans_possible = frame.tcp_class == "retrans"
-            self._check_messages(frame, session, earlier)
+            if not frame.checks_done:
+                self._check_messages(frame, session, earlier)
 
         # Frame reasons first, then the lowest failing message
         reasons = []
@@ -1235,13 +1271,6 @@ class RgModel:
         frame.late = late and not frame.aborted
         if frame.aborted:
             frame.outcome = "abort"
-            if frame.mac == "INIT":
-                self._count("RX_INIT_DROP")
-            elif frame.mac == "PREAMBLE":
-                self._count("RX_PREAMBLE_ERR")
-            else:
-                self._count("RX_FRAMES")
-                self._count("RX_ABORT")
             return
         if reason:
             frame.outcome = "reject"
@@ -1257,36 +1286,50 @@ class RgModel:
         if frame.length < 4:
             frame.poisoned = False
 
-        # MAC counters
-        if frame.mac == "INIT":
-            self._count("RX_INIT_DROP")
-        elif frame.mac == "PREAMBLE":
-            self._count("RX_PREAMBLE_ERR")
-        else:
-            self._count("RX_FRAMES")
-            self._count({"OK": "RX_OK", "FCS": "RX_FCS_ERR", "RUNT": "RX_RUNT",
-                         "OVERSIZE": "RX_OVERSIZE"}[frame.mac])
-        if frame.poisoned:
-            self._count("TX_POISONED")
-        if frame.late:
-            self._count("LATE_VERDICT")
+        # Poisoning is counted as the first FCS byte leaves, a late frame's at its /S/
+        v = frame.verdict_cycle
+        if frame.late and not frame.late_counted:
+            self._count_late(frame)
+        elif frame.poisoned and not frame.late:
+            self._count("TX_POISONED", frame.fcs_cycle + self.delay, frame.number)
 
         # Frame counters and commit
         if frame.outcome == "reject":
-            self._count("FRAMES_REJECTED")
-            self._count("REJ_" + REASONS[reason])
+            self._count("FRAMES_REJECTED", v, frame.number)
+            self._count("REJ_" + REASONS[reason], v, frame.number)
             self._reject_record(frame, reason, failing)
         elif frame.outcome == "pass":
             if frame.kind == "arp" and not frame.checked:
-                self._count("FRAMES_ARP")
+                self._count("FRAMES_ARP", v, frame.number)
             elif not frame.checked:
-                self._count("FRAMES_DEFAULT_PASS")
+                self._count("FRAMES_DEFAULT_PASS", v, frame.number)
             else:
-                self._count("FRAMES_PASSED")
+                self._count("FRAMES_PASSED", v, frame.number)
                 if frame.tcp_class == "retrans":
-                    self._count("TCP_RETRANS")
+                    self._count("TCP_RETRANS", v, frame.number)
                 else:
                     self._commit(frame)
+
+    def _earlier(self, frame):
+        """Earlier frames whose charges may still be pending for this frame's checks."""
+        first_read = min([m.read_cycle for m in frame.messages if m.checked], default=None)
+        if first_read is None:
+            return []
+        return [f for f in self.frames_since_reset if (f.decided or f.checks_done)
+                and f.number < frame.number and f.verdict_cycle >= first_read]
+
+    def _early_checks(self, cycle):
+        """Run the checks of undecided frames whose check counts fall before cycle."""
+        due = None
+        for position, frame in enumerate(self.queue):
+            if any(m.checked and m.whole and m.extract_cycle + 8 < cycle
+                   for m in frame.messages):
+                due = position
+        if due is None:
+            return
+        for frame in self.queue[:due + 1]:
+            if frame.checked and not frame.checks_done:
+                self._check_messages(frame, frame.session_entry, self._earlier(frame))
 
     def _check_messages(self, frame, session, earlier):
         pending_same = []
@@ -1368,13 +1411,11 @@ class RgModel:
                 if tokens <= pending:
                     cumulative.append(R["RATE"])
             msg.cumulative = min(cumulative) if cumulative else None
-            if msg.cut or frame.mac == "OVERSIZE":
-                self._maybe("MSG_CHECK_PASS")
-                self._maybe("MSG_CHECK_FAIL")
-            else:
+            if msg.whole:
                 self._count("MSG_CHECK_FAIL" if msg.per_order or msg.cumulative
-                            else "MSG_CHECK_PASS")
+                            else "MSG_CHECK_PASS", msg.extract_cycle + 8, frame.number)
             pending_same.append(msg)
+        frame.checks_done = True
 
     def _commit(self, frame):
         frame.committed = True
@@ -1430,7 +1471,7 @@ class RgModel:
         self.records.append(rec)
         v = frame.verdict_cycle
         if self.log_count(v, settle=False) >= LOG_DEPTH:
-            self._count("LOG_OVERFLOW")
+            self._count("LOG_OVERFLOW", v, frame.number)
         else:
             frame.logged = True
             self.log.append((v, rec))

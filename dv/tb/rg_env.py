@@ -450,9 +450,6 @@ class RgEnv:
                         rx.data, rx.start_cycle, preamble=rx.preamble, abort_at=rx.abort_at)
                     rx.result.allowed_reasons = self.allowed_reasons
                     rx.result.either = rx.either
-                    if self.allowed_reasons:
-                        self.model.loose_counters |= {"REJ_" + M.REASONS[code]
-                                                      for code in self.allowed_reasons}
                     self.awaiting_override.append(rx.result)
                     self.by_start[int(rx.start_cycle)] = rx.result
                 continue
@@ -602,6 +599,8 @@ class RgEnv:
             if got["reason"] not in frame.allowed_reasons:
                 self.error("%s: frame %d reason %d, allowed %s" % (
                     where, frame.number, got["reason"], sorted(frame.allowed_reasons)))
+            elif got["reason"] != rec["reason"] and where == "rej port":
+                self.model.recount_reason(frame, got["reason"])
             loose |= {"reason", "class", "msg_index", "msg_valid", "instr", "instr_valid"}
         fields = ["reason", "class", "msg_index", "msg_valid", "session", "session_valid",
                   "instr", "instr_valid", "tcp", "seq", "ts"]
@@ -637,11 +636,9 @@ class RgEnv:
             self.error("read 0x%03x: pslverr %d, expected %d" % (addr, err, want_err))
         index = ((addr & 0xFFFC) - M.REG_CNT_BASE) // 4
         if not want_err and 0 <= index < len(M.COUNTERS):
-            window = self.model.counter_window(index)
-            if window is not None and not window[0] <= value <= window[1]:
-                self.error("%s reads %d, model %s" % (
-                    M.COUNTERS[index], value,
-                    window[0] if window[0] == window[1] else "%d to %d" % window))
+            if value != want:
+                self.error("%s reads %d in cycle %d, model %d" % (
+                    M.COUNTERS[index], value, first, want))
             self.last_access = done
             return value
         mask &= self.model.decided_bits(addr, first)

@@ -6,11 +6,8 @@ The specification leaves these open, so the model marks them and no test checks 
   or TRUNCATED, on the reject port and in the log,
 - CLASS of a FRAMING failure whose length or type field lies outside the payload, and of
   one at a payload shorter than FIRST_OFFSET,
-- whether a message that the frame's end cuts short counts in its class counter and in
-  MSG_CHECK_PASS or MSG_CHECK_FAIL (each may read one higher per such message),
-- the message counters of a frame longer than MAX_FRAME (the same allowance),
-- the cycle in which a frame or a message is counted, so counters are compared only while
-  no frame is in flight and CNT_CLEAR is written only then.
+- the cycle in which RELEASE_UNDERFLOW counts, so CNT_CLEAR is not written while a RELEASE
+  or FILL command is busy.
 """
 
 import sys
@@ -549,9 +546,8 @@ def test_cut_message_leaves_after_the_frame_end():
     assert f.outcome == "reject" and f.reason == R["TRUNCATED"] and f.poisoned
     assert f.late == (f.verdict_cycle >= f.fcs_cycle + 14)
     assert b.counter("LATE_VERDICT") == int(f.late) and b.counter("REJ_LATE") == 0
-    assert b.counter("MSG_PASS") == 3
-    new = M.COUNTER_INDEX["MSG_NEW"]
-    assert b.model.counter_window(new) == (0, 1)
+    assert b.counter("MSG_PASS") == 3 and b.counter("MSG_NEW") == 1
+    assert b.counter("MSG_CHECK_PASS") == 0 and b.counter("MSG_CHECK_FAIL") == 0
     assert not f.committed and b.model.committed_exposure(XI).open_buy == 0
 
 
@@ -581,7 +577,7 @@ def test_aborted_frame_counts_its_messages_and_holds_its_charge():
     assert f.outcome == "abort" and f.record is None and not f.committed
     assert f.verdict_cycle >= second.messages[0].read_cycle
     assert second.messages[0].cumulative == R["OPEN"]
-    for name, value in (("RX_FRAMES", 2), ("RX_ABORT", 1), ("RX_OK", 1), ("MSG_NEW", 2),
+    for name, value in (("RX_FRAMES", 2), ("RX_ABORT", 1), ("RX_OK", 1), ("MSG_NEW", 3),
                         ("FRAMES_REJECTED", 1), ("FRAMES_PASSED", 0), ("MSG_CHECK_PASS", 1),
                         ("MSG_CHECK_FAIL", 1)):
         assert b.counter(name) == value, name
@@ -617,3 +613,100 @@ def test_max_frame_stops_at_2048():
     assert b.read(M.REG_MAX_FRAME) == (2048, 0)
     b.write(M.REG_MAX_FRAME, 2047)
     assert b.read(M.REG_MAX_FRAME) == (2047, 0)
+
+
+# Exact counters
+def counts(b, names=M.COUNTERS):
+    return {name: b.counter(name) for name in names if b.counter(name)}
+
+
+def test_cut_message_counts_by_the_bytes_before_the_fcs():
+    payload = E.heartbeat() * 3 + E.order(X, qty=5)
+    check = ("MSG_NEW", "MSG_CHECK_PASS", "MSG_CHECK_FAIL")
+    for keep in range(24, 24 + 17):
+        b = Bench()
+        b.frame(cut_frame(payload, keep))
+        b.settle()
+        got = counts(b, check)
+        if keep < 24 + 2:
+            assert got == {}, keep
+        elif keep < 24 + 16:
+            assert got == {"MSG_NEW": 1}, keep
+        else:
+            assert got == {"MSG_NEW": 1, "MSG_CHECK_PASS": 1}, keep
+
+
+def test_whole_record_of_a_cut_message_is_judged():
+    b = Bench()
+    past_end = bytes([16, E.T_PAST_END]) + E.order(X)[2:]
+    f = b.frame(cut_frame(E.heartbeat() * 3 + past_end, 24 + 12))
+    b.settle()
+    msg = f.messages[3]
+    assert msg.cut and msg.whole and msg.checked and msg.per_order == R["DESC"]
+    assert f.reason == R["TRUNCATED"] and not msg.charge
+    assert counts(b, ("MSG_NEW", "MSG_CHECK_PASS", "MSG_CHECK_FAIL")) == {
+        "MSG_NEW": 1, "MSG_CHECK_FAIL": 1}
+
+
+def test_max_frame_stops_extraction_before_its_word():
+    data = udp(E.heartbeat() * 3, E.order(X, qty=4), E.heartbeat())
+    start = E.l4_payload_offset(data)
+    base = start + 24
+    for limit, new, check in ((base + 1, 0, 0), (base + 2, 1, 0), (base + 16, 1, 0),
+                              (base + 17, 1, 0), (base + 18, 1, 1)):
+        b = Bench()
+        b.write(M.REG_MAX_FRAME, limit)
+        f = b.frame(data)
+        b.settle()
+        assert f.reason == R["MAX_FRAME"]
+        assert b.counter("MSG_NEW") == new and b.counter("MSG_CHECK_PASS") == check, limit
+
+
+def test_each_counter_counts_in_its_own_cycle():
+    b = Bench()
+    f = b.frame(udp(E.order(X, qty=1), E.cancel(X), E.block()))
+    b.settle()
+    s = f.start_cycle
+    start = E.l4_payload_offset(f.data)
+    msg = f.messages[0]
+    when = {"RX_FRAMES": s + 3, "RX_OK": f.mac_cycle, "MSG_NEW": msg.header_cycle + 4,
+            "MSG_CANCEL": M.byte_cycle(s, start + 17) + 4,
+            "MSG_BLOCK": M.byte_cycle(s, start + 25) + 4,
+            "MSG_CHECK_PASS": msg.extract_cycle + 8, "FRAMES_REJECTED": f.verdict_cycle,
+            "REJ_BLOCK": f.verdict_cycle, "TX_POISONED": f.fcs_cycle + 14}
+    assert msg.header_cycle == M.byte_cycle(s, start + 1)
+    for name, cycle in when.items():
+        index = M.COUNTER_INDEX[name]
+        assert b.model.counter_at(index, cycle) == 0, name
+        assert b.model.counter_at(index, cycle + 1) == 1, name
+
+
+def test_clear_loses_the_events_of_its_own_cycle():
+    for offset in (-1, 0, 1):
+        b = Bench()
+        f = b.frame(udp(E.order(X, qty=1)))
+        b.cycle = f.verdict_cycle + offset
+        b.write(M.REG_CTRL, M.CTRL_CNT_CLEAR)
+        b.settle()
+        assert b.counter("FRAMES_PASSED") == int(offset < 0), offset
+        assert b.counter("TX_POISONED") == 0 and b.counter("RX_OK") == 0
+
+
+def test_counters_read_while_frames_are_in_flight():
+    b = Bench()
+    f = b.frame(udp(E.order(X, qty=1), E.order(X + 1, qty=1), E.heartbeat() * 20))
+    e = f.messages[1].extract_cycle
+    value, _ = b.model.reg_read(M.REG_CNT_BASE + 4 * M.COUNTER_INDEX["MSG_CHECK_PASS"], e + 9)
+    assert value == 2 and not f.decided and e + 9 < f.verdict_cycle
+    value, _ = b.model.reg_read(M.REG_CNT_BASE + 4 * M.COUNTER_INDEX["FRAMES_PASSED"], e + 9)
+    assert value == 0
+
+
+def test_clear_while_a_release_is_busy_is_not_modelled():
+    b = Bench()
+    for word in range(16):
+        b.write(M.REG_TBL_DATA0 + 4 * word, (M.command_entry(0, 5) >> (32 * word)) & M.MASK32)
+    b.write(M.REG_TBL_INDEX, XI)
+    b.write(M.REG_TBL_CMD, M.RELEASE | M.TBL_CMD_WRITE)
+    with pytest.raises(M.ModelUndefined):
+        b.write(M.REG_CTRL, M.CTRL_CNT_CLEAR)

@@ -391,8 +391,6 @@ async def session_and_descriptor_writes_racing_frames(dut):
     env = await start_env(dut)
     await env.setup()
     await env.reg_write(M.REG_IRQ_MASK, 1)
-    env.model.loose_counters |= {"FRAMES_PASSED", "FRAMES_REJECTED", "REJ_DEFAULT",
-                                 "REJ_BLOCK", "TX_POISONED", "MSG_PASS", "MSG_BLOCK"}
     frame = udp(E.heartbeat())
     disabled = E.layout_session(enable=False).entry()
     blocking = M.Descriptor(type_code=E.T_PASS, valid=True, cls=M.BLOCK,
@@ -424,6 +422,10 @@ async def session_and_descriptor_writes_racing_frames(dut):
                 continue
             passes = old_passes if port_end < access - 8 else not old_passes
             assert (rx.result.outcome == "pass") == passes, (table, rx.start_cycle, access)
+
+    # Frames in a window may count either way, so we clear and count a few more exactly
+    await env.reg_write(M.REG_CTRL, M.CTRL_CNT_CLEAR)
+    await env.send_all([frame, udp(E.block()), udp(E.order(X, qty=1))])
     await env.finish(log=False)
 
 
