@@ -1009,8 +1009,9 @@ constant delay) lie before the frame's end. It is then judged on its checks like
 message. A record that leaves with the frame's end inside it, because its instrument field
 arrived and a later field did not, counts in neither. The frame's end is its last byte
 before the FCS. Extraction of a frame longer than ``MAX_FRAME`` stops before the word that
-holds byte ``MAX_FRAME`` + 1, so there the frame's end is byte 4 x floor(``MAX_FRAME`` / 4)
-and the message it falls in counts as cut short.
+passes ``MAX_FRAME`` (cycle A in Verdict cycle), so there the frame's end is byte
+4 x floor(``MAX_FRAME`` / 4) and the message it falls in counts as cut short. A record that
+leaves with that end inside it leaves extraction in A + 4.
 
 For example, take a 16-byte NEW message with its length and type fields at message offsets
 0 and 1, the instrument at 2 to 5 and the quantity at 12 to 15. If the frame's end falls
