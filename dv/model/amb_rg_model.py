@@ -1375,9 +1375,10 @@ class RgModel:
 
             # Cumulative
             cumulative = []
-            charge_ok = (msg.instr is not None and msg.side is not None and q is not None
-                         and not msg.cut and not msg.desc_fault)
-            if charge_ok:
+            # A whole record of a cut message is judged on these too, but charges nothing
+            exposure_known = (msg.instr is not None and msg.side is not None and q is not None
+                              and not msg.desc_fault)
+            if exposure_known:
                 record = self.exposure_at(msg.instr, r)
                 open_buy, open_sell = record.open_buy, record.open_sell
                 # Committed or not, an earlier charge counts here until its verdict
@@ -1401,7 +1402,7 @@ class RgModel:
                         cumulative.append(R["OPEN"])
                     if record.position - open_sell - q < -limit.max_short:
                         cumulative.append(R["POSITION"])
-                msg.charge = True
+                msg.charge = not msg.cut
             if session.rate_refill:
                 tokens = self.tokens_at(frame.session, x)
                 pending = len([m for m in pending_same if m.checked])

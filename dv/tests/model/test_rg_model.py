@@ -648,6 +648,16 @@ def test_whole_record_of_a_cut_message_is_judged():
         "MSG_NEW": 1, "MSG_CHECK_FAIL": 1}
 
 
+def test_whole_record_of_a_cut_message_fails_open_and_charges_nothing():
+    b = Bench(limits={XI: E.open_limit(max_open_buy=4)})
+    padded = bytes([20, E.T_NEW]) + E.order(X, qty=5)[2:] + bytes(4)
+    f = b.frame(cut_frame(E.heartbeat() * 3 + padded, 24 + 16))
+    b.settle()
+    msg = f.messages[3]
+    assert msg.cut and msg.whole and msg.cumulative == R["OPEN"] and not msg.charge
+    assert b.counter("MSG_CHECK_FAIL") == 1 and b.counter("MSG_CHECK_PASS") == 0
+
+
 def test_max_frame_stops_extraction_before_its_word():
     data = udp(E.heartbeat() * 3, E.order(X, qty=4), E.heartbeat())
     start = E.l4_payload_offset(data)
