@@ -114,6 +114,7 @@ async def frame_reasons(dut):
     for kwargs, reason, what in cases:
         result = await env.send_wait(**kwargs)
         expect(result, reason, what)
+        await env.check_counters()
 
     # MAX_FRAME at 128 bytes, for frames whose /S/ comes after the write
     await env.reg_write(M.REG_MAX_FRAME, 128)
@@ -177,6 +178,7 @@ async def message_reasons(dut):
         result = await env.send_wait(data)
         expect(result, reason, what)
         assert result.record["msg_index"] == index.get(what, 1), what
+        await env.check_counters()
 
     # POSITION, with a fill on Y first
     await env.table_write(M.FILL, YI, M.command_entry(0, 31))

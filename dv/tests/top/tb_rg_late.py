@@ -5,7 +5,7 @@ import cocotb
 from model import amb_rg_model as M
 from model.amb_rg_model import R
 from tb import rg_env as E
-from tb.rg_env import start_env
+from tb.rg_env import cycle_now, start_env
 
 X, XI = E.INSTRUMENTS[0]
 
@@ -34,4 +34,15 @@ async def late_verdicts(dut):
     arp = await env.send_wait(E.arp_frame())
     assert not arp.late and arp.outcome == "pass"
     assert (await env.exposure(XI)).open_buy == 1
+
+    # A clear in every cycle around the late poisoning and the verdict after it
+    for offset in range(16, 40):
+        start = cycle_now() + 30
+        rx = env.send(last, start_at=start)
+        await env.until(start + offset - 1)
+        await env.reg_write(M.REG_CTRL, M.CTRL_CNT_CLEAR, setup_now=True)
+        await rx.done.wait()
+        await env.quiet()
+        await env.check_counters()
+    assert rx.result.late and rx.result.verdict_cycle - start < 40
     await env.finish()

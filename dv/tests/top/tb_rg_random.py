@@ -167,8 +167,11 @@ class RandomBench:
       entry, so the session is held off the same way.
     - A new key is used by traffic only after its slot write has ended. Keys moved by a
       cuckoo insert stay in use, since a moved key is always found with the same index.
-    - Counters are read, and CNT_CLEAR and DEFAULT_ACTION written, only between bursts,
-      because the cycle in which a frame counts is not fixed.
+    - DEFAULT_ACTION is written only between bursts, because the specification does not
+      say which frames in flight a write reaches.
+
+    Every counter is compared exactly after each burst, and CNT_CLEAR is written between
+    bursts. Clears in busy cycles are left to the directed counter tests.
     """
 
     def __init__(self, env, seed):

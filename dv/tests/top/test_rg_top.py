@@ -62,5 +62,15 @@ def test_rg_corners(testcase, seed):
     run_rg_top("tb_rg_corners", testcase, seed)
 
 
+@pytest.mark.parametrize("testcase,seed", [
+    ("cut_messages_at_every_byte", 71),
+    ("max_frame_cuts_a_message", 72),
+    ("clear_in_a_busy_cycle", 73),
+    ("aborts_and_runts_at_every_length", 74),
+])
+def test_rg_counters(testcase, seed):
+    run_rg_top("tb_rg_counters", testcase, seed)
+
+
 def test_rg_late():
     run_rg_top("tb_rg_late", "late_verdicts", 61, delay=13)
