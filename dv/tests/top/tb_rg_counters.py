@@ -65,8 +65,8 @@ async def cut_messages_at_every_byte(dut):
         for rx in sent:
             await rx.done.wait()
         await env.quiet()
-        kept = [rx.result.messages[-1] for rx in sent[:len(tail) + 1]]
-        assert kept[-1].whole and not kept[-1].cut
+        last = sent[len(tail)].result.messages[-1]
+        assert last.whole and not last.cut
         await env.check_counters()
 
     # Two cut orders, one whole and one abandoned, in frames back to back
