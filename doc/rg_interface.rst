@@ -1034,7 +1034,7 @@ the later of a message's length and type fields ends on ``xgmii_rxd``.
    * - the other ``RX_`` counters
      - M
    * - ``MSG_NEW`` to ``MSG_UNKNOWN``
-     - H + 4, also when two messages are framed in one word
+     - H + 4
    * - ``MSG_CHECK_PASS``, ``MSG_CHECK_FAIL``
      - E + 8
    * - ``TX_POISONED``, ``LATE_VERDICT``
