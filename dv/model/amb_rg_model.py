@@ -878,7 +878,7 @@ class RgModel:
         return frame
 
     def _count_early(self, frame):
-        """Events whose cycle and whose happening the frame's bytes decide at its /S/."""
+        """Events that the frame's bytes alone decide, known from its /S/ on."""
         tag = frame.number
 
         # Receive MAC
@@ -899,8 +899,7 @@ class RgModel:
             if msg.unknown:
                 name = "MSG_UNKNOWN"
             else:
-                name = CLASS_NAMES[min(msg.cls, BLOCK)]
-                name = "MSG_" + name
+                name = "MSG_" + CLASS_NAMES[min(msg.cls, BLOCK)]
             self._count(name, msg.header_cycle + 4, tag)
 
         # A late frame is poisoned at the output whatever its verdict turns out to be

@@ -170,14 +170,16 @@ class RandomBench:
     - DEFAULT_ACTION is written only between bursts, because the specification does not
       say which frames in flight a write reaches.
 
-    Every counter is compared exactly after each burst, and CNT_CLEAR is written between
-    bursts. Clears in busy cycles are left to the directed counter tests.
+    Every counter is compared exactly after each burst. CNT_CLEAR is written while the last
+    frames of a burst are still in flight, and between bursts.
     """
 
     def __init__(self, env, seed):
         self.env = env
         self.dut = env.dut
         self.rng = random.Random(seed)
+        # Its own generator, so that the clears leave the traffic of every seed as it was
+        self.clear_rng = random.Random(seed + 1)
         self.seed = seed
         self.sessions = []
         self.instruments = []
@@ -1040,13 +1042,23 @@ class RandomBench:
         host = cocotb.start_soon(self.host(stop))
         await self.traffic(count, stop)
         await host
+        clear = cocotb.start_soon(self.clear_in_flight())
         await env.quiet()
+        await clear
         await self.compare_exposure()
         await env.check_counters()
         if self.rng.random() < 0.3:
             await env.reg_write(T.REG_DEFAULT_ACTION, self.rng.randint(0, 1))
         if self.rng.random() < 0.2:
             await env.reg_write(T.REG_CTRL, T.CTRL_CNT_CLEAR)
+
+    async def clear_in_flight(self):
+        """Clear the counters while the last frames of the burst are still in flight."""
+        rng = self.clear_rng
+        if rng.random() < 0.5:
+            await self.env.cycles(rng.randint(0, 40))
+            await self.env.reg_write(T.REG_CTRL, T.CTRL_CNT_CLEAR)
+            self.stats["clears_in_flight"] = self.stats.get("clears_in_flight", 0) + 1
 
     def dump(self, path):
         """Every frame as the model saw it, to chase a failing seed offline."""
