@@ -699,8 +699,9 @@ ignores writes.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release
+     - 0x00000009
+     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release (0.9 until the gate's
+       first release is declared)
    * - 0x008
      - ``CTRL``
      - RW

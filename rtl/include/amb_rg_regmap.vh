@@ -29,7 +29,7 @@ localparam [15:0] AMB_RG_REG_CNT_BASE = 16'h0100;
 
 // Fixed and reset values
 localparam [31:0] AMB_RG_ID_VALUE = 32'h414D_5247;
-localparam [31:0] AMB_RG_VERSION_VALUE = 32'h0001_0000;
+localparam [31:0] AMB_RG_VERSION_VALUE = 32'h0000_0009;
 localparam [13:0] AMB_RG_MAX_FRAME_RESET = 14'd1522;
 
 // CTRL fields
