@@ -1043,7 +1043,10 @@ within two cycles. Every entry is written in one RAM write or one flop load.
 
 The datapath has priority at every RAM port, and a command waits for a free cycle of its
 table's port. It waits at most the rest of the current frame and its gap, and while
-initialization runs.
+initialization runs. In cycles, once ``INIT_DONE`` is set, ``BUSY`` reads 1 for at most 544
+cycles after the ``TBL_CMD`` write. A frame at the 2,048-byte limit of ``MAX_FRAME`` takes
+514 words from /S/ to /T/, and the rest of the bound covers the receive pipeline before
+the port is released and the cycle of the acknowledgement.
 
 .. list-table::
    :header-rows: 1
