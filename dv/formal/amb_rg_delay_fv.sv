@@ -168,20 +168,16 @@ module amb_rg_delay_fv #(
 
   // Expected output bytes
   reg [31:0] out_expect;
-  reg [3:0] fcs_bytes;
-  reg [1:0] fcs_index;
+  reg [ 1:0] fcs_index;
 
   always @(*) begin
     out_expect = cur_data;
-    fcs_bytes  = 4'd0;
     for (lane = 0; lane < 4; lane = lane + 1) begin
       fcs_index = 2'd0;
       if (fcs_first && lane >= fcs_lane) begin
-        fcs_bytes[lane] = 1'b1;
         fcs_index = lane[1:0] - fcs_lane;
         if (rd_ev_poisoned) out_expect[lane*8+:8] = fcs_expect[fcs_index*8+:8];
       end else if (cur_end && lane < cur_lane) begin
-        fcs_bytes[lane] = 1'b1;
         fcs_index = lane[1:0] - cur_lane;
         if (fv_poison_q) out_expect[lane*8+:8] = fv_fcs_q[fcs_index*8+:8];
       end
@@ -226,8 +222,8 @@ module amb_rg_delay_fv #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_watch_seen <= 1'b0;
-      fv_watch_have <= 1'b0;
+      fv_watch_seen   <= 1'b0;
+      fv_watch_have   <= 1'b0;
       fv_watch_poison <= 1'b0;
     end else begin
       if (in_start && fv_in_frames == fv_watch) begin
@@ -235,7 +231,7 @@ module amb_rg_delay_fv #(
         fv_watch_have <= 1'b0;
       end
       if (rv_dl_valid && fv_actions == fv_watch) begin
-        fv_watch_have <= 1'b1;
+        fv_watch_have   <= 1'b1;
         fv_watch_poison <= rv_dl_action == AMB_RG_ACT_POISON;
       end
     end
@@ -295,8 +291,8 @@ module amb_rg_delay_fv #(
   always @(*) begin
     hist_ok[1] = consistent(fv_hist[1]) && (!fv_open || follows(fv_index, fv_hist[1]));
     for (index = 2; index <= DELAY; index = index + 1) begin
-      hist_ok[index] = consistent(fv_hist[index]) && (!fv_hist[index-1][HW_FRAME] ||
-          follows(fv_hist[index-1][HW_INDEX+:2], fv_hist[index]));
+      hist_ok[index] = consistent(fv_hist[index]) &&
+          (!fv_hist[index-1][HW_FRAME] || follows(fv_hist[index-1][HW_INDEX+:2], fv_hist[index]));
     end
     starts_in_pipe = 5'd0;
     for (index = 0; index < STAGES; index = index + 1) begin
@@ -316,12 +312,14 @@ module amb_rg_delay_fv #(
       l_track : assert (rd_track == (fv_open ? fv_index : 2'd0) && (!fv_open || fv_index != 2'd0));
       l_pipe : assert (&pipe_ok);
       l_history : assert (&hist_ok);
-      l_pointers : assert (rd_wr_ptr == fv_in_frames && rd_act_ptr == fv_actions &&
+      l_pointers :
+      assert (rd_wr_ptr == fv_in_frames && rd_act_ptr == fv_actions &&
           rd_out_ptr == fv_out_frames + {4'd0, cur[HW_START]} && fv_owed <= 5'd16 &&
           rd_wr_ptr - rd_out_ptr == starts_in_pipe);
       l_watch_owed : assert (!watch_owed || !fv_watch_have);
       l_watch_acted : assert (!watch_queued || watch_owed || !fv_watch_seen || fv_watch_have);
-      l_watch_slot : assert (!watch_queued || (rd_act_have[fv_watch[3:0]] == fv_watch_have &&
+      l_watch_slot :
+      assert (!watch_queued || (rd_act_have[fv_watch[3:0]] == fv_watch_have &&
           (!fv_watch_have || rd_act_poison[fv_watch[3:0]] == fv_watch_poison)));
       l_crc : assert (!cur_body || fcs_first || cur_end || rd_crc == crc_word);
       l_hold : assert (rd_fcs_pending == (fcs_first && rd_ev_poisoned && fcs_lane != 2'd0));

@@ -58,8 +58,8 @@ module amb_rg_regs_fv #(
     if (!rst_n) begin
       for (unit = 0; unit < 6; unit = unit + 1) fv_age[unit] <= {AGE_W{1'b0}};
       fv_busy_age <= {AGE_W{1'b0}};
-      fv_init_q <= 1'b0;
-      fv_busy_q <= 1'b0;
+      fv_init_q   <= 1'b0;
+      fv_busy_q   <= 1'b0;
     end else begin
       fv_busy_q <= rr_tbl_busy;
       for (unit = 0; unit < 6; unit = unit + 1) begin
@@ -198,14 +198,15 @@ module amb_rg_regs_fv #(
 
       // The tracked entry reaches the head with its own fields, and leaves once
       a_ahead_held : assert (!fv_held || fv_ahead < rr_log_count_q);
-      a_head_entry : assert (!fv_held || fv_ahead != 6'd0 ||
+      a_head_entry :
+      assert (!fv_held || fv_ahead != 6'd0 ||
           (rr_log_head == fv_entry && rr_log_head_ts == fv_entry_ts));
 
 `endif
 
       // Every entry that meets a full log is counted, a pop in the same cycle included
-      a_overflow_counted : assert (rr_overflow_cnt == (fv_clear_q ? 32'd0 :
-          fv_overflow_cnt_q + {31'd0, fv_overflow_q}));
+      a_overflow_counted :
+      assert (rr_overflow_cnt == (fv_clear_q ? 32'd0 : fv_overflow_cnt_q + {31'd0, fv_overflow_q}));
     end
   end
 
@@ -216,7 +217,8 @@ module amb_rg_regs_fv #(
   always @(*) begin
     if (fv_live) begin
       l_pointers : assert (rr_log_wr_q - rr_log_rd_q == rr_log_count_q[4:0]);
-      l_slot : assert (!fv_held ||
+      l_slot :
+      assert (!fv_held ||
           (rr_log_q[watch_slot] == fv_entry && rr_log_ts_q[watch_slot] == fv_entry_ts));
     end
   end

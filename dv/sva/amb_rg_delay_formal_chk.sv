@@ -148,7 +148,7 @@ module amb_rg_delay_formal_chk #(
 
   // Expected output bytes
   reg [31:0] out_expect;
-  reg [1:0] fcs_index;
+  reg [ 1:0] fcs_index;
 
   always @(*) begin
     out_expect = cur[31:0];
@@ -165,9 +165,9 @@ module amb_rg_delay_formal_chk #(
   end
 
   // Actions by frame number
-  reg [4:0] in_frames;
-  reg [4:0] actions;
-  reg [4:0] out_frames;
+  reg [ 4:0] in_frames;
+  reg [ 4:0] actions;
+  reg [ 4:0] out_frames;
   reg [31:0] have;
   reg [31:0] poison;
 

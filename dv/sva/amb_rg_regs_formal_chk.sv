@@ -73,9 +73,13 @@ module amb_rg_regs_formal_chk #(
 
   // Every entry that meets a full log is counted, a pop in the same cycle included
   ap_overflow_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 rr_overflow_cnt == ($past(rr_cnt_clear) ? 32'd0 :
-          $past(rr_overflow_cnt) + {31'd0, $past(rej_valid && shadow_full)}));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 rr_overflow_cnt == ($past(
+      rr_cnt_clear
+  ) ? 32'd0 : $past(
+      rr_overflow_cnt
+  ) + {31'd0, $past(
+      rej_valid && shadow_full
+  )}));
 
 endmodule
 
