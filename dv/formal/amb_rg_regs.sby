@@ -42,10 +42,11 @@ log_cover: read_slang -D FORMAL -D FV_COVER -I rtl/include --top amb_rg_regs rtl
 prep -top amb_rg_regs
 # The log harness leaves its pick input undriven, so that it is free in every cycle
 setundef -undriven -anyseq
-# The pdr task needs every x bit gone. Those of the memories and of the shift by a
-# word index become free values, which only widens the behaviour.
+# The pdr task needs no log memory, so its read data is cut to free values, and abc takes
+# no x bits, so those of the shift by a word index become free values too. Both only widen
+# the behaviour.
 overflow: flatten
-overflow: memory_map
+overflow: cutpoint t:$mem_v2
 overflow: techmap t:$shiftx
 overflow: setundef -anyseq
 
