@@ -699,8 +699,9 @@ ignores writes.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
-     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release
+     - 0x00000009
+     - bits 15:0 ``MINOR`` and bits 31:16 ``MAJOR``, the release (0.9 until the gate's
+       first release is declared)
    * - 0x008
      - ``CTRL``
      - RW
@@ -1081,7 +1082,10 @@ within two cycles. Every entry is written in one RAM write or one flop load.
 
 The datapath has priority at every RAM port, and a command waits for a free cycle of its
 table's port. It waits at most the rest of the current frame and its gap, and while
-initialization runs.
+initialization runs. In cycles, once ``INIT_DONE`` is set, ``BUSY`` reads 1 for at most 544
+cycles after the ``TBL_CMD`` write. A frame at the 2,048-byte limit of ``MAX_FRAME`` takes
+514 words from /S/ to /T/, and the rest of the bound covers the receive pipeline before
+the port is released and the cycle of the acknowledgement.
 
 .. list-table::
    :header-rows: 1
