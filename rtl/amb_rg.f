@@ -1,6 +1,7 @@
 rtl/common/amb_ram_sp.v
 rtl/common/amb_sync.v
 rtl/common/amb_reset_sync.v
+rtl/common/amb_fifo.v
 rtl/amb_rx_mac.v
 rtl/amb_instr_lookup.v
 rtl/amb_price_scale.v

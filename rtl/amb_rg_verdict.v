@@ -214,42 +214,35 @@ module amb_rg_verdict (
     rx_fr_pl_len
   };
 
-  reg [FR_W-1:0] rv_frq[0:FRQ_DEPTH-1];
-  reg [FRQ_AW-1:0] rv_frq_rd_q;
-  reg [FRQ_AW-1:0] rv_frq_wr_q;
-  reg [FRQ_AW:0] rv_frq_count_q;
+  wire [FR_W-1:0] rv_frq_head;
+  wire rv_frq_empty;
+  // Count and full flag for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rv_frq_full;
+  wire [FRQ_AW:0] rv_frq_count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  wire rv_frq_empty = (rv_frq_count_q == {(FRQ_AW + 1) {1'b0}});
   wire rv_head_valid = !rv_frq_empty || rx_fr_valid;
-  wire [FR_W-1:0] rv_head = rv_frq_empty ? rv_fr_in : rv_frq[rv_frq_rd_q];
+  wire [FR_W-1:0] rv_head = rv_frq_empty ? rv_fr_in : rv_frq_head;
   wire rv_frq_push = rx_fr_valid && !(rv_frq_empty && rv_form);
   wire rv_frq_pop = rv_form && !rv_frq_empty;
 
-  always @(posedge clk) begin
-    if (rv_frq_push) begin
-      rv_frq[rv_frq_wr_q] <= rv_fr_in;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rv_frq_rd_q <= {FRQ_AW{1'b0}};
-      rv_frq_wr_q <= {FRQ_AW{1'b0}};
-      rv_frq_count_q <= {(FRQ_AW + 1) {1'b0}};
-    end else begin
-      if (rv_frq_push) begin
-        rv_frq_wr_q <= rv_frq_wr_q + 1'b1;
-      end
-      if (rv_frq_pop) begin
-        rv_frq_rd_q <= rv_frq_rd_q + 1'b1;
-      end
-      if (rv_frq_push && !rv_frq_pop) begin
-        rv_frq_count_q <= rv_frq_count_q + 1'b1;
-      end else if (rv_frq_pop && !rv_frq_push) begin
-        rv_frq_count_q <= rv_frq_count_q - 1'b1;
-      end
-    end
-  end
+  // A record that forms its verdict on arrival bypasses the queue
+  amb_fifo #(
+      .WIDTH(FR_W),
+      .DEPTH(FRQ_DEPTH),
+      .AW(FRQ_AW)
+  ) u_frq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(rv_frq_push),
+      .fifo_wdata(rv_fr_in),
+      .fifo_pop(rv_frq_pop),
+      .fifo_rdata(rv_frq_head),
+      .fifo_empty(rv_frq_empty),
+      .fifo_full(rv_frq_full),
+      .fifo_count(rv_frq_count_q)
+  );
 
   // Head record fields
   wire [AMB_RG_FRAME_TAG_W-1:0] rv_h_frame = rv_head[FR_FRAME+:AMB_RG_FRAME_TAG_W];
@@ -472,39 +465,32 @@ module amb_rg_verdict (
   // /S/ timestamps. The start pulse comes the cycle after /S/ was on the pins, so we push
   // the counter value of the cycle before.
   reg [AMB_TS_W-1:0] rv_now_prev_q;
-  reg [AMB_TS_W-1:0] rv_tsq[0:TSQ_DEPTH-1];
-  reg [TSQ_AW-1:0] rv_tsq_rd_q;
-  reg [TSQ_AW-1:0] rv_tsq_wr_q;
-  reg [TSQ_AW:0] rv_tsq_count_q;
-
-  wire [AMB_TS_W-1:0] rv_ts_head = rv_tsq[rv_tsq_rd_q];
+  wire [AMB_TS_W-1:0] rv_ts_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rv_tsq_empty;
+  wire rv_tsq_full;
+  wire [TSQ_AW:0] rv_tsq_count_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     rv_now_prev_q <= rr_now;
-    if (rxm_frame_start) begin
-      rv_tsq[rv_tsq_wr_q] <= rv_now_prev_q;
-    end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rv_tsq_rd_q <= {TSQ_AW{1'b0}};
-      rv_tsq_wr_q <= {TSQ_AW{1'b0}};
-      rv_tsq_count_q <= {(TSQ_AW + 1) {1'b0}};
-    end else begin
-      if (rxm_frame_start) begin
-        rv_tsq_wr_q <= rv_tsq_wr_q + 1'b1;
-      end
-      if (rv_form) begin
-        rv_tsq_rd_q <= rv_tsq_rd_q + 1'b1;
-      end
-      if (rxm_frame_start && !rv_form) begin
-        rv_tsq_count_q <= rv_tsq_count_q + 1'b1;
-      end else if (rv_form && !rxm_frame_start) begin
-        rv_tsq_count_q <= rv_tsq_count_q - 1'b1;
-      end
-    end
-  end
+  amb_fifo #(
+      .WIDTH(AMB_TS_W),
+      .DEPTH(TSQ_DEPTH),
+      .AW(TSQ_AW)
+  ) u_tsq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(rxm_frame_start),
+      .fifo_wdata(rv_now_prev_q),
+      .fifo_pop(rv_form),
+      .fifo_rdata(rv_ts_head),
+      .fifo_empty(rv_tsq_empty),
+      .fifo_full(rv_tsq_full),
+      .fifo_count(rv_tsq_count_q)
+  );
 
   // Verdict outputs
   wire rv_has_records = (rv_h_checked != {AMB_RG_CHECKED_W{1'b0}});

@@ -21,11 +21,11 @@ def test_rg_verdict(testcase):
     results = run(
         name="unit_rg_verdict",
         toplevel="amb_rg_verdict",
-        sources=[RTL / "amb_rg_verdict.v"],
+        sources=[RTL / "common" / "amb_fifo.v", RTL / "amb_rg_verdict.v"],
         test_module="tb_rg_verdict",
         testcase=testcase,
         seed=5,
-        checkers=["amb_rg_verdict_chk.sv"],
+        checkers=["amb_rg_verdict_chk.sv", "amb_fifo_chk.sv"],
         test_dir=ROOT / "build" / "sim" / "unit_rg_verdict" / testcase,
     )
     assert results
