@@ -50,6 +50,21 @@ MUTANTS = [
     ("amb_table_access", "prove", "rtl/amb_table_access.v",
      "end else if (init_done) begin",
      "end else if (1'b0) begin"),
+    ("amb_rg_verdict", "prove", "rtl/amb_rg_verdict.v",
+     "wire rv_host_go = rr_rv_req && !rv_tbl_ack && !rv_form;",
+     "wire rv_host_go = rr_rv_req && !rv_tbl_ack;"),
+    ("amb_rg_verdict", "prove", "rtl/amb_rg_verdict.v",
+     "(rv_has_payload ? rv_seq_new : (rv_h_syn && !rv_h_rst));",
+     "(rv_has_payload ? rv_seq_new : rv_h_syn);"),
+    ("amb_rg_verdict", "prove", "rtl/amb_rg_verdict.v",
+     "wire rv_seq_carry = rv_has_payload ? rv_h_fin : 1'b1;",
+     "wire rv_seq_carry = rv_has_payload ? 1'b0 : 1'b1;"),
+    ("amb_rg_verdict", "prove", "rtl/amb_rg_verdict.v",
+     "wire rv_frq_push = rx_fr_valid && !(rv_frq_empty && rv_form);",
+     "wire rv_frq_push = rx_fr_valid;"),
+    ("amb_rg_verdict", "prove", "rtl/common/amb_fifo.v",
+     "if (fifo_push && !fifo_pop) begin",
+     "if (fifo_push) begin"),
 ]
 
 
