@@ -212,9 +212,9 @@ module amb_rg_verdict_fv (
         assume (fv_res_count_d[rx_fr_frame] <= rx_fr_checked);
         assume (fv_open < OPEN_MAX);
         assume (fv_unrecorded != 4'd0);
+        if (rx_fr_tcp) assume (rx_fr_checked_frame);
       end
       if (rxm_frame_start) assume (fv_unrecorded < UNRECORDED_MAX);
-      if (rx_fr_tcp) assume (rx_fr_checked_frame);
     end
   end
 

@@ -45,13 +45,13 @@ module amb_fifo_chk #(
 
   // Count against pointers and the shadow queue
   ap_count_max :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count <= DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= DEPTH);
   ap_count_pointers :
   assert property (@(posedge clk) disable iff (!rst_n)
       AW'(fifo_wr_q - fifo_rd_q) == fifo_count[AW-1:0]);
   ap_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fifo_empty == (fifo_count == 0) && fifo_full == (fifo_count == DEPTH));
+      fifo_empty == (fifo_count == 0) && fifo_full == (int'(fifo_count) == DEPTH));
   ap_count_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) == shadow.size());
 

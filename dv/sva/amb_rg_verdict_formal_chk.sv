@@ -209,11 +209,11 @@ module amb_rg_verdict_formal_chk (
 
       // Results
       for (int tag = 0; tag < 4; tag++) begin
-        if (rv_form && head.frame == tag) begin
+        if (rv_form && head.frame == 2'(tag)) begin
           res_count[tag] <= '0;
           res_order[tag] <= 1'b0;
           res_cumul[tag] <= 1'b0;
-        end else if (rc_res_valid && rc_res_frame == tag) begin
+        end else if (rc_res_valid && rc_res_frame == 2'(tag)) begin
           res_count[tag] <= res_count[tag] + 4'd1;
           if (rc_res_order_reason != 0) res_order[tag] <= 1'b1;
           if (rc_res_cumul_reason != 0) res_cumul[tag] <= 1'b1;
@@ -334,3 +334,116 @@ module amb_rg_verdict_formal_chk (
 endmodule
 
 bind amb_rg_verdict amb_rg_verdict_formal_chk u_rg_verdict_formal_chk (.*);
+
+// Formal assumptions of the verdict proof, checked where the real units drive the verdict
+// unit. It is bound into the gate top only, since the unit testbench is not held to them.
+module amb_rg_verdict_env_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire rxm_frame_start,
+    input wire rx_fr_valid,
+    input wire [1:0] rx_fr_frame,
+    input wire [3:0] rx_fr_checked,
+    input wire rx_fr_checked_frame,
+    input wire rx_fr_tcp,
+    input wire rc_res_valid,
+    input wire [1:0] rc_res_frame,
+    input wire rv_form,
+    input wire rr_rv_req,
+    input wire rr_tbl_we,
+    input wire [12:0] rr_tbl_index,
+    input wire [511:0] rr_tbl_wdata,
+    input wire rv_tbl_ack
+);
+
+  // Frame counts and results per tag, as the formal harness keeps them
+  int open;
+  int unrecorded;
+  logic [1:0] push_tag;
+  logic [1:0] form_tag;
+  logic [3:0] res_count[4];
+  logic has_rec[4];
+  logic [3:0] rec_checked[4];
+
+  wire here_push_tag = rc_res_valid && rc_res_frame == rx_fr_frame;
+  wire [3:0] push_count = res_count[rx_fr_frame] + 4'(here_push_tag);
+  wire result_ok = !rc_res_valid || (has_rec[rc_res_frame] ?
+      res_count[rc_res_frame] < rec_checked[rc_res_frame] :
+      rc_res_frame == push_tag && res_count[rc_res_frame] < 4'd8);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= 0;
+      unrecorded <= 0;
+      push_tag <= '0;
+      form_tag <= '0;
+      res_count <= '{default: '0};
+      has_rec <= '{default: '0};
+    end else begin
+      open <= open + int'(rx_fr_valid) - int'(rv_form);
+      unrecorded <= unrecorded + int'(rxm_frame_start) - int'(rx_fr_valid);
+      if (rx_fr_valid) push_tag <= push_tag + 2'd1;
+      if (rv_form) form_tag <= form_tag + 2'd1;
+      for (int tag = 0; tag < 4; tag++) begin
+        if (rv_form && form_tag == 2'(tag)) begin
+          res_count[tag] <= '0;
+          has_rec[tag] <= 1'b0;
+        end else begin
+          if (rc_res_valid && rc_res_frame == 2'(tag)) res_count[tag] <= res_count[tag] + 4'd1;
+          if (rx_fr_valid && rx_fr_frame == 2'(tag)) has_rec[tag] <= 1'b1;
+        end
+        if (rx_fr_valid && rx_fr_frame == 2'(tag)) rec_checked[tag] <= rx_fr_checked;
+      end
+    end
+  end
+
+  // Records and results
+  ap_env_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_fr_valid |-> rx_fr_frame == push_tag && rx_fr_checked <= 4'd8);
+  ap_env_open :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fr_valid |-> open < 4);
+  ap_env_push_results :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fr_valid |-> push_count <= rx_fr_checked);
+  ap_env_result :
+  assert property (@(posedge clk) disable iff (!rst_n) result_ok);
+  ap_env_tcp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_fr_valid && rx_fr_tcp |-> rx_fr_checked_frame);
+
+  // Starts
+  ap_env_record_start :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_fr_valid |-> unrecorded > 0);
+  ap_env_starts :
+  assert property (@(posedge clk) disable iff (!rst_n) rxm_frame_start |-> unrecorded < 4);
+
+  // Host sequence commands
+  ap_env_host_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rr_rv_req && !rv_tbl_ack |=> rr_rv_req && $stable(rr_tbl_we) && $stable(rr_tbl_index) &&
+      $stable(rr_tbl_wdata[32:0]));
+  ap_env_host_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) rv_tbl_ack |=> !rr_rv_req);
+  ap_env_host_index :
+  assert property (@(posedge clk) disable iff (!rst_n) rr_rv_req |-> rr_tbl_index < 13'd32);
+
+endmodule
+
+bind amb_rg amb_rg_verdict_env_chk u_rg_verdict_env_chk (
+    .clk(clk),
+    .rst_n(u_verdict.rst_n),
+    .rxm_frame_start(u_verdict.rxm_frame_start),
+    .rx_fr_valid(u_verdict.rx_fr_valid),
+    .rx_fr_frame(u_verdict.rx_fr_frame),
+    .rx_fr_checked(u_verdict.rx_fr_checked),
+    .rx_fr_checked_frame(u_verdict.rx_fr_checked_frame),
+    .rx_fr_tcp(u_verdict.rx_fr_tcp),
+    .rc_res_valid(u_verdict.rc_res_valid),
+    .rc_res_frame(u_verdict.rc_res_frame),
+    .rv_form(u_verdict.rv_form),
+    .rr_rv_req(u_verdict.rr_rv_req),
+    .rr_tbl_we(u_verdict.rr_tbl_we),
+    .rr_tbl_index(u_verdict.rr_tbl_index),
+    .rr_tbl_wdata(u_verdict.rr_tbl_wdata),
+    .rv_tbl_ack(u_verdict.rv_tbl_ack)
+);
