@@ -121,7 +121,6 @@ module amb_rg_verdict_fv (
   (* anyseq *) reg fv_pick_rec;
   (* anyseq *) reg fv_pick_ts;
 
-
   // Frame counts
   // fv_open counts records without a verdict, fv_begun frames started without a verdict.
   // fv_form_tag is the tag of the next frame to get its verdict, fv_push_tag the tag of the
