@@ -13,7 +13,7 @@ ROOT = Path(__file__).resolve().parents[1]
 COVERAGE = ROOT / "build" / "coverage"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
 FILELISTS = [ROOT / "rtl" / "amb_t2t.f", ROOT / "rtl" / "amb_rg.f"]
-COVERS = ROOT / "dv" / "sva" / "amb_cover.sv"
+COVERS = [ROOT / "dv" / "sva" / "amb_cover.sv", ROOT / "dv" / "sva" / "amb_rg_cover.sv"]
 THRESHOLD = 90.0
 
 
@@ -66,17 +66,20 @@ def read_waivers(waivers):
 
 
 def cover_names():
-    """Cover point labels of amb_cover.sv, in file order."""
-    if not COVERS.exists():
-        raise SystemExit(f"coverage: {show(COVERS)} is missing")
-    names = re.findall(r"^\s*(\w+)\s*:\s*\n?\s*cover\s+property", COVERS.read_text(), re.M)
-    if not names:
-        raise SystemExit(f"coverage: no cover property found in {show(COVERS)}")
+    """Cover point labels of each cover file, in file order, keyed by file name."""
+    names = {}
+    for covers in COVERS:
+        if not covers.exists():
+            raise SystemExit(f"coverage: {show(covers)} is missing")
+        found = re.findall(r"^\s*(\w+)\s*:\s*\n?\s*cover\s+property", covers.read_text(), re.M)
+        if not found:
+            raise SystemExit(f"coverage: no cover property found in {show(covers)}")
+        names[covers.name] = found
     return names
 
 
 def parse_covers(merged):
-    """Hit counts of the amb_cover.sv points in the merged data, summed by name.
+    """Hit counts of the cover file points in the merged data, summed by file and name.
 
     Each unit build holds only its own units, so the same point comes from many runs and
     instance paths, and only its name ties them together.
@@ -87,11 +90,12 @@ def parse_covers(merged):
             continue
         body, _, count = raw[3:].rpartition("' ")
         fields = dict(item.split("\x02", 1) for item in body.split("\x01") if "\x02" in item)
-        if fields.get("t") != "user" or Path(fields.get("f", "")).name != COVERS.name:
+        source = Path(fields.get("f", "")).name
+        if fields.get("t") != "user" or source not in {c.name for c in COVERS}:
             continue
         if "o" not in fields or not count.strip().isdigit():
             raise SystemExit(f"coverage: unexpected cover record in {merged.name}: {raw!r}")
-        hits[fields["o"]] += int(count)
+        hits[(source, fields["o"])] += int(count)
     return hits
 
 
@@ -230,18 +234,25 @@ def main():
     report.append(f"{len(runs)} runs merged, annotated sources in "
                   f"{show(annotated)}")
 
-    # Cover points, each with its total over every run
-    report.append("")
-    report.append(f"{'cover point':36s} {'hits':>10s}")
-    for name in names:
-        count = cover_hits.get(name, 0)
-        note = "" if count else "  " + (f"waived: {cover_waived[name]}" if name in cover_waived
-                                        else "NOT HIT")
-        report.append(f"{name:36s} {count:10d}{note}")
-    unhit = [n for n in names if not cover_hits.get(n) and n not in cover_waived]
-    stale = sorted(set(cover_hits) - set(names))
-    unknown_waivers = sorted(set(cover_waived) - set(names))
-    report.append(f"{sum(1 for n in names if cover_hits.get(n))}/{len(names)} cover points hit")
+    # Cover points of each file, each with its total over every run
+    everyone = [(source, name) for source, listed in names.items() for name in listed]
+    twice = sorted({name for _, name in everyone
+                    if sum(1 for _, other in everyone if other == name) > 1})
+    unhit = []
+    for source, listed in names.items():
+        report.append("")
+        report.append(f"{'cover point (' + source + ')':36s} {'hits':>10s}")
+        for name in listed:
+            count = cover_hits.get((source, name), 0)
+            note = "" if count else "  " + (f"waived: {cover_waived[name]}"
+                                            if name in cover_waived else "NOT HIT")
+            report.append(f"{name:36s} {count:10d}{note}")
+            if not count and name not in cover_waived:
+                unhit.append(name)
+        hit = sum(1 for name in listed if cover_hits.get((source, name)))
+        report.append(f"{hit}/{len(listed)} cover points of {source} hit")
+    stale = sorted(f"{source}:{name}" for source, name in set(cover_hits) - set(everyone))
+    unknown_waivers = sorted(set(cover_waived) - {name for _, name in everyone})
 
     open_lines = [(p, n) for p, n, reason in uncovered if reason is None]
     listing = [f"{p}:{n} {reason or 'NOT WAIVED'}" for p, n, reason in uncovered]
@@ -260,8 +271,11 @@ def main():
     if errors:
         print("coverage: FAIL, the waiver file has lines that are not understood")
         return 1
+    if twice:
+        print("coverage: FAIL, cover point names used more than once: " + ", ".join(twice))
+        return 1
     if stale:
-        print(f"coverage: FAIL, the data has cover points that {show(COVERS)} lacks: "
+        print("coverage: FAIL, the data has cover points that the cover files lack: "
               + ", ".join(stale))
         return 1
     if unknown_waivers:

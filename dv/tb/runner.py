@@ -169,7 +169,7 @@ def run_top(test_module, testcase, seed):
 
 def run_rg_top(test_module, testcase, seed, delay=14):
     """Run one cocotb case on the risk gate top, one build per DELAY value."""
-    checkers = sorted(p.name for p in SVA.glob("amb_rg_*_chk.sv"))
+    checkers = sorted(p.name for p in SVA.glob("amb_rg_*_chk.sv")) + ["amb_rg_cover.sv"]
     os.environ["RG_DELAY"] = str(delay)
     return run(name="rg_top", toplevel="amb_rg", sources=read_filelist("amb_rg"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
