@@ -145,7 +145,7 @@ run and fails when a point has none and no waiver in ``dv/coverage_waivers.txt``
    * - ``c_rg_check_at_commit``
      - a check whose instrument has a charge that its commit has read from the exposure
        RAM and not yet written, so the check must count it from the pending table
-     - gate ``check_inside_a_commit``
+     - gate ``check_inside_a_commit``, ``eight_short_orders_per_frame``
    * - ``c_rg_pending_peak``
      - more than eight charges in the pending table, that is a full frame of eight
        checked while the previous frame's commit still drains (see below)
@@ -153,7 +153,7 @@ run and fails when a point has none and no waiver in ``dv/coverage_waivers.txt``
    * - ``c_rg_host_between_commits``
      - one exposure row updated by a charge of one frame's commit, then by a host
        exposure command, then by a charge of a later frame's commit
-     - gate ``host_command_between_commits``
+     - gate ``host_command_between_commits``, ``rejected_segment_then_retransmission``
    * - ``c_rg_late_verdict``
      - a frame poisoned as late (``rd_late``)
      - gate ``late_verdicts``, ``delay_short_late``
@@ -193,3 +193,15 @@ at one and two idle words, long frames followed by short ones, and host exposure
 and releases racing them. We therefore cover more than eight entries as the largest
 occupancy, and leave the rest of the table as margin, which ``a_pending_room`` in the
 state checker guards.
+
+Results
+-------
+
+The last ``make coverage`` run (``JOBS=2``) ran every test under ``dv/tests``, 413 passing,
+and merged 259 runs. ``rtl/amb_rg.f`` reached 98.3% of its lines (1,987 of 2,022) and 98.4%
+of its branches (2,327 of 2,366). Every gate unit is at 100%, and the 35 lines left are in
+the RAM wrapper's macro tiling and the instrument lookup, which the two blocks share. All
+40 gate cover points were hit and none is waived. The rarest are ``c_rg_log_full_pop`` (1
+hit), ``c_rg_tcp_seq_wrap`` (4), ``c_rg_log_reason14`` and ``c_rg_log_reason19`` (6 each).
+Run on the same data without the four cases of ``tb_rg_cover.py``, ``scripts/coverage.py``
+finds ``c_rg_pending_peak`` and ``c_rg_log_full_pop`` unhit and fails.
