@@ -1,0 +1,64 @@
+# Risk gate state unit with 4 instruments and a pending table of 4 entries
+# pending, count and order are unbounded proofs, cover reaches a full table, a check in its
+# instrument's commit cycle and the drain bound.
+[tasks]
+lemmas
+pending
+drain
+count
+order
+cover
+
+[options]
+lemmas: mode prove
+lemmas: depth 2
+pending: mode prove
+drain: mode prove
+count: mode prove
+order: mode prove
+cover: mode cover
+cover: depth 40
+
+[engines]
+lemmas: smtbmc yices
+pending: abc pdr
+drain: abc pdr
+count: abc pdr
+order: abc pdr
+cover: smtbmc yices
+
+[script]
+lemmas: read_slang -D FORMAL -D FV_LEMMAS -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+pending: read_slang -D FORMAL -D FV_PENDING -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+drain: read_slang -D FORMAL -D FV_DRAIN -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+count: read_slang -D FORMAL -D FV_COUNT -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+order: read_slang -D FORMAL -D FV_ORDER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+cover: read_slang -D FORMAL -D FV_PENDING -D FV_DRAIN -D FV_COUNT -D FV_COVER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+# The row update is arithmetic that no property here looks at, so its result is free
+cutpoint w:u_update.rs_new_row
+prep -top amb_rg_state
+memory_map
+# Reads of the table at a slot number past its end are x, and become free values
+flatten
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+rtl/amb_rg_state.v rtl/amb_rg_state.v
+rtl/amb_rg_state_update.v rtl/amb_rg_state_update.v
+rtl/common/amb_ram_sp.v rtl/common/amb_ram_sp.v
+rtl/include/amb_defs.vh rtl/include/amb_defs.vh
+rtl/include/amb_rg_regmap.vh rtl/include/amb_rg_regmap.vh
+dv/formal/amb_rg_state_fv.sv dv/formal/amb_rg_state_fv.sv
+
+# The gate's sizes are localparams, so the proof reads its own copy of the size header with
+# 4 instruments and 4 pending entries
+--pycode-begin--
+sizes = {"AMB_RG_INSTR_AW": 2, "AMB_RG_INSTRUMENTS": 4, "AMB_RG_PENDING_ENTRIES": 4}
+output("[file rtl/include/amb_rg_defs.vh]")
+for line in open("rtl/include/amb_rg_defs.vh"):
+    words = line.split()
+    if len(words) > 2 and words[2] in sizes:
+        line = f"localparam integer {words[2]} = {sizes[words[2]]};"
+    output(line.rstrip("\n"))
+--pycode-end--
