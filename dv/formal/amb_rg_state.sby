@@ -16,6 +16,7 @@ pending: mode prove
 drain: mode prove
 count: mode prove
 order: mode prove
+order: depth 2
 cover: mode cover
 cover: depth 40
 
@@ -24,7 +25,7 @@ lemmas: smtbmc yices
 pending: abc pdr
 drain: abc pdr
 count: abc pdr
-order: abc pdr
+order: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -239,8 +239,8 @@ module amb_rg_state_fv #(
   reg [PENDING-1:0] fv_listed_ok;
   reg [PENDING-1:0] fv_refs;
   reg [3:0] fv_host_ops;
+  reg [3:0] fv_host_queued;
   reg [3:0] fv_position;
-  integer other;
 
   wire fv_ref_s1 = rs_dr_valid_s1 && !rs_dr_host_s1;
   wire fv_ref_wb0 = rs_wb_count != 2'd0 && rs_wb_charge[0];
@@ -251,6 +251,7 @@ module amb_rg_state_fv #(
     fv_tags_distinct = 1'b1;
     fv_open_tag_queued = 1'b0;
     fv_host_ops = {3'd0, rs_dr_valid_s1 && rs_dr_host_s1};
+    fv_host_queued = 4'd0;
     if (rs_wb_count != 2'd0 && rs_wb_host[0]) fv_host_ops = fv_host_ops + 4'd1;
     if (rs_wb_count == 2'd2 && rs_wb_host[1]) fv_host_ops = fv_host_ops + 4'd1;
     for (entry = 0; entry < ORDER_DEPTH; entry = entry + 1) begin
@@ -258,6 +259,7 @@ module amb_rg_state_fv #(
       if (entry < rs_order_count) begin
         if (rs_order_host[fv_position[2:0]]) begin
           fv_host_ops = fv_host_ops + 4'd1;
+          fv_host_queued = fv_host_queued + 4'd1;
         end else begin
           if (fv_commit_tags[rs_order_tag[fv_position[2:0]*2+:2]]) fv_tags_distinct = 1'b0;
           fv_commit_tags[rs_order_tag[fv_position[2:0]*2+:2]] = 1'b1;
@@ -756,6 +758,18 @@ module amb_rg_state_fv #(
     end
   end
 
+  reg [ORDER_DEPTH-1:0] fv_q_same;
+  reg [3:0] fv_q_position;
+
+  always @(*) begin
+    for (slot = 0; slot < ORDER_DEPTH; slot = slot + 1) begin
+      fv_q_position = (rs_order_rd_ptr + slot) % ORDER_DEPTH;
+      fv_q_same[slot] = slot >= fv_q_n ||
+          (rs_order_host[fv_q_position[2:0]] == fv_q_host[slot] &&
+           (fv_q_host[slot] || rs_order_tag[fv_q_position[2:0]*2+:2] == fv_q_tag[slot]));
+    end
+  end
+
   reg fv_head_listed;
 
   always @(*) begin
@@ -771,14 +785,7 @@ module amb_rg_state_fv #(
     if (fv_live) begin
       // The queue holds exactly what entered, in order
       a_q_count : assert (rs_order_count == fv_q_n);
-      for (slot = 0; slot < ORDER_DEPTH; slot = slot + 1) begin
-        if (slot < fv_q_n) begin
-          a_q_host : assert (rs_order_host[(rs_order_rd_ptr + slot) % ORDER_DEPTH] == fv_q_host[slot]);
-          a_q_tag : assert (fv_q_host[slot] ||
-                            rs_order_tag[((rs_order_rd_ptr + slot) % ORDER_DEPTH)*2+:2] ==
-                            fv_q_tag[slot]);
-        end
-      end
+      a_q_entries : assert (&fv_q_same);
 
       // Only the head moves, and a commit leaves after its last charge
       a_pop_head : assert (!rs_order_pop || fv_q_n != 4'd0);
@@ -797,6 +804,15 @@ module amb_rg_state_fv #(
       a_host_ack : assert (!rs_tbl_ack || (fv_h_open && (fv_h_limit || fv_h_done)));
       a_host_queued : assert (!(fv_h_open && !fv_h_limit && !fv_h_issued && !rs_host_accept) ||
                               (fv_q_n != 4'd0));
+
+      // The harness view of the command matches the unit
+      l_h_open : assert (fv_h_open == rs_host_busy);
+      l_h_held : assert (!fv_h_open ||
+                         (rr_rs_req && fv_h_limit == (rr_tbl_table == AMB_RG_TBL_LIMIT)));
+      l_h_limit : assert (!(fv_h_open && fv_h_limit) || fv_host_ops == 4'd0);
+      l_h_phase : assert (!(fv_h_open && !fv_h_limit) ||
+                          ((fv_host_queued != 4'd0) == !fv_h_issued &&
+                           (fv_host_ops == 4'd0) == fv_h_done));
     end
   end
 
