@@ -15,6 +15,7 @@ lemmas: depth 2
 pending: mode prove
 drain: mode prove
 count: mode prove
+count: depth 2
 order: mode prove
 order: depth 2
 cover: mode cover
@@ -24,7 +25,7 @@ cover: depth 40
 lemmas: smtbmc yices
 pending: abc pdr
 drain: abc pdr
-count: abc pdr
+count: smtbmc yices
 order: smtbmc yices
 cover: smtbmc yices
 

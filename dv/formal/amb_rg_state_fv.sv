@@ -77,6 +77,7 @@ module amb_rg_state_fv #(
     input wire rs_exp_we,
     input wire [IAW-1:0] rs_exp_addr,
     input wire [ROW_W-1:0] rs_exp_wdata,
+    input wire [ROW_W-1:0] rs_exp_rdata,
     input wire rr_rs_req,
     input wire rr_tbl_we,
     input wire [3:0] rr_tbl_table,
@@ -292,7 +293,11 @@ module amb_rg_state_fv #(
   // limit port, reading the limit RAM, or acked
   wire [3:0] fv_host_phases = fv_host_ops + {3'd0, rs_tbl_ack} + {3'd0, rs_lim_wait} +
       {3'd0, rs_lim_rd_s1};
-  wire fv_host_alone = fv_host_phases == {3'd0, rs_host_busy};
+  wire fv_host_alone = fv_host_phases == {3'd0, rs_host_busy} &&
+      (!rs_host_busy || (fv_req_q && !fv_ack_q)) &&
+      (!(rs_dr_valid_s1 && rs_dr_host_s1) || rs_dr_index_s1 == rr_tbl_index[IAW-1:0]) &&
+      (!(rs_wb_count != 2'd0 && rs_wb_host[0]) || rs_wb_index[0] == rr_tbl_index[IAW-1:0]) &&
+      (!(rs_wb_count == 2'd2 && rs_wb_host[1]) || rs_wb_index[1] == rr_tbl_index[IAW-1:0]);
   wire fv_records_open = (!rs_rec_valid_s5 || (fv_open && rs_rec_frame_s5 == fv_tag &&
                                                 fv_rec_age == 2'd1)) &&
       (!rs_charge_s6 || (fv_open && rs_frame_s6 == fv_tag && fv_rec_age != 2'd3)) &&
@@ -527,7 +532,6 @@ module amb_rg_state_fv #(
   // Exposure rows and write buffer, as counts of the tracked charge and row bits
   reg [1:0] fv_ram_buy[0:ROWS-1];
   reg [1:0] fv_ram_sell[0:ROWS-1];
-  reg [FP_W-1:0] fv_ram_fp[0:ROWS-1];
   reg [1:0] fv_wb_n;
   reg [IAW-1:0] fv_wb_index[0:1];
   reg [1:0] fv_wb_buy[0:1];
@@ -535,7 +539,7 @@ module amb_rg_state_fv #(
   reg [FP_W-1:0] fv_wb_fp[0:1];
 
   // Row a read in the previous cycle must see: the newest buffered write of that row, or
-  // the RAM
+  // what the RAM returned
   reg [1:0] fv_old_buy;
   reg [1:0] fv_old_sell;
   reg [FP_W-1:0] fv_old_fp;
@@ -543,7 +547,7 @@ module amb_rg_state_fv #(
   always @(*) begin
     fv_old_buy = fv_ram_buy[rs_dr_index_s1];
     fv_old_sell = fv_ram_sell[rs_dr_index_s1];
-    fv_old_fp = fv_ram_fp[rs_dr_index_s1];
+    fv_old_fp = rs_exp_rdata[FP_W-1:0];
     if (fv_wb_n != 2'd0 && fv_wb_index[0] == rs_dr_index_s1) begin
       fv_old_buy = fv_wb_buy[0];
       fv_old_sell = fv_wb_sell[0];
@@ -589,12 +593,10 @@ module amb_rg_state_fv #(
       for (row = 0; row < ROWS; row = row + 1) begin
         fv_ram_buy[row] <= 2'd0;
         fv_ram_sell[row] <= 2'd0;
-        fv_ram_fp[row] <= {FP_W{1'b0}};
       end
     end else if (rs_wb_write) begin
       fv_ram_buy[fv_wb_index[0]] <= fv_wb_buy[0];
       fv_ram_sell[fv_wb_index[0]] <= fv_wb_sell[0];
-      fv_ram_fp[fv_wb_index[0]] <= fv_wb_fp[0];
     end
     if (rs_wb_write) begin
       fv_wb_index[0] <= fv_wb_index[1];
@@ -613,8 +615,9 @@ module amb_rg_state_fv #(
   // Host reads see the record in queue order
   reg fv_read_expect;
 
-  always @(posedge clk) begin
-    if (rs_push_host) fv_read_expect <= fv_t_in_record;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_read_expect <= 1'b0;
+    else if (rs_push_host) fv_read_expect <= fv_t_in_record;
   end
 
   // Counts at a check
@@ -627,6 +630,119 @@ module amb_rg_state_fv #(
   wire [2:0] fv_counted = {1'b0, fv_ram_side} + {2'd0, fv_table_side};
   wire fv_t_own_row = rs_index_s6 == fv_t_index;
   wire fv_t_counts = fv_t_state == PEND || (fv_t_state == COMMITTED && !fv_t_over);
+
+  // Where the tracked charge is counted
+  // Before its write is issued every count is zero. Its write carries count 1 and so do
+  // later writes of its row, until a host write ordered after its commit clears the row.
+  wire fv_t_issued = fv_t_listed && rs_pend_issued[fv_t_slot];
+  wire fv_t_pre = !fv_t_born || fv_t_state != COMMITTED || (fv_t_listed && !fv_t_issued);
+  wire fv_t_in_wb0 = fv_t_issued && fv_ref_wb0 && rs_wb_slot[0] == fv_t_slot;
+  wire fv_t_in_wb1 = fv_t_issued && fv_ref_wb1 && rs_wb_slot[1] == fv_t_slot;
+  wire fv_host_write_t = fv_host_ops != 4'd0 && rr_tbl_we &&
+      rr_tbl_table == AMB_RG_TBL_EXPOSURE && rr_tbl_index[IAW-1:0] == fv_t_index;
+  wire fv_host_read_t = fv_host_ops != 4'd0 && !rr_tbl_we &&
+      rr_tbl_table == AMB_RG_TBL_EXPOSURE && rr_tbl_index[IAW-1:0] == fv_t_index;
+  wire [1:0] fv_wb0_side = fv_t_buy ? fv_wb_buy[0] : fv_wb_sell[0];
+  wire [1:0] fv_wb1_side = fv_t_buy ? fv_wb_buy[1] : fv_wb_sell[1];
+  wire [1:0] fv_ramt_side = fv_t_buy ? fv_ram_buy[fv_t_index] : fv_ram_sell[fv_t_index];
+  wire fv_wb0_at_t = fv_wb_n != 2'd0 && fv_wb_index[0] == fv_t_index;
+  wire fv_wb1_at_t = fv_wb_n == 2'd2 && fv_wb_index[1] == fv_t_index;
+  reg fv_counts_clean;
+
+  // Counts exist only on the tracked charge's own row and side, and never above 1
+  always @(*) begin
+    fv_counts_clean = 1'b1;
+    for (row = 0; row < ROWS; row = row + 1) begin
+      if ((fv_t_buy ? fv_ram_sell[row] : fv_ram_buy[row]) != 2'd0) fv_counts_clean = 1'b0;
+      if ((fv_t_buy ? fv_ram_buy[row] : fv_ram_sell[row]) > 2'd1) fv_counts_clean = 1'b0;
+      if (row != fv_t_index && (fv_ram_buy[row] != 2'd0 || fv_ram_sell[row] != 2'd0)) begin
+        fv_counts_clean = 1'b0;
+      end
+    end
+    for (row = 0; row < 2; row = row + 1) begin
+      if (row < fv_wb_n) begin
+        if ((fv_t_buy ? fv_wb_sell[row] : fv_wb_buy[row]) != 2'd0) fv_counts_clean = 1'b0;
+        if ((fv_t_buy ? fv_wb_buy[row] : fv_wb_sell[row]) > 2'd1) fv_counts_clean = 1'b0;
+        if (fv_wb_index[row] != fv_t_index && (fv_wb_buy[row] != 2'd0 || fv_wb_sell[row] != 2'd0)) begin
+          fv_counts_clean = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Queue places of the tracked charge's commit and of the host command
+  reg [3:0] fv_t_place;
+  reg [3:0] fv_h_place;
+  reg [3:0] fv_place;
+
+  always @(*) begin
+    fv_t_place = 4'd8;
+    fv_h_place = 4'd8;
+    for (entry = 0; entry < ORDER_DEPTH; entry = entry + 1) begin
+      fv_place = (rs_order_rd_ptr + entry) % ORDER_DEPTH;
+      if (entry < rs_order_count) begin
+        if (rs_order_host[fv_place[2:0]]) fv_h_place = entry;
+        else if (rs_order_tag[fv_place[2:0]*2+:2] == fv_t_tag) fv_t_place = entry;
+      end
+    end
+  end
+
+  wire fv_t_waiting = fv_t_listed && !fv_t_issued && fv_t_state == COMMITTED;
+  wire [1:0] fv_t_pipe = fv_t_s1 ? 2'd2 : fv_t_in_wb0 ? 2'd0 : fv_t_in_wb1 ? 2'd1 : 2'd3;
+  wire [1:0] fv_h_pipe = (rs_dr_valid_s1 && rs_dr_host_s1) ? 2'd2 :
+      (rs_wb_count != 2'd0 && rs_wb_host[0]) ? 2'd0 :
+      (rs_wb_count == 2'd2 && rs_wb_host[1]) ? 2'd1 : 2'd3;
+
+  // The tracked charge's commit is ordered before the host command in flight
+  wire fv_t_ahead = fv_t_born && fv_t_state == COMMITTED &&
+      (fv_h_place != 4'd8 ? (!fv_t_waiting || fv_t_place < fv_h_place) :
+       (!fv_t_listed || fv_t_pipe < fv_h_pipe));
+
+  always @(*) begin
+    if (fv_live) begin
+      l_t_queued : assert (!fv_t_waiting || fv_t_place != 4'd8);
+      l_t_read_order : assert (!fv_host_read_t || fv_read_expect == (fv_t_ahead && !fv_t_over));
+      l_t_write_order : assert (!fv_host_write_t || !fv_t_born || fv_t_state != COMMITTED ||
+                                fv_t_over == fv_t_ahead);
+      l_t_slot : assert ((!fv_t_born || fv_t_slot < PENDING) && fv_t_state != 2'd3);
+      l_t_clean : assert (fv_counts_clean);
+      l_t_pend : assert (!(fv_t_born && fv_t_state == PEND) ||
+                         (fv_t_listed && !fv_t_issued && fv_open && fv_t_tag == fv_tag));
+      l_t_committed : assert (!(fv_t_listed && fv_t_state == COMMITTED) ||
+                              (!(fv_open && fv_t_tag == fv_tag) &&
+                               (fv_t_issued || fv_commit_tags[fv_t_tag])));
+      l_t_gone : assert (!(fv_t_born && fv_t_state == DISCARDED) || !fv_t_listed);
+      l_t_over : assert (!fv_t_over || (fv_t_born && fv_t_state == COMMITTED));
+      l_t_s1 : assert (fv_t_s1 == (fv_t_issued && fv_ref_s1 && rs_dr_slot_s1 == fv_t_slot));
+      l_t_unborn : assert (fv_t_born || (!fv_t_left && !fv_t_over && fv_t_state == PEND &&
+                                         !fv_t_s1 && !fv_t_table_s7 && !fv_read_expect));
+
+      // Nothing counted before the write, and not in the RAM until it lands
+      l_t_pre : assert (!fv_t_pre || (fv_ramt_side == 2'd0 &&
+                                      (!fv_wb0_at_t || fv_wb0_side == 2'd0) &&
+                                      (!fv_wb1_at_t || fv_wb1_side == 2'd0)));
+      l_t_listed : assert (!fv_t_listed || fv_ramt_side == 2'd0);
+      l_t_wb0 : assert (!fv_t_in_wb0 || (fv_wb0_side == 2'd1 &&
+                                         (!fv_wb1_at_t || fv_wb1_side == {1'b0, !fv_t_over || fv_wb1_side[0]})));
+      l_t_wb1 : assert (!fv_t_in_wb1 || (fv_wb1_side == 2'd1 && (!fv_wb0_at_t || fv_wb0_side == 2'd0)));
+      l_t_s1_old : assert (!fv_t_s1 || ((!fv_wb0_at_t || fv_wb0_side == 2'd0) &&
+                                        (!fv_wb1_at_t || fv_wb1_side == 2'd0)));
+
+      // Once written and not overwritten, the row and every buffered write of it count it
+      l_t_landed : assert (fv_t_pre || fv_t_listed || fv_t_over ||
+                           (fv_ramt_side == 2'd1 && (!fv_wb0_at_t || fv_wb0_side == 2'd1) &&
+                            (!fv_wb1_at_t || fv_wb1_side == 2'd1)));
+      l_t_host_zero : assert (!(rr_tbl_we && rr_tbl_table == AMB_RG_TBL_EXPOSURE) ||
+                              ((fv_h_pipe != 2'd0 || (fv_wb_buy[0] == 2'd0 && fv_wb_sell[0] == 2'd0)) &&
+                               (fv_h_pipe != 2'd1 || (fv_wb_buy[1] == 2'd0 && fv_wb_sell[1] == 2'd0))));
+      l_t_after_write : assert (!(fv_t_over && fv_host_write_t && fv_h_pipe == 2'd0) ||
+                                !fv_wb1_at_t || fv_wb1_side == 2'd0);
+      l_t_cleared : assert (!(fv_t_over && !fv_host_write_t) ||
+                            (!fv_t_listed && fv_ramt_side == 2'd0 &&
+                             (!fv_wb0_at_t || fv_wb0_side == 2'd0) &&
+                             (!fv_wb1_at_t || fv_wb1_side == 2'd0)));
+    end
+  end
 
   wire [1:0] fv_read_side = fv_t_buy ? fv_old_buy : fv_old_sell;
   wire [1:0] fv_read_other = fv_t_buy ? fv_old_sell : fv_old_buy;
@@ -645,6 +761,7 @@ module amb_rg_state_fv #(
                                              rs_exp_wdata[FP_W-1:0] == fv_wb_fp[0]));
       a_check_read : assert (!rs_check_rd_s6 ||
                              (rs_exp_en && !rs_exp_we && rs_exp_addr == rs_index_s6));
+      a_rmw_read : assert (!rs_dr_read || (rs_exp_en && !rs_exp_we && rs_exp_addr == rs_dr_index));
 
       // The tracked entry holds its own charge
       if (fv_t_listed) begin
@@ -893,6 +1010,7 @@ bind amb_rg_state amb_rg_state_fv #(
     .rs_exp_we(rs_exp_we),
     .rs_exp_addr(rs_exp_addr),
     .rs_exp_wdata(rs_exp_wdata),
+    .rs_exp_rdata(rs_exp_rdata),
     .rr_rs_req(rr_rs_req),
     .rr_tbl_we(rr_tbl_we),
     .rr_tbl_table(rr_tbl_table),
