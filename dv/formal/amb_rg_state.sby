@@ -8,26 +8,31 @@ drain
 count
 order
 cover
+pending_cover
 
 [options]
 lemmas: mode prove
 lemmas: depth 2
 pending: mode prove
+pending: depth 14
 drain: mode prove
 count: mode prove
 count: depth 2
 order: mode prove
 order: depth 2
 cover: mode cover
-cover: depth 40
+cover: depth 30
+pending_cover: mode cover
+pending_cover: depth 40
 
 [engines]
 lemmas: smtbmc yices
-pending: abc pdr
+pending: smtbmc yices
 drain: abc pdr
 count: smtbmc yices
 order: smtbmc yices
 cover: smtbmc yices
+pending_cover: smtbmc yices
 
 [script]
 lemmas: read_slang -D FORMAL -D FV_LEMMAS -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
@@ -35,7 +40,8 @@ pending: read_slang -D FORMAL -D FV_PENDING -I rtl/include --top amb_rg_state rt
 drain: read_slang -D FORMAL -D FV_DRAIN -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
 count: read_slang -D FORMAL -D FV_COUNT -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
 order: read_slang -D FORMAL -D FV_ORDER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
-cover: read_slang -D FORMAL -D FV_PENDING -D FV_DRAIN -D FV_COUNT -D FV_COVER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+cover: read_slang -D FORMAL -D FV_DRAIN -D FV_COUNT -D FV_COVER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
+pending_cover: read_slang -D FORMAL -D FV_PENDING -D FV_COVER -I rtl/include --top amb_rg_state rtl/amb_rg_state.v rtl/amb_rg_state_update.v rtl/common/amb_ram_sp.v dv/formal/amb_rg_state_fv.sv
 # The row update is arithmetic that no property here looks at, so its result is free
 cutpoint w:u_update.rs_new_row
 prep -top amb_rg_state

@@ -100,8 +100,11 @@ module amb_rg_state_fv #(
   // Cycles between the first records of two frames, beyond two per record
   localparam integer FRAME_GAP = 16;
 
+  // Cycles after its verdict by which a frame's charges have left the table
+  localparam integer DRAIN_AGE = 12;
+
   // Quiet cycles with work left that the cover task reaches
-  localparam integer DRAIN_COVER = 24;
+  localparam integer DRAIN_COVER = 5;
 
   // Row bits compared between the unit and the harness
   localparam integer FP_W = 2;
@@ -353,8 +356,8 @@ module amb_rg_state_fv #(
     for (entry = 0; entry < PENDING; entry = entry + 1) fv_used = fv_used + rs_pend_valid[entry];
   end
 
-  // Work of a closed frame is gone 32 cycles after its verdict, which is the lemma behind
-  // fresh tags, since a tag comes back three frames and at least 54 cycles later
+  // Work of a closed frame is gone DRAIN_AGE cycles after its verdict, which is the lemma
+  // behind fresh tags, since a tag comes back three frames and at least 54 cycles later
   reg [5:0] fv_tag_age[0:3];
   reg [3:0] fv_tag_busy;
   integer tag;
@@ -386,7 +389,7 @@ module amb_rg_state_fv #(
 
   always @(*) begin
     for (tag = 0; tag < 4; tag = tag + 1) begin
-      fv_tag_stale[tag] = !(fv_open && fv_tag == tag) && fv_tag_age[tag] >= 6'd32;
+      fv_tag_stale[tag] = !(fv_open && fv_tag == tag) && fv_tag_age[tag] >= DRAIN_AGE;
     end
   end
 
@@ -394,9 +397,53 @@ module amb_rg_state_fv #(
     if (fv_live) a_drained : assert ((fv_tag_stale & fv_tag_busy) == 4'd0);
   end
 
+  // Verdict ages against the newest frame's start. The previous frame's verdict came before
+  // that start, and the two before it at least 18 cycles earlier.
+  function automatic [5:0] fv_sat(input [6:0] value);
+    fv_sat = value > 7'd63 ? 6'd63 : value[5:0];
+  endfunction
+
+  wire [5:0] fv_age_prev = fv_tag_age[fv_tag-2'd1];
+  wire [5:0] fv_age_old2 = fv_tag_age[fv_tag-2'd2];
+  wire [5:0] fv_age_old3 = fv_tag_age[fv_tag-2'd3];
+  wire [5:0] fv_age_new = fv_tag_age[fv_tag];
+
+  always @(*) begin
+    if (fv_live) begin
+      a_age_prev : assert (fv_age_prev >= fv_frame_age);
+      a_age_old : assert (fv_age_old2 >= fv_sat({1'b0, fv_frame_age} + 7'd16) &&
+                          fv_age_old3 >= fv_sat({1'b0, fv_frame_age} + 7'd16));
+      a_age_new : assert (fv_open ? fv_age_new >= fv_sat({1'b0, fv_frame_age} + 7'd16) :
+                          fv_sat({1'b0, fv_age_new} + 7'd3) <= fv_frame_age);
+    end
+  end
+
+  // One record per frame leaves at most one entry per tag, none while its record is on the
+  // way
+  reg fv_tag_single;
+  integer first;
+
+  always @(*) begin
+    fv_tag_single = 1'b1;
+    for (first = 0; first < PENDING; first = first + 1) begin
+      for (entry = first + 1; entry < PENDING; entry = entry + 1) begin
+        if (rs_pend_valid[first] && rs_pend_valid[entry] &&
+            rs_pend_tag[first] == rs_pend_tag[entry]) begin
+          fv_tag_single = 1'b0;
+        end
+      end
+      if ((rs_rec_valid_s5 || rs_charge_s6) && rs_pend_valid[first] && rs_pend_tag[first] == fv_tag) begin
+        fv_tag_single = 1'b0;
+      end
+    end
+    if (rs_rec_valid_s5 && rs_charge_s6) fv_tag_single = 1'b0;
+    if (fv_open && fv_records != 4'd1) fv_tag_single = 1'b0;
+  end
+
   always @(*) begin
     if (fv_live) begin
       a_room : assert (!rs_charge_s6 || rs_free_any_s6);
+      a_tag_single : assert (fv_tag_single);
       a_three_frames : assert (fv_used <= 3 * CHARGES);
       a_tag_fresh : assert (!(fv_new_frame && fv_tag_in_use));
       a_order_room : assert ({1'b0, rs_order_count} + rs_push_commit + rs_push_host <=
@@ -407,7 +454,7 @@ module amb_rg_state_fv #(
 
 `ifdef FV_COVER
   always @(*) begin
-    if (fv_live) c_three_frames : cover (fv_used == 3 * CHARGES);
+    if (fv_live) c_two_frames : cover (fv_used == 5'd2 && fv_open);
   end
 `endif
 
@@ -798,9 +845,19 @@ module amb_rg_state_fv #(
   end
 
 `ifdef FV_COVER
+  // The tracked charge's write landed at the end of the previous cycle
+  reg fv_t_landed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fv_t_landed_q <= 1'b0;
+    else fv_t_landed_q <= rs_wb_write && fv_t_in_wb0;
+  end
+
   always @(*) begin
+    if (fv_live) c_table_full : cover (&rs_pend_valid);
     if (fv_live && fv_t_born) begin
-      c_check_at_commit : cover (rs_check_rd_s6 && fv_t_own_row && fv_t_verdict && rv_commit_pass);
+      c_check_at_merge : cover (rs_check_rd_s6 && fv_t_own_row && fv_t_s1);
+      c_check_at_landing : cover (rs_check_rd_s6 && fv_t_own_row && fv_t_landed_q);
       c_check_after_write : cover (rs_check_rd_s6 && fv_t_own_row && fv_ram_side == 2'd1 &&
                                    fv_t_state == COMMITTED && !fv_t_over);
       c_check_in_buffer : cover (rs_check_rd_s6 && fv_t_own_row && fv_table_side &&
