@@ -51,11 +51,19 @@ MUTANTS = [
      "end else if (init_done) begin",
      "end else if (1'b0) begin"),
     ("amb_rg_state", "count", "rtl/amb_rg_state.v",
-     "          rs_pend_valid[table_entry]  <= 1'b0;\n          rs_pend_issued[table_entry] <= 1'b0;",
-     "          rs_pend_issued[table_entry] <= 1'b0;"),
+     "if (rs_pend_valid[match_entry] && rs_pend_index[match_entry] == rs_index_s6 && "
+     "rs_check_rd_s6) begin",
+     "if (rs_pend_valid[match_entry] && !rs_pend_issued[match_entry] &&\n"
+     "          rs_pend_index[match_entry] == rs_index_s6 && rs_check_rd_s6) begin"),
     ("amb_rg_state", "count", "rtl/amb_rg_state.v",
-     "if (rs_wb_count == WB_DEPTH[WB_CW-1:0] && rs_wb_index[1] == rs_dr_index_s1) begin",
-     "if (1'b0) begin"),
+     "if (!rs_pend_valid[match_entry]) begin",
+     "if (!rs_pend_valid[match_entry] || match_entry == 0) begin"),
+    ("amb_rg_state", "lemmas", "rtl/amb_rg_state.v",
+     "        if (rs_issue_charge && rs_cand_slot == table_entry[PENDING_AW-1:0]) begin\n"
+     "          rs_pend_issued[table_entry] <= 1'b1;",
+     "        if (rs_issue_charge && rs_cand_slot == table_entry[PENDING_AW-1:0]) begin\n"
+     "          rs_pend_valid[table_entry] <= 1'b0;\n"
+     "          rs_pend_issued[table_entry] <= 1'b1;"),
     ("amb_rg_state", "order", "rtl/amb_rg_state.v",
      "wire rs_order_pop = !rs_order_empty && (rs_head_host ? rs_issue_host : !rs_cand_any);",
      "wire rs_order_pop = !rs_order_empty && (rs_head_host ? rs_issue_host : rs_issue_charge);"),
@@ -63,10 +71,6 @@ MUTANTS = [
      "wire rs_wb_write = rs_exp_port_free && (rs_wb_count != {WB_CW{1'b0}}) && !rs_dr_read;",
      "wire rs_wb_write = rs_exp_port_free && (rs_wb_count != {WB_CW{1'b0}}) && !rs_dr_read &&\n"
      "      rs_order_empty;"),
-    ("amb_rg_state", "pending", "rtl/amb_rg_state.v",
-     "if (rs_discard && rs_pend_valid[table_entry] && !rs_pend_issued[table_entry] &&",
-     "if (rs_discard && rs_order_empty && rs_pend_valid[table_entry] &&\n"
-     "            !rs_pend_issued[table_entry] &&"),
 ]
 
 
