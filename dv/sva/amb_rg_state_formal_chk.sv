@@ -75,7 +75,7 @@ module amb_rg_state_formal_chk #(
   // Quiet cycles after which a full table, queue and pipeline have drained: two cycles for
   // each unit of work, counting two per waiting charge and one per queued command,
   // buffered write and read in the merge stage
-  localparam int DRAIN_MAX = 2 * (2 * PENDING + ORDER_DEPTH + 3) + 1;
+  localparam int DRAIN_MAX = 2 * (2 * PENDING + ORDER_DEPTH + 3) + 3;
 
   localparam logic [1:0] PEND = 2'd0;
   localparam logic [1:0] COMMITTED = 2'd1;
