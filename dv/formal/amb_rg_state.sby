@@ -1,6 +1,6 @@
 # Risk gate state unit with 4 instruments and a pending table of 4 entries
-# pending, count and order are unbounded proofs, cover reaches a full table, a check in its
-# instrument's commit cycle and the drain bound.
+# Every proof task is unbounded: drain is abc pdr, the others k-induction. The cover tasks
+# reach a full table, checks at each step of a commit, and two frames in the table.
 [tasks]
 lemmas
 pending
@@ -64,9 +64,12 @@ dv/formal/amb_rg_state_fv.sv dv/formal/amb_rg_state_fv.sv
 --pycode-begin--
 sizes = {"AMB_RG_INSTR_AW": 2, "AMB_RG_INSTRUMENTS": 4, "AMB_RG_PENDING_ENTRIES": 4}
 output("[file rtl/include/amb_rg_defs.vh]")
+found = set()
 for line in open("rtl/include/amb_rg_defs.vh"):
     words = line.split()
     if len(words) > 2 and words[2] in sizes:
         line = f"localparam integer {words[2]} = {sizes[words[2]]};"
+        found.add(words[2])
     output(line.rstrip("\n"))
+assert found == set(sizes), "size header lacks " + ", ".join(sorted(set(sizes) - found))
 --pycode-end--
