@@ -47,6 +47,13 @@ module amb_rg_state_chk #(
     input logic rs_tbl_ack
 );
 
+  // The pending sum adds four equal groups and entries are indexed in 5 bits, so a table
+  // size that breaks either would leave entries out of the sum
+  initial begin
+    assert (PENDING % 4 == 0 && PENDING <= 32)
+    else $fatal(1, "pending table of %0d entries is not a multiple of 4 up to 32", PENDING);
+  end
+
   // Registers start random in simulation, so checking starts with the first reset
   logic reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
