@@ -89,3 +89,18 @@ gate-x: setup gate-netlist
 
 formal-mutants: setup
 	$(PY) dv/formal/mutants.py
+
+# Gate-level checks of the risk gate synthesized at its layout sizes, also kept out of the
+# test command
+GATE_RG_NETLIST ?= build/syn/rg_reduced/results/asap7/amb_rg_reduced/base/1_2_yosys.v
+
+.PHONY: gate-rg gate-rg-x gate-rg-netlist
+
+gate-rg-netlist:
+	$(MAKE) -C syn synth-rg-reduced
+
+gate-rg: setup gate-rg-netlist
+	$(PY) dv/gate/run_gate_rg.py rg_smoke --netlist $(GATE_RG_NETLIST)
+
+gate-rg-x: setup gate-rg-netlist
+	$(PY) dv/gate/run_gate_rg.py rg_x_check --netlist $(GATE_RG_NETLIST)
