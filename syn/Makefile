@@ -141,3 +141,132 @@ $(UNITS):
 
 clean:
 	rm -rf $(ROOT)/build/syn
+
+# Risk gate layout sizes. The gate's sizes are localparams of amb_rg_defs.vh, not top-level
+# parameters, so the flow reads a copy of that file with the instrument and session counts
+# reduced, placed ahead of rtl/include. Everything else is as shipped.
+RG_INSTR_AW_PNR = 8
+RG_SESSION_AW_PNR = 3
+RG_SIZES_DIR = $(ROOT)/build/syn/rg_sizes
+RG_SIZES = $(RG_SIZES_DIR)/amb_rg_defs.vh
+RG_SIZE_LINES = AMB_RG_INSTR_AW=$(RG_INSTR_AW_PNR) \
+  AMB_RG_INSTRUMENTS=$(shell echo $$((1 << $(RG_INSTR_AW_PNR)))) \
+  AMB_RG_SESSION_AW=$(RG_SESSION_AW_PNR) \
+  AMB_RG_SESSIONS=$(shell echo $$((1 << $(RG_SESSION_AW_PNR))))
+RG_LAYOUT_ORFS = $(ORFS) VERILOG_FILES="$(RG_FILES)" \
+  VERILOG_INCLUDE_DIRS="$(RG_SIZES_DIR) $(ROOT)/rtl/include"
+
+# Every size line must be replaced exactly once, or the copy would silently keep a full size
+$(RG_SIZES): $(ROOT)/rtl/include/amb_rg_defs.vh Makefile
+	mkdir -p $(RG_SIZES_DIR)
+	cp $< $@.tmp
+	for line in $(RG_SIZE_LINES); do \
+	  name=$${line%%=*}; value=$${line#*=}; \
+	  test $$(grep -c "^localparam integer $$name = [0-9]*;" $@.tmp) -eq 1 || \
+	    { echo "rg sizes: no single $$name line in $<" >&2; exit 1; }; \
+	  sed -i "s/^localparam integer $$name = [0-9]*;/localparam integer $$name = $$value;/" \
+	    $@.tmp; \
+	done
+	mv $@.tmp $@
+
+rg-sizes: $(RG_SIZES)
+
+# The gate's own units, and the reused Amber-T2T units, which get gate budgets as well
+RG_UNITS = amb_rg_delay amb_rg_parser amb_rg_extract amb_rg_state amb_rg_check \
+  amb_rg_verdict amb_rg_regs
+RG_REUSED = amb_rx_mac amb_instr_lookup amb_price_scale
+RG_BUDGET_UNITS = $(RG_UNITS) $(RG_REUSED)
+
+# Reused units whose gate budget is tighter than their Amber-T2T one at some port, laid
+# out again with the sizes the gate gives them (see rg_reuse_budgets.txt). Their targets
+# are rg-<unit>, because the unit names are Amber-T2T's own targets.
+RG_REUSED_PNR = amb_rx_mac amb_instr_lookup amb_price_scale
+PARAMS_RG_amb_rx_mac =
+PARAMS_RG_amb_instr_lookup = INSTR_AW $(RG_INSTR_AW_PNR)
+PARAMS_RG_amb_price_scale = FEED_AW $(RG_SESSION_AW_PNR)
+RG_REUSED_TARGETS = $(addprefix rg-,$(RG_REUSED_PNR))
+RG_UNIT_WORK = $(ROOT)/build/syn/rg_units
+RG_HIER_WORK = $(ROOT)/build/syn/rg_hier
+RG_HIER_RESULT = $(RG_HIER_WORK)/results/asap7/amb_rg_hier/base
+RG_REDUCED_WORK = $(ROOT)/build/syn/rg_reduced
+RG_REDUCED_RESULT = $(RG_REDUCED_WORK)/results/asap7/amb_rg_reduced/base
+
+.PHONY: rg-sizes synth-rg-reduced budgets-rg rg-reuse pnr-rg rg-units $(RG_UNITS) \
+  place-block-rg place-block-rg-run
+
+# Whole gate at the layout sizes, flat, for the gate-level checks and place-block-rg
+synth-rg-reduced: $(RG_SIZES)
+	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_REDUCED_WORK) DESIGN_NAME=amb_rg \
+	  DESIGN_NICKNAME=amb_rg_reduced SDC_FILE=$(ROOT)/syn/constraints_rg.sdc synth
+
+# Unit boundary budgets of the gate, made like Amber-T2T's from its own hierarchical
+# netlist. The gate's units are wired to nets of other names, so budgets.tcl follows each
+# port to its net through the instances in amb_rg.v.
+budgets-rg: $(RG_SIZES)
+	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_HIER_WORK) DESIGN_NAME=amb_rg DESIGN_NICKNAME=amb_rg_hier \
+	  SDC_FILE=$(ROOT)/syn/constraints_rg.sdc SYNTH_HIERARCHICAL=1 \
+	  SYNTH_MINIMUM_KEEP_SIZE=2000 synth
+	LIB_FILES="$(call LIB_FILES_OF,$(RG_HIER_WORK))" RTL_DIR=$(ROOT)/rtl \
+	  NETLIST=$(RG_HIER_RESULT)/1_2_yosys.v TOP_SDC=$(ROOT)/syn/constraints_rg.sdc \
+	  BUDGETS_OUT=$(ROOT)/syn/rg_unit_budgets.sdc DESIGN_NAME=amb_rg \
+	  BUDGET_UNITS="$(RG_BUDGET_UNITS)" TOP_RTL=$(ROOT)/rtl/amb_rg.v \
+	  BUDGETS_TARGET="make -C syn budgets-rg" \
+	  sta -exit -no_init budgets.tcl
+	$(MAKE) rg-reuse
+
+# Reused units, gate budget against Amber-T2T budget port by port
+rg-reuse:
+	cd $(ROOT) && python3 scripts/budget_compare.py syn/unit_budgets.sdc syn/rg_unit_budgets.sdc \
+	  $(RG_REUSED) --labels Amber-T2T gate > syn/rg_reuse_budgets.txt.tmp
+	mv $(ROOT)/syn/rg_reuse_budgets.txt.tmp $(ROOT)/syn/rg_reuse_budgets.txt
+	cat $(ROOT)/syn/rg_reuse_budgets.txt
+
+# Layout of every gate unit at the layout sizes, then the figures of each. The RAM tiles
+# are placed in rows, as for Amber-T2T's state and rule units.
+pnr-rg: rg-units
+	python3 $(ROOT)/scripts/pnr_report.py $(RG_UNIT_WORK) $(RG_UNITS) $(RG_REUSED_PNR)
+
+rg-units: $(RG_UNITS) $(RG_REUSED_TARGETS)
+
+$(RG_UNITS): $(RG_SIZES)
+	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_UNIT_WORK) DESIGN_NAME=$@ DESIGN_NICKNAME=$@ \
+	  AMB_BUDGETS=$(ROOT)/syn/rg_unit_budgets.sdc \
+	  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl finish
+
+.PHONY: $(RG_REUSED_TARGETS)
+
+$(RG_REUSED_TARGETS): rg-%: $(RG_SIZES)
+	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_UNIT_WORK) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
+	  VERILOG_TOP_PARAMS="$(PARAMS_RG_$*)" AMB_BUDGETS=$(ROOT)/syn/rg_unit_budgets.sdc \
+	  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl finish
+
+# Whole gate at the layout sizes through global placement, then the worst setup paths
+# between its units, with the same settings and time limit as place-block
+RG_BLOCK_FLOW = $(RG_LAYOUT_ORFS) WORK_HOME=$(RG_REDUCED_WORK) DESIGN_NAME=amb_rg \
+  DESIGN_NICKNAME=amb_rg_reduced SDC_FILE=$(ROOT)/syn/constraints_rg.sdc \
+  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl SETUP_SLACK_MARGIN=-1000000 \
+  GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0
+RG_BLOCK_VAR = $$($(RG_BLOCK_FLOW) print-$(1) | sed -n 's/^$(1): //p')
+RG_BLOCK_REPORT = $(RG_REDUCED_WORK)/reports/asap7/amb_rg_reduced/base/3_3_unit_paths.rpt
+
+place-block-rg:
+	@nice timeout -k 1m $(PLACE_LIMIT) $(MAKE) place-block-rg-run; status=$$?; \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  echo "place-block-rg: stopped after $(PLACE_LIMIT) of run time, no unit path report" >&2; \
+	elif [ $$status -ne 0 ]; then \
+	  echo "place-block-rg: failed, see the messages above" >&2; \
+	fi; \
+	exit $$status
+
+place-block-rg-run: $(RG_SIZES)
+	rm -f $(RG_BLOCK_REPORT)
+	$(RG_BLOCK_FLOW) 3_3_place_gp
+	test -f $(RG_REDUCED_RESULT)/3_3_place_gp.odb || \
+	  { echo "place-block-rg: no placement" >&2; exit 1; }
+	LIB_FILES="$(call RG_BLOCK_VAR,LIB_FILES)" \
+	  DONT_USE_CELLS="$(call RG_BLOCK_VAR,DONT_USE_CELLS)" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 PLACED_ODB=$(RG_REDUCED_RESULT)/3_3_place_gp.odb \
+	  PLACED_SDC=$(RG_REDUCED_RESULT)/2_floorplan.sdc REPORT=$(RG_BLOCK_REPORT) \
+	  openroad -exit -no_init unit_paths.tcl
+	grep -q "^Worst slack per unit pair" $(RG_BLOCK_REPORT) || \
+	  { echo "place-block-rg: unit path report incomplete" >&2; exit 1; }
