@@ -84,10 +84,11 @@ gate: setup gate-netlist
 gate-x: setup gate-netlist
 	$(PY) dv/gate/run_gate.py x_check --netlist $(GATE_NETLIST)
 
-# Deliberate test bugs in instrument state, each against its proof
+# Deliberate test bugs of every proof: run.py's list, then those of instrument state
 .PHONY: formal-mutants
 
 formal-mutants: setup
+	$(PY) dv/formal/run.py --mutants-only
 	$(PY) dv/formal/mutants.py
 
 # Gate-level checks of the risk gate synthesized at its layout sizes, also kept out of the

@@ -242,7 +242,8 @@ names are the cases of ``dv/tests/top/test_rg_top.py``.
      - High
      - A charge leaves the pending table in the cycle its exposure write is issued, and a
        check takes its pending sum in the cycle it issues its exposure read.
-     - ``rg1_back_to_back_charges_every_gap``; unit ``rg_state`` ``rg1_handoff``
+     - ``rg1_back_to_back_charges_every_gap``; unit ``rg_state`` ``rg1_handoff``;
+       ``make formal`` (``amb_rg_state_count``, ``a_once``)
    * - RG-2
      - TCP session 3 has E = 1000. The host reads the session entry to change the
        multiplier, segment 1000 (16 bytes) commits and E becomes 1016, and the host writes
@@ -283,3 +284,121 @@ reaches the delay line 13 cycles after the last field byte at the latest, so ``D
 fits within 16, including a price that ends last), the RAM load of eight 8-byte orders in
 a minimum-gap frame, the pending table sized for three frames, FCS replacement with the
 gate's own CRC, single-row limit writes, and retransmissions counted once.
+
+Risk gate closure
+-----------------
+
+The gate's closure for release was reviewed against what a release needs beyond its
+top-level tests: proofs, cover points, the unit path check, exact counters and the layout
+setup. Each row gives what was missing or found, and the run that now shows it. Formal
+task names are those of ``dv/formal/README.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - GC-1
+     - The RG-1 hand-off was shown only by simulation at the gaps the test sweeps. A
+       check that meets an earlier charge in the merge stage, in the write buffer or in
+       the cycle its write lands could count it twice or not at all at some other timing.
+     - High
+     - A proof of ``amb_rg_state`` at 4 instruments and 4 pending entries against a model
+       of the pending charges: every check counts each earlier charge exactly once,
+       commits, discards and host commands apply in the order they enter, the table has
+       room under frame pacing and drains within 41 cycles (121 at shipped sizes).
+     - ``make formal`` (``amb_rg_state_*``, 7 tasks, 5 deliberate test bugs caught)
+   * - GC-2
+     - The verdict unit's frame order, its one action and one commit or discard per
+       frame, ``rej_valid`` and the TCP sequence register were shown only by simulation.
+     - High
+     - A proof of ``amb_rg_verdict`` at its shipped sizes, and the proof's traffic
+       assumptions checked as assertions in every gate top-level test.
+     - ``make formal`` (``amb_rg_verdict_*``, 5 deliberate test bugs caught); the
+       ``amb_rg_verdict_env_chk`` assertions in ``make test``
+   * - GC-3
+     - Five frame records waiting at once would fill the verdict unit's four result slots,
+       and the fifth would share a slot with the oldest frame.
+     - Low
+     - No change. Frames are at least 16 cycles apart and a verdict follows its last
+       record within a few cycles, so at most two wait. The proof states this as an
+       assumption, and ``ap_env_open`` checks it in simulation.
+     - ``make formal`` (``amb_rg_verdict_prove``); ``test_rg_top``, ``test_rg_random``
+   * - GC-4
+     - The delay line's constant delay, its FCS replacement and idle output in reset
+       were shown only by simulation.
+     - High
+     - Unbounded proofs at ``DELAY`` 2, 3 and 14 with the full CRC-32.
+     - ``make formal`` (``amb_rg_delay_*``, 4 deliberate test bugs caught)
+   * - GC-5
+     - The specification bounded a table command's wait only in frames, so no test or
+       proof could fail it.
+     - Medium
+     - The specification gives at most 544 busy cycles after ``INIT_DONE``. The register
+       proof shows it under the assumption that each datapath port acknowledges within
+       543 cycles, and shows that the reject log loses, duplicates and reorders no entry
+       and counts every overflow, including one with a ``LOG_POP`` in the same cycle.
+     - ``make formal`` (``amb_rg_regs_*``, 6 deliberate test bugs caught); ``ap_busy_bound``
+       in every gate top-level test
+   * - GC-6
+     - The verdict unit's frame queue and timestamp queue repeated the same pointer and
+       count logic.
+     - Low
+     - One FIFO module, ``amb_fifo``, with its own checker and unit test, serves both.
+       An equivalence check of the unit before and after found the same behaviour.
+     - unit ``fifo``; unit ``rg_verdict``; ``make formal`` (``amb_rg_verdict_*``)
+   * - GC-7
+     - The gate model allowed one extra count per cut message and compared counters only
+       with no frame in flight, so a counting fault at a frame's end could pass.
+     - Medium
+     - The specification defines when a cut message counts and the cycle of every
+       counter. The model counts every event in its cycle, and the tests compare all 51
+       counters exactly after every directed test, every reason case and every random
+       burst, and around counter clears in every cycle of a frame.
+     - ``test_rg_counters`` (4 cases), ``test_rg_random``
+   * - GC-8
+     - The model skipped the open and position checks for a cut message whose record
+       left extraction whole, so its ``MSG_CHECK_*`` count was one off the design.
+     - Low (model)
+     - Such a record is judged on every check and charges nothing.
+     - ``test_rg_random`` (seeds 5202 and 5404); model self-test
+       ``test_whole_record_of_a_cut_message_fails_open_and_charges_nothing``
+   * - GC-9
+     - The gate's corner cases had no cover points, so nothing showed that they happened.
+     - Medium
+     - 40 cover points in ``dv/sva/amb_rg_cover.sv``, judged by ``make coverage``, with
+       four directed tests for the points no other test reached. The test plan is
+       ``doc/rg_test_plan.rst``.
+     - ``make coverage``; ``test_rg_cover``
+   * - GC-10
+     - The pending sum adds four groups of ``PENDING / 4`` entries indexed in 5 bits. A
+       table size that is not a multiple of 4 up to 32 would leave entries out of the
+       sum.
+     - Low
+     - The shipped size is 24. The state checker stops any simulation built with a size
+       that breaks the rule.
+     - the size assertion in ``amb_rg_state_chk``
+   * - GC-11
+     - The gate's ``VERSION`` read 1.0 while the gate was not released.
+     - Low
+     - ``VERSION`` reads 0.9 until the release is declared.
+     - unit ``rg_regs`` and ``rg_regs_header``; ``test_rg_top``
+   * - GC-12
+     - The gate had no layout setup, and the reused units might meet tighter budgets in
+       the gate than in Amber-T2T.
+     - Medium
+     - Layout sizes of 256 instruments and 8 sessions, the gate's own budgets from its
+       hierarchical synthesis, a layout target per unit, and a port-by-port comparison
+       with Amber-T2T's budgets. All three reused units are tighter at some port and get
+       a gate layout of their own.
+     - ``make -C syn budgets-rg``, ``make -C syn rg-reuse``, ``make -C syn pnr-rg``
+   * - GC-13
+     - The gate had no gate-level check.
+     - Medium
+     - ``make gate-rg`` runs one top-level test on the netlist at the layout sizes, and
+       ``make gate-rg-x`` checks the control outputs from X.
+     - ``make gate-rg``, ``make gate-rg-x``

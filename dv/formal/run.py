@@ -227,7 +227,12 @@ def main():
     parser.add_argument("jobs", nargs="*", help="sby file stems to run, default all")
     parser.add_argument("--no-mutants", action="store_true",
                         help="skip the mutants that show each job can fail")
+    parser.add_argument("--mutants-only", action="store_true",
+                        help="run only the mutants, not the proofs and covers")
     args = parser.parse_args()
+    if args.no_mutants and args.mutants_only:
+        print("formal: --no-mutants and --mutants-only exclude each other")
+        return 1
 
     if shutil.which("sby") is None:
         print("formal: sby not found")
@@ -246,17 +251,15 @@ def main():
     # Tasks are independent, so JOBS of them run at once
     results = []
     jobs = int(os.environ.get("JOBS") or os.cpu_count() or 1)
-    work = [(sby, task) for sby in files for task in tasks_of(sby)]
+    work = [] if args.mutants_only else [(sby, task) for sby in files for task in tasks_of(sby)]
+    mutants = [] if args.no_mutants else [
+        (number, *row) for number, row in enumerate(MUTANTS, 1)
+        if not args.jobs or row[0] in args.jobs]
     with ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        for name, ok, detail, seconds in pool.map(lambda item: run_task(*item), work):
-            print(f"{'PASS' if ok else 'FAIL'}  {name:34s} {detail}  {seconds:.0f} s", flush=True)
-            results.append(ok)
-
-    if not args.no_mutants:
-        for number, (job, task, path, old, new) in enumerate(MUTANTS, 1):
-            if args.jobs and job not in args.jobs:
-                continue
-            name, ok, detail, seconds = run_mutant(number, job, task, path, old, new)
+        runs = [pool.submit(run_task, *item) for item in work]
+        runs += [pool.submit(run_mutant, *item) for item in mutants]
+        for run in runs:
+            name, ok, detail, seconds = run.result()
             print(f"{'PASS' if ok else 'FAIL'}  {name:34s} {detail}  {seconds:.0f} s", flush=True)
             results.append(ok)
 
