@@ -720,6 +720,50 @@ which are 2-bit increments because two messages can be framed in one word.
 
 ``LOG_OVERFLOW`` is counted inside ``amb_rg_regs``.
 
+Unit boundaries
+---------------
+
+Every output of a gate unit comes from a flop, a RAM or logic fed only by the unit's own
+flops and RAMs, except the paths in the table below. A path that crosses a unit without
+a flop is timed over the units on both sides of it, so we keep these few and shallow, and
+each one is driven by a flop in the unit it comes from. The reused units are checked with
+Amber-T2T's and are not repeated here.
+
+``make elab`` checks this table in the same way as Amber-T2T's. For each of the seven gate
+units it reads the gate, flattens the unit and follows the input cone of every output back
+to the input ports, stopping at flops and memories. It fails when a path is found that the
+table does not list, when a listed path is no longer in the design, and on a table row it
+cannot read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output
+     - Inputs
+     - Reason
+   * - ``amb_rg_delay``
+     - ``rd_late``
+     - ``rv_dl_valid``
+     - The late pulse must mark the oldest frame still owed an action after this cycle's
+       action is taken, and the verdict unit forms a verdict with it in the same cycle, so
+       a frame poisoned as late is never committed. ``rv_dl_valid`` is a flop in
+       ``amb_rg_verdict``, and the path is a 5-bit pointer add, two compares and a slot
+       select.
+   * - ``amb_rg_regs``
+     - ``pready``
+     - ``pwrite``, ``rst_n``
+     - A write completes in its first access cycle, and ``pready`` is low while the
+       internal reset is asserted. ``pwrite`` is a block input and ``rst_n`` comes from
+       the flop of the reset synchronizer in ``amb_rg``.
+   * - ``amb_rg_regs``
+     - ``pslverr``
+     - ``paddr``, ``penable``, ``psel``, ``pwrite``, ``rst_n``
+     - A write's error is decided in its access cycle, from the address decode and from
+       the table and log state of that cycle, because a table register write is refused
+       only while a command is busy and a ``LOG_POP`` only while the log is empty. The
+       APB inputs are block inputs.
+
 Assertions
 ----------
 

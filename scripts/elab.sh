@@ -18,11 +18,9 @@ yosys -q -l "$log" -p "
 " || { echo "elab: FAILED, see $log"; exit 1; }
 echo "elab: $top clean"
 
-# Amber-T2T's units: input-to-output combinational paths against the microarchitecture's list
-if [ "$top" = amb_t2t ]; then
-  python3 scripts/unit_paths.py "$list" > build/elab/paths.log 2>&1 || {
-    cat build/elab/paths.log
-    exit 1
-  }
-  tail -n 1 build/elab/paths.log
-fi
+# Each unit's combinational paths from input to output against its block's list
+python3 scripts/unit_paths.py "$list" > "build/elab/paths_$top.log" 2>&1 || {
+  cat "build/elab/paths_$top.log"
+  exit 1
+}
+tail -n 1 "build/elab/paths_$top.log"

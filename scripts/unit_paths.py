@@ -10,11 +10,10 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
-DOC = ROOT / "doc" / "architecture.rst"
 SECTION = "Unit boundaries"
 WORK = ROOT / "build" / "elab" / "paths"
 
-UNITS = [
+T2T_UNITS = [
     "amb_rx_mac",
     "amb_hdr_parser",
     "amb_field_extract",
@@ -28,6 +27,23 @@ UNITS = [
     "amb_regs",
     "amb_table_access",
 ]
+
+# The gate's reused units are checked with Amber-T2T's
+RG_UNITS = [
+    "amb_rg_delay",
+    "amb_rg_parser",
+    "amb_rg_extract",
+    "amb_rg_state",
+    "amb_rg_check",
+    "amb_rg_verdict",
+    "amb_rg_regs",
+]
+
+# Each block's units and the document that lists their paths, by file list name
+BLOCKS = {
+    "amb_t2t": (ROOT / "doc" / "architecture.rst", T2T_UNITS),
+    "amb_rg": (ROOT / "doc" / "rg_architecture.rst", RG_UNITS),
+}
 
 # The cone of an output stops at these cells: flops and memories
 STOP_CELLS = [
@@ -97,7 +113,7 @@ def table_rows(numbered):
     return rows[1:]
 
 
-def parse_list(text, title=SECTION):
+def parse_list(text, units, title=SECTION):
     """Listed paths as {(unit, output): set of inputs} from the section's table."""
     listed = {}
     for row in table_rows(section_lines(text, title)):
@@ -107,7 +123,7 @@ def parse_list(text, title=SECTION):
             raise TableError(f"line {number}: row has {len(cells)} cells")
         unit = NAME_CELL.match(cells[0])
         output = NAME_CELL.match(cells[1])
-        if not unit or unit.group(1) not in UNITS:
+        if not unit or unit.group(1) not in units:
             raise TableError(f"line {number}: unknown unit {cells[0]}")
         if not output:
             raise TableError(f"line {number}: output is not one port name: {cells[1]}")
@@ -196,13 +212,19 @@ def file_list(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("filelist", help="design file list, for example rtl/amb_t2t.f")
-    parser.add_argument("--doc", default=str(DOC), help="document that holds the table")
+    parser.add_argument("--doc", help="document that holds the table, by default the block's")
     args = parser.parse_args()
 
+    block = Path(args.filelist).stem
+    if block not in BLOCKS:
+        print(f"paths: no unit list for {args.filelist}, known: {', '.join(BLOCKS)}")
+        return 1
+    doc, units = BLOCKS[block]
+    doc = Path(args.doc) if args.doc else doc
     try:
-        listed = parse_list(Path(args.doc).read_text())
+        listed = parse_list(doc.read_text(), units)
     except (OSError, TableError) as err:
-        print(f"paths: {args.doc}: {err}")
+        print(f"paths: {doc}: {err}")
         return 1
 
     sources = file_list(ROOT / args.filelist)
@@ -211,7 +233,7 @@ def main():
     failed = False
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         runs = {unit: pool.submit(find_paths, unit, sources, "rtl/include", WORK)
-                for unit in UNITS}
+                for unit in units}
         for unit, run in runs.items():
             try:
                 found.update(run.result())
@@ -223,13 +245,14 @@ def main():
 
     for (unit, output), inputs in sorted(found.items()):
         print(f"paths: {unit} {output} <- {', '.join(sorted(inputs))}")
-    problems = compare(listed, found, UNITS)
+    problems = compare(listed, found, units)
     for problem in problems:
         print(f"paths: {problem}")
     if problems:
-        print(f"paths: FAILED, {len(problems)} differences from {SECTION} in {args.doc}")
+        print(f"paths: FAILED, {len(problems)} differences from {SECTION} in {doc}")
         return 1
-    print(f"paths: {len(found)} combinational outputs in {len(UNITS)} units, all listed")
+    print(f"paths: {len(found)} combinational outputs in {len(units)} units of {block}, "
+          "all listed")
     return 0
 
 

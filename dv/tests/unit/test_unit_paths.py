@@ -43,7 +43,7 @@ Next
 
 
 def test_parse_good_table():
-    listed = unit_paths.parse_list(GOOD)
+    listed = unit_paths.parse_list(GOOD, unit_paths.T2T_UNITS)
     assert listed == {("amb_commit_ctrl", "cc_ord_valid"): {"rg_kill"},
                       ("amb_regs", "prdata"): {"paddr", "psel"}}
 
@@ -63,20 +63,28 @@ def test_parse_rejects(old, new, message):
     text = GOOD.replace(old, new)
     assert text != GOOD
     with pytest.raises(unit_paths.TableError, match=message):
-        unit_paths.parse_list(text)
+        unit_paths.parse_list(text, unit_paths.T2T_UNITS)
+
+
+def test_units_of_the_other_block_are_rejected():
+    with pytest.raises(unit_paths.TableError, match="unknown unit"):
+        unit_paths.parse_list(GOOD, unit_paths.RG_UNITS)
+    gate = GOOD.replace("``amb_regs``", "``amb_rg_regs``")
+    assert ("amb_rg_regs", "prdata") in unit_paths.parse_list(
+        gate.replace("``amb_commit_ctrl``", "``amb_rg_delay``"), unit_paths.RG_UNITS)
 
 
 def test_compare_both_ways():
     listed = {("amb_regs", "prdata"): {"paddr", "psel"}}
     found = {("amb_regs", "prdata"): {"paddr", "pwrite"},
              ("amb_tx_mac", "tx_ord_ready"): {"cc_ord_valid"}}
-    problems = unit_paths.compare(listed, found, unit_paths.UNITS)
+    problems = unit_paths.compare(listed, found, unit_paths.T2T_UNITS)
     assert problems == [
         "amb_tx_mac: cc_ord_valid to tx_ord_ready is not listed",
         "amb_regs: pwrite to prdata is not listed",
         "amb_regs: psel to prdata is listed but not in the design",
     ]
-    assert unit_paths.compare(found, found, unit_paths.UNITS) == []
+    assert unit_paths.compare(found, found, unit_paths.T2T_UNITS) == []
 
 
 def test_cones_stop_at_flops_and_memories(tmp_path):
@@ -84,7 +92,18 @@ def test_cones_stop_at_flops_and_memories(tmp_path):
     assert found == {("unit_paths_sample", "y"): {"a", "b"}}
 
 
-def test_design_table_parses():
-    listed = unit_paths.parse_list(unit_paths.DOC.read_text())
-    assert ("amb_commit_ctrl", "cc_ord_valid") in listed
-    assert {unit for unit, _ in listed} <= set(unit_paths.UNITS)
+@pytest.mark.parametrize("block,row", [
+    ("amb_t2t", ("amb_commit_ctrl", "cc_ord_valid")),
+    ("amb_rg", ("amb_rg_delay", "rd_late")),
+])
+def test_design_table_parses(block, row):
+    doc, units = unit_paths.BLOCKS[block]
+    listed = unit_paths.parse_list(doc.read_text(), units)
+    assert row in listed
+    assert {unit for unit, _ in listed} <= set(units)
+
+
+def test_unknown_file_list_fails(monkeypatch, capsys):
+    monkeypatch.setattr(sys, "argv", ["unit_paths.py", "rtl/amb_other.f"])
+    assert unit_paths.main() == 1
+    assert "no unit list for rtl/amb_other.f" in capsys.readouterr().out
