@@ -58,6 +58,9 @@ RG_FILES = $(addprefix $(ROOT)/,$(shell sed -e 's://.*::' $(ROOT)/rtl/amb_rg.f))
 RG_ORFS = $(ORFS) WORK_HOME=$(RG_WORK) DESIGN_NAME=amb_rg DESIGN_NICKNAME=amb_rg \
   VERILOG_FILES="$(RG_FILES)" SDC_FILE=$(ROOT)/syn/constraints_rg.sdc
 
+# The gate's own units, each reported with its worst path
+RG_STA_UNITS = u_delay u_parser u_extract u_state u_check u_verdict u_regs
+
 synth-rg:
 	$(RG_ORFS) synth synth-report
 	$(MAKE) sta-rg
@@ -66,8 +69,10 @@ sta-rg:
 	mkdir -p $(ROOT)/build/sta
 	LIB_FILES="$(call LIB_FILES_OF,$(RG_WORK))" \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(RG_RESULT) \
+	  STA_UNITS="$(RG_STA_UNITS)" \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_rg.log
 	grep -q "^worst slack max" $(ROOT)/build/sta/synth_rg.log
+	test "$$(grep -c '^unit u_.*:$$' $(ROOT)/build/sta/synth_rg.log)" = $(words $(RG_STA_UNITS))
 
 # Whole block at the layout sizes, flat, for the gate-level checks
 synth-reduced:

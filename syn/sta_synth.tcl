@@ -14,3 +14,21 @@ repair_design
 report_worst_slack -max -digits 1
 report_tns -digits 1
 report_checks -path_delay max -group_path_count 3 -digits 1
+
+# Worst path ending in each unit named in STA_UNITS, at its flops or its RAM macros
+if {[info exists ::env(STA_UNITS)]} {
+  foreach unit $::env(STA_UNITS) {
+    set ends [get_pins -quiet "$unit.*/D"]
+    foreach macro [get_cells -quiet "$unit.*"] {
+      if {[string match "fakeram*" [get_property $macro ref_name]]} {
+        set ends [concat $ends [get_pins -quiet -of_objects $macro -filter "direction == input"]]
+      }
+    }
+    if {[llength $ends] == 0} {
+      puts "unit $unit: no endpoints found"
+      exit 1
+    }
+    puts "unit $unit:"
+    report_checks -path_delay max -to $ends -format end -digits 1
+  }
+}
