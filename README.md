@@ -9,8 +9,8 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, three are routed with no
-violation at either corner and the other nine were stopped before the end of routing (see
+closed: of its twelve units, laid out alone at the layout sizes, four are routed with no
+violation at either corner and the other eight have not yet been routed to the end (see
 Layout and Known issues).
 
 The repository also holds the first companion block, the Amber risk gate, which is
@@ -62,19 +62,20 @@ described in its own section below. It is usable alone and is not part of releas
 | --- | --- |
 | `rtl/` | RTL, one module per file, with `amb_t2t.f` and `amb_rg.f` as the file lists of the two blocks |
 | `rtl/include/` | localparam include files for sizes, encodings and the register maps |
-| `rtl/common/` | RAM, synchronizer and reset synchronizer wrappers, fakeram models |
+| `rtl/common/` | RAM, synchronizer and reset synchronizer wrappers, a FIFO, fakeram models |
 | `dv/` | reference models, testbenches, bound checkers, unit, top-level and gate-level tests, formal harnesses, mutant table |
-| `doc/` | interface specifications, microarchitectures, design review and test plan of both blocks |
-| `syn/` | OpenROAD flow configuration, constraints and the unit boundary budgets |
+| `doc/` | interface specifications, microarchitectures and test plans of both blocks, and the design review |
+| `syn/` | OpenROAD flow configuration, constraints and the unit boundary budgets of both blocks |
 | `sw/` | C register headers |
 
 ## Building and testing
 
 The tests need Verilator 5.052, Yosys with slang, slang, SymbiYosys, eqy and Python 3 with
-`venv`. The Python packages (cocotb, cocotbext-eth, scapy, pytest) are installed into
+`venv`. The Python packages (cocotb, cocotbext-eth, scapy, pytest, pytest-xdist, pytest-timeout) are installed into
 `build/venv` by `make setup`. Verilator's runtime objects are compiled through ccache when
 it is installed. `JOBS=N` sets the number of parallel tests, proofs and mutant runs (the
-machine's core count by default).
+machine's core count by default). Each test has a wall-clock limit of 900 s, and 1,800 s
+for the random, latency sweep and worst-delay tests, and a test that runs past it fails.
 
 The test command is:
 
@@ -85,17 +86,19 @@ make lint elab test
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang over both blocks' file lists, with and without the RAM macros |
-| `make elab` | Yosys reads each block and fails on latches, loops, undriven or multiply driven nets, and on an input-to-output path of an Amber-T2T unit that the microarchitecture does not list |
+| `make elab` | Yosys reads each block and fails on latches, loops, undriven or multiply driven nets, and on an input-to-output path of a unit of either block that its microarchitecture does not list |
 | `make test` | every unit and top-level cocotb test of both blocks and the model self-tests; with `AMB_COVERAGE=1` it also leaves the coverage data |
-| `make coverage` | line and branch coverage of the RTL, per block and over `rtl/`, from the last coverage test run or a new one |
-| `make formal` | SymbiYosys proofs of Amber-T2T (`dv/formal/README.rst`) |
-| `make formal-mutants` | deliberate test bugs in instrument state, each run against its proof |
+| `make coverage` | line and branch coverage of the RTL, per block and over `rtl/`, from the last coverage test run or a new one, and the cover points of both blocks' test plans |
+| `make formal` | SymbiYosys proofs of both blocks and the deliberate test bugs of `dv/formal/run.py` (`dv/formal/README.rst`) |
+| `make formal-mutants` | every proof's deliberate test bugs, each run against its proof |
 | `make mutants` | runs the mutant table of both blocks against the tests named in it |
 | `make synth`, `make synth-rg` | ASAP7 synthesis of Amber-T2T or the risk gate at full size through the OpenROAD flow, then data-path timing of the netlist |
 | `make -C syn budgets` | the unit boundary budgets of Amber-T2T (see Layout) |
 | `make pnr` | layout of every Amber-T2T unit at the layout sizes, then the figures of each (see Layout) |
 | `make -C syn place-block` | global placement of the whole Amber-T2T block at the layout sizes and the worst paths between units |
 | `make gate`, `make gate-x` | gate-level checks of Amber-T2T synthesized at the layout sizes (see Gate-level checks) |
+| `make -C syn budgets-rg`, `make -C syn pnr-rg`, `make -C syn place-block-rg` | the risk gate's unit budgets, unit layouts and whole-gate placement at its layout sizes (see Amber risk gate) |
+| `make gate-rg`, `make gate-rg-x` | gate-level checks of the risk gate synthesized at its layout sizes |
 
 To run single tests with pytest, put `build/venv/bin` first on `PATH` as the Makefile does,
 because Verilator's build scripts call `python3` and must get the virtual environment's.
@@ -147,17 +150,21 @@ per corner the worst setup and hold slack, WNS and TNS, routed and unrouted nets
 DRC violations, and cells and macros (times in ps). It fails when a report is missing, so
 `make pnr` fails until every unit has been routed.
 
-This is the third attempt at the layout. It ran on the release RTL against the regenerated
-budgets, several units at a time on one 8-core machine with 23 GB. `amb_rx_mac`,
-`amb_tx_mac` and `amb_price_scale` are routed to the end. Their `make pnr` figures (times
-in ps):
+The third attempt at the layout ran on the release RTL against the regenerated budgets,
+several units at a time on one 8-core machine with 23 GB, and routed `amb_rx_mac`,
+`amb_tx_mac` and `amb_price_scale` to the end. Later runs on the same RTL and budgets add
+units as they finish. The `make pnr` figures of the routed units (times in ps):
 
 ```
 design      WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
 amb_rx_mac       264.25  0.00  0.00       35.02  0.00  0.00       350.50  0.00  0.00       35.39  0.00  0.00    2125         0    0   2281       0
 amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  0.00       19.83  0.00  0.00    3165         0    0   3518       2
 amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00       30.82  0.00  0.00   20862         0    0  21617       0
+amb_instr_lookup  27.72  0.00  0.00       18.31  0.00  0.00       266.44  0.00  0.00       22.47  0.00  0.00    9316         0    0  11321       8
 ```
+
+`amb_instr_lookup` was routed in a fourth run on the release RTL and budgets, in 2 hours 12
+minutes with a peak of 6.3 GB in detailed routing, beside other layouts and simulations.
 
 The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
 now gone, is closed. The other units were stopped before the end of routing, because
@@ -175,7 +182,6 @@ with global routing parasitics:
 | `amb_commit_ctrl` | 11,158 | detailed routing, first pass | +193 | 0 |
 | `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
 | `amb_table_access` | 5,134 | global routing (+72 ps after clock tree synthesis) | not reached | 0 after clock tree synthesis |
-| `amb_instr_lookup` | 4,450 | detailed routing, first pass | +1 | 0 |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
 run was started first. Its logic and ports did not change, but its port delays did, so its
@@ -233,7 +239,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other nine were stopped before the end of routing, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale` and `amb_instr_lookup` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other eight have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -243,13 +249,13 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, the tightest being `amb_instr_lookup` at +1 ps, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and a later run routed `amb_instr_lookup` clean (+27.7 ps WC setup). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
-| Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends global routing at +1 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
+| Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
+| `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | The model predicts wait-for-check queue-full drops from an empty queue, but drops that depend on when orders leave the queue (send-and-poison frames with more than eight fires, fires while a host frame or earlier order holds the transmitter, a wait-for-check frame behind queued orders of earlier frames) and rate-limit drops are declared by the tests through the model's hooks (`queue_full`, `queue_free`, `advance_cycles`), after the test has checked the timing that makes them certain. |
 | Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Rows whose text repeats in their file (M07, M10, M13, M17, M30, M34 and M59) need their line numbers updated when lines above them move, or the run reports `line-gone` and fails. |
-| Tests have no wall-clock limit of their own | A hung simulation stops at the testbench's cycle watchdog, but a hang outside simulated time would only end at the CI time limit. Mutant runs stop after 900 s. |
 
 ## Amber risk gate
 
@@ -309,7 +315,15 @@ common wrappers of Amber-T2T unchanged.
   overflow counter and interrupt, and the reject port `rej_*` in the verdict cycle.
 - Registers: APB with no write wait state and one read wait state, 51 counters, the /S/
   timestamp, and indirect table access for sessions, descriptors, key tables, limits,
-  exposure and TCP sequence commands, each entry written in one RAM write or flop load.
+  exposure and TCP sequence commands, each entry written in one RAM write or flop load,
+  and a table command busy for at most 544 cycles once initialization is done. `VERSION`
+  reads 0.9, because the gate's release is not declared yet.
+- Unit boundaries: every gate unit output comes from a flop, a RAM or the unit's own logic
+  behind them, except three paths listed in the gate microarchitecture (the late pulse of
+  the delay line, and `pready` and `pslverr` of APB writes). `make elab` checks that list.
+- Counters: the specification gives the cycle of every counter and the exact rule for
+  messages cut by a frame's end, and the tests compare all 51 counters with the model
+  exactly.
 
 ### Measured results
 
@@ -323,17 +337,53 @@ invariants.
 | Poisoning | good FCS if and only if the inbound FCS was good and the model passes every check | every frame's FCS checked with zlib against the model's decision in every gate top-level test, including every reason code, bad preambles and SFDs, frames during the sweep and late verdicts | `make test` |
 | Exposure | matches the model after every frame and host command; no charge lost or counted twice | every touched exposure record read back and compared after every burst and at the end of the random test and of every directed test; the RG-1 test sweeps gaps of 2 to 40 words at limits where the second order passes only if the first counts once | `make test` (`test_rg_random`, `rg1_back_to_back_charges_every_gap`) |
 | Hitless update | a check never sees half a limit record; a frame uses one session entry throughout | limit, session and descriptor writes racing traffic on the same instrument and session, with either entry accepted only inside the specified window | `make test` (`test_rg_top`) |
-| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 447,359 cells, 207,878 um2 and 130 fakeram macros; worst data-path setup slack +862 ps at the slow corner before placement, with no wire load. The worst paths are the state unit's pending sums (+862 ps), the extractor's quantity capture (+910 ps) and the verdict unit's sequence update (+937 ps). Measured on the RTL before the last round of fixes (see Known issues) | `make synth-rg` |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 450,009 cells, 208,053 um2 and 130 fakeram macros; worst data-path setup slack +861.7 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst paths are the state unit's pending sums (+861.7, +865.1 and +885.5 ps). Worst per unit: state +861.7, check +900.5, extract +908.1, verdict +916.2, regs +1,179.2, parser +1,877.5, delay +1,966.3 ps. Measured on the final gate RTL | `make synth-rg` |
 | Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,987 of 2,022) and 98.4% of branches (2,327 of 2,366). The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup | `make coverage` |
+| Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
+| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes. `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
 | Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
+
+### Layout
+
+The gate is laid out unit by unit like Amber-T2T, from the same `syn/config.mk`, at its
+layout sizes of 256 instruments and 8 sessions. The sizes are localparams of
+`amb_rg_defs.vh`, so the flow reads a copy of that file with these four lines changed,
+which `make -C syn rg-sizes` writes. Sessions are cut as well as instruments because the
+descriptor table is held in flops, and at 32 sessions it alone is about 215,000 cells.
+`make -C syn budgets-rg` synthesizes the gate hierarchically at these sizes (227,535
+cells, 28 fakeram macros, +851.4 ps before placement) and writes the port budgets
+`syn/rg_unit_budgets.sdc` with the same `syn/budgets.tcl`. They were generated from the
+RTL before the verdict unit's queues moved to the common FIFO, a change that left the
+unit's ports and cycle behaviour as they were.
+
+The reused units need a gate layout only where a gate budget is tighter than their
+Amber-T2T budget. `make -C syn rg-reuse` compares the two files port by port into
+`syn/rg_reuse_budgets.txt`. All three are tighter at some port (`amb_rx_mac` at 13 ports,
+`amb_instr_lookup` at 3, `amb_price_scale` at 1), so `make -C syn pnr-rg` lays out the
+seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes.
+
+So far `amb_rg_delay` alone has been laid out to the end (times in ps):
+
+```
+design        WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rg_delay       348.60  0.00  0.00       37.47  0.00  0.00       419.34  0.00  0.00       23.84  0.00  0.00    3632         0    0   3958       0
+```
+
+Cells per unit after the hierarchical synthesis: `amb_rg_extract` about 69,300,
+`amb_rg_regs` 38,225, `amb_rg_state` about 34,600 with 20 macros, `amb_rg_check` 24,449,
+`amb_price_scale` 19,653, `amb_rg_parser` 17,281, `amb_rg_verdict` 14,895,
+`amb_instr_lookup` 4,566 with 8 macros, `amb_rg_delay` 2,810 and `amb_rx_mac` 1,659.
+`make -C syn place-block-rg` places the whole gate and reports the paths between units,
+with the same two-hour stop as `place-block`. It has not been run.
 
 ### Known issues
 
 | Issue | Reason |
 | --- | --- |
-| No formal proofs of the gate | The gate has bound concurrent assertions in simulation (pending-table bounds, record pairing, frame and timestamp queues, never-late frames) but no SymbiYosys proof yet. |
-| No layout of the gate | Only the full-size synthesis and its timing before placement were run. |
-| The model leaves a few counts open | The gate model allows one extra count per cut message in the message counters and compares counters only when no frame is in flight, because it counts at frame granularity. The specification states the exact rule (Counters). |
-| Input-to-output paths of gate units are not checked | The `make elab` path check covers Amber-T2T's units only. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` has run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, but none puts a command against a 2,048-byte frame. |
+| The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
+| Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
+| `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
+| `amb_rg_extract` is large for the flow | At the layout sizes it is about 69,000 cells, more than Amber-T2T's largest unit, which needed 18.4 GB in detailed routing. |
 | Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
-| Full-size synthesis figure is from an earlier snapshot | `make synth-rg` ran once, on the RTL before the last round of fixes (the parser's FCS handling, the token release by session, the charge gate on `DESC`, the `MAX_FRAME` limit). None of these touches the paths it reported. |
