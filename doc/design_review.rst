@@ -343,7 +343,8 @@ task names are those of ``dv/formal/README.rst``.
        543 cycles, and shows that the reject log loses, duplicates and reorders no entry
        and counts every overflow, including one with a ``LOG_POP`` in the same cycle.
      - ``make formal`` (``amb_rg_regs_*``, 6 deliberate test bugs caught); ``ap_busy_bound``
-       in every gate top-level test
+       in every gate top-level test; gate ``busy_against_longest_frames`` (506 cycles at
+       most, on a descriptor command, against back-to-back 2,048-byte frames)
    * - GC-6
      - The verdict unit's frame queue and timestamp queue repeated the same pointer and
        count logic.
@@ -397,6 +398,26 @@ task names are those of ``dv/formal/README.rst``.
        a gate layout of their own.
      - ``make -C syn budgets-rg``, ``make -C syn rg-reuse``, ``make -C syn pnr-rg``
    * - GC-13
+     - A gate unit could gain a path from an input to an output with no flop between,
+       which nothing would catch until its layout budget failed.
+     - Medium
+     - ``make elab`` checks the seven gate units against the Unit boundaries table of the
+       gate microarchitecture. Three paths are listed with their reasons: the late pulse
+       of the delay line, and ``pready`` and ``pslverr`` of APB writes.
+     - ``make elab``; unit ``unit_paths``
+   * - GC-14
+     - A simulation that hangs outside simulated time held CI until its own time limit.
+     - Low
+     - Every test has a wall-clock limit of 900 s, and 1,800 s for the random,
+       latency sweep and worst-delay tests. A timeout fails the test.
+     - ``dv/tests/conftest.py``, tried with hanging tests that were not committed
+   * - GC-15
+     - The gate's full-size timing had been measured on an earlier snapshot of its RTL.
+     - Low
+     - ``make synth-rg`` was run on the final RTL and reports the worst path into each
+       gate unit. No path has negative slack, so none was pipelined.
+     - ``make synth-rg`` (+861.7 ps)
+   * - GC-16
      - The gate had no gate-level check.
      - Medium
      - ``make gate-rg`` runs one top-level test on the netlist at the layout sizes, and

@@ -77,6 +77,9 @@ Features
        ``cycle_counter``, ``counters``, ``table_commands``, ``table_errors``,
        ``busy_refusals``, ``request_gap``; ``test_rg_regs_header.py``,
        ``test_rg_tables.py``; gate ``registers``, ``counters_and_clear``
+   * - Table command busy time of at most 544 cycles
+     - gate ``busy_against_longest_frames`` (every table kind at points from /S/ to the gap
+       of back-to-back 2,048-byte frames); ``ap_busy_bound`` in every gate case
    * - Reset and initialization
      - ``rg_state`` ``init_sweep``; ``rg_regs`` ``init_done``; gate ``reset_in_traffic``,
        ``rg5_bad_preamble_with_good_fcs``

@@ -316,7 +316,8 @@ common wrappers of Amber-T2T unchanged.
 - Registers: APB with no write wait state and one read wait state, 51 counters, the /S/
   timestamp, and indirect table access for sessions, descriptors, key tables, limits,
   exposure and TCP sequence commands, each entry written in one RAM write or flop load,
-  and a table command busy for at most 544 cycles once initialization is done. `VERSION`
+  and a table command busy for at most 544 cycles once initialization is done (506 measured
+  against back-to-back 2,048-byte frames by `test_rg_busy`). `VERSION`
   reads 0.9, because the gate's release is not declared yet.
 - Unit boundaries: every gate unit output comes from a flop, a RAM or the unit's own logic
   behind them, except three paths listed in the gate microarchitecture (the late pulse of
@@ -381,7 +382,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 | Issue | Reason |
 | --- | --- |
 | Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` has run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
-| Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, but none puts a command against a 2,048-byte frame. |
+| Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 506 cycles (a descriptor command at /S/ + 13) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
 | `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
