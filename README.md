@@ -9,8 +9,8 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, four are routed with no
-violation at either corner and the other eight have not yet been routed to the end (see
+closed: of its twelve units, laid out alone at the layout sizes, five are routed with no
+violation at either corner and the other seven have not yet been routed to the end (see
 Layout and Known issues).
 
 The repository also holds the first companion block, the Amber risk gate, which is
@@ -161,10 +161,12 @@ amb_rx_mac       264.25  0.00  0.00       35.02  0.00  0.00       350.50  0.00  
 amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  0.00       19.83  0.00  0.00    3165         0    0   3518       2
 amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00       30.82  0.00  0.00   20862         0    0  21617       0
 amb_instr_lookup  27.72  0.00  0.00       18.31  0.00  0.00       266.44  0.00  0.00       22.47  0.00  0.00    9316         0    0  11321       8
+amb_hdr_parser    66.35  0.00  0.00       31.97  0.00  0.00       141.84  0.00  0.00       30.83  0.00  0.00   20316         0    0  21263       0
 ```
 
-`amb_instr_lookup` was routed in a fourth run on the release RTL and budgets, in 2 hours 12
-minutes with a peak of 6.3 GB in detailed routing, beside other layouts and simulations.
+`amb_instr_lookup` and `amb_hdr_parser` were routed in a fourth run on the release RTL and
+budgets, beside other layouts and simulations, in 2 hours 12 minutes and 2 hours 25 minutes,
+with peaks of 6.3 GB and about 6.7 GB in detailed routing.
 
 The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
 now gone, is closed. The other units were stopped before the end of routing, because
@@ -177,7 +179,6 @@ with global routing parasitics:
 | `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
 | `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
 | `amb_order_builder` | 20,686 | detailed routing, first pass, stopped to leave memory to the full-size synthesis | +107 | 0 |
-| `amb_hdr_parser` | 18,803 | detailed routing, second pass (5,517 violations after the first) | +73 | 0 |
 | `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
 | `amb_commit_ctrl` | 11,158 | detailed routing, first pass | +193 | 0 |
 | `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
@@ -239,7 +240,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale` and `amb_instr_lookup` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other eight have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` and `amb_hdr_parser` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other seven have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -249,7 +250,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and a later run routed `amb_instr_lookup` clean (+27.7 ps WC setup). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and a later run routed `amb_instr_lookup` (+27.7 ps WC setup) and `amb_hdr_parser` (+66.4 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
@@ -339,7 +340,7 @@ invariants.
 | Exposure | matches the model after every frame and host command; no charge lost or counted twice | every touched exposure record read back and compared after every burst and at the end of the random test and of every directed test; the RG-1 test sweeps gaps of 2 to 40 words at limits where the second order passes only if the first counts once | `make test` (`test_rg_random`, `rg1_back_to_back_charges_every_gap`) |
 | Hitless update | a check never sees half a limit record; a frame uses one session entry throughout | limit, session and descriptor writes racing traffic on the same instrument and session, with either entry accepted only inside the specified window | `make test` (`test_rg_top`) |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 450,009 cells, 208,053 um2 and 130 fakeram macros; worst data-path setup slack +861.7 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst paths are the state unit's pending sums (+861.7, +865.1 and +885.5 ps). Worst per unit: state +861.7, check +900.5, extract +908.1, verdict +916.2, regs +1,179.2, parser +1,877.5, delay +1,966.3 ps. Measured on the final gate RTL | `make synth-rg` |
-| Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,987 of 2,022) and 98.4% of branches (2,327 of 2,366). The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup | `make coverage` |
+| Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,971 of 2,006) and 98.3% of branches (2,306 of 2,345), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
 | Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes. `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
 | Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
