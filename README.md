@@ -105,9 +105,10 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-24 minutes with `JOBS=8` on this machine while layout and synthesis runs shared it. Its
-stages used 4,916 processor-seconds, about 41 minutes of two idle cores. The longest stage
-is the mutants' equivalence proofs, 14 minutes on one core beside the formal tasks.
+43 minutes with `JOBS=6` on this machine while three layout runs and a synthesis shared
+it: 17 minutes of tests (431 passed), 6 of mutants, then the formal tasks (68 of 68, 10
+minutes) beside the mutants' equivalence proofs (19 minutes). Its stages used 5,635
+processor-seconds, about 47 minutes of two idle cores.
 
 ## Layout
 
@@ -387,5 +388,6 @@ with the same two-hour stop as `place-block`. It has not been run.
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
 | `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
+| Gate budgets vary between syntheses | A second `make -C syn budgets-rg` on the final RTL moved most port budgets by under 300 ps, but split the `rr_kill_active` path between `amb_rg_regs` and `amb_rg_check` the other way round (484 and 2,716 ps became 2,301 and 899 ps), because each unit's own delay on a short path differs from run to run. The committed budgets are the first generation, which the gate layouts so far used. |
 | `amb_rg_extract` is large for the flow | At the layout sizes it is about 69,000 cells, more than Amber-T2T's largest unit, which needed 18.4 GB in detailed routing. |
 | Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
