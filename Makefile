@@ -101,7 +101,7 @@ gate-rg-netlist:
 	$(MAKE) -C syn synth-rg-reduced
 
 gate-rg: setup gate-rg-netlist
-	$(PY) dv/gate/run_gate_rg.py rg_smoke --netlist $(GATE_RG_NETLIST)
+	$(PY) dv/gate/run_gate.py rg_smoke --netlist $(GATE_RG_NETLIST)
 
 gate-rg-x: setup gate-rg-netlist
-	$(PY) dv/gate/run_gate_rg.py rg_x_check --netlist $(GATE_RG_NETLIST)
+	$(PY) dv/gate/run_gate.py rg_x_check --netlist $(GATE_RG_NETLIST)

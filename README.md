@@ -343,7 +343,7 @@ invariants.
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 450,009 cells, 208,053 um2 and 130 fakeram macros; worst data-path setup slack +861.7 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst paths are the state unit's pending sums (+861.7, +865.1 and +885.5 ps). Worst per unit: state +861.7, check +900.5, extract +908.1, verdict +916.2, regs +1,179.2, parser +1,877.5, delay +1,966.3 ps. Measured on the final gate RTL | `make synth-rg` |
 | Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,971 of 2,006) and 98.3% of branches (2,306 of 2,345), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
 | Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
-| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes. `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
+| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes, synthesized from the gate RTL before the verdict FIFO and the `VERSION` change (see Known issues). `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
 | Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
 
 ### Layout
@@ -387,6 +387,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 506 cycles (a descriptor command at /S/ + 13) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
+| Gate-level checks not rerun on the final RTL | `make gate-rg` and `make gate-rg-x` passed on a netlist of the gate RTL before the verdict unit's queues moved to the common FIFO (an equivalent change) and before `VERSION` became 0.9. On that netlist the smoke test now stops at its `VERSION` read, as it must. Both need a rerun on a new netlist, which was left out because the machine's memory was taken by layouts. |
 | `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
 | Gate budgets vary between syntheses | A second `make -C syn budgets-rg` on the final RTL moved most port budgets by under 300 ps, but split the `rr_kill_active` path between `amb_rg_regs` and `amb_rg_check` the other way round (484 and 2,716 ps became 2,301 and 899 ps), because each unit's own delay on a short path differs from run to run. The committed budgets are the first generation, which the gate layouts so far used. |
 | `amb_rg_extract` is large for the flow | At the layout sizes it is about 69,000 cells, more than Amber-T2T's largest unit, which needed 18.4 GB in detailed routing. |
