@@ -102,9 +102,10 @@ async def smoke(dut):
 class XWatch:
     """Flags every cycle in which an output that must be known carries X or Z."""
 
-    def __init__(self, dut, window):
+    def __init__(self, dut, window, outputs=("xgmii_txc", "xgmii_txd", "pready", "pslverr")):
         self.dut = dut
         self.window = window
+        self.outputs = outputs
         self.checked = 0
         self.accessed = False
         self.findings = {}
@@ -128,10 +129,11 @@ class XWatch:
             await RisingEdge(dut.clk)
         while self.checked < self.window:
             await ReadOnly()
-            for name in ("xgmii_txc", "xgmii_txd", "pready", "pslverr"):
+            for name in self.outputs:
                 value = getattr(dut, name).value
                 if not value.is_resolvable:
                     self._flag(name, value)
+            self.sample(dut)
 
             # prdata is checked from the first access on
             if dut.psel.value.is_resolvable and dut.penable.value.is_resolvable:
@@ -142,6 +144,9 @@ class XWatch:
             self.checked += 1
             await RisingEdge(dut.clk)
         self.done = True
+
+    def sample(self, dut):
+        pass
 
     def report(self):
         return ["%s: X or Z in %d of %d cycles, first %d cycles after reset (%s)" % (

@@ -5,7 +5,7 @@ import zlib
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import RisingEdge
 
 from model import amb_rg_model as M
 from model.amb_rg_model import R
@@ -14,13 +14,11 @@ from tb import xgmii
 from tb.rg_env import RgApb
 from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver
 from gate_rg_env import GateRgEnv, GateRgModel
+import tb_gate
 from tb_gate import RawApb, find_memory, known, power_up
 
 # Cycles checked for X after the internal reset ends
 X_WINDOW = 1500
-
-# The internal reset ends on the second rising edge after rst_n rises
-RESET_SYNC_EDGES = 2
 
 # Outputs that must be known in every cycle after reset, and prdata from the first access on
 X_OUTPUTS = ("xgmii_txd", "xgmii_txc", "rej_valid", "irq", "pready", "pslverr")
@@ -95,52 +93,16 @@ async def rg_smoke(dut):
                   env.fcs_checked)
 
 
-class XWatch:
-    """Flags every cycle in which an output that must be known carries X or Z."""
+class XWatch(tb_gate.XWatch):
+    """The X watch of Amber-T2T's gate test on the gate's outputs, also noting each reject."""
 
     def __init__(self, dut, window):
-        self.dut = dut
-        self.window = window
-        self.checked = 0
-        self.accessed = False
-        self.findings = {}
-        self.events = []
+        super().__init__(dut, window, X_OUTPUTS)
         self.rejects = []
-        self.done = False
 
-    def _flag(self, name, value):
-        if name not in self.findings:
-            self.findings[name] = {"first": self.checked, "count": 0, "value": str(value)}
-        self.findings[name]["count"] += 1
-        if len(self.events) < 40:
-            self.events.append("cycle %d: %s = %s" % (self.checked, name, value))
-
-    async def run(self):
-        dut = self.dut
-        await RisingEdge(dut.rst_n)
-        for _ in range(RESET_SYNC_EDGES):
-            await RisingEdge(dut.clk)
-        while self.checked < self.window:
-            await ReadOnly()
-            for name in X_OUTPUTS:
-                value = getattr(dut, name).value
-                if not value.is_resolvable:
-                    self._flag(name, value)
-            if known(dut.rej_valid.value):
-                self.rejects.append((self.checked, str(dut.rej_reason.value)))
-            if dut.psel.value.is_resolvable and dut.penable.value.is_resolvable:
-                if int(dut.psel.value) and int(dut.penable.value):
-                    self.accessed = True
-            if self.accessed and not dut.prdata.value.is_resolvable:
-                self._flag("prdata", dut.prdata.value)
-            self.checked += 1
-            await RisingEdge(dut.clk)
-        self.done = True
-
-    def report(self):
-        return ["%s: X or Z in %d of %d cycles, first %d cycles after reset (%s)" % (
-            name, f["count"], self.checked, f["first"], f["value"])
-            for name, f in sorted(self.findings.items())]
+    def sample(self, dut):
+        if known(dut.rej_valid.value):
+            self.rejects.append((self.checked, str(dut.rej_reason.value)))
 
 
 async def raw_command(apb, table, index, write, problems):
