@@ -365,11 +365,15 @@ Amber-T2T budget. `make -C syn rg-reuse` compares the two files port by port int
 `amb_instr_lookup` at 3, `amb_price_scale` at 1), so `make -C syn pnr-rg` lays out the
 seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes.
 
-So far `amb_rg_delay` alone has been laid out to the end (times in ps):
+So far `amb_rg_delay` and `amb_rg_verdict` have been laid out to the end, each with every
+net routed, no DRC violation and no negative slack at either corner (times in ps).
+`amb_rg_verdict` ran on the final RTL, with its queues in the common FIFO, in 1 hour 16
+minutes with a peak of 5.6 GB:
 
 ```
-design        WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rg_delay       348.60  0.00  0.00       37.47  0.00  0.00       419.34  0.00  0.00       23.84  0.00  0.00    3632         0    0   3958       0
+design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rg_delay         348.60  0.00  0.00       37.47  0.00  0.00       419.34  0.00  0.00       23.84  0.00  0.00    3632         0    0   3958       0
+amb_rg_verdict       169.16  0.00  0.00       37.29  0.00  0.00       238.55  0.00  0.00       38.25  0.00  0.00   16485         0    0  17370       0
 ```
 
 Cells per unit after the hierarchical synthesis: `amb_rg_extract` about 69,300,
@@ -383,7 +387,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` has run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` and `amb_rg_verdict` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 506 cycles (a descriptor command at /S/ + 13) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
