@@ -179,11 +179,11 @@ with global routing parasitics:
 | --- | --- | --- | --- | --- |
 | `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
 | `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
-| `amb_order_builder` | 20,686 | detailed routing, first pass, stopped to leave memory to the full-size synthesis | +107 | 0 |
+| `amb_order_builder` | 20,686 | detailed routing, second pass, when the fourth run ended with the session | +107 | 0 |
 | `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
 | `amb_commit_ctrl` | 11,158 | detailed routing, first pass | +193 | 0 |
 | `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
-| `amb_table_access` | 5,134 | global routing (+72 ps after clock tree synthesis) | not reached | 0 after clock tree synthesis |
+| `amb_table_access` | 5,134 | detailed routing, third pass (1,040 violations after the second), when the fourth run ended with the session | +61.5 | 0 |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
 run was started first. Its logic and ports did not change, but its port delays did, so its
