@@ -295,12 +295,17 @@ async def x_check(dut):
     else:
         dut._log.info("accesses ended %d cycles after reset", watch.checked)
 
+    await finish_x_check(dut, watch, watch_task, apb, problems)
+
+
+async def finish_x_check(dut, watch, watch_task, apb, problems, traffic=""):
+    """Wait for the X watch to end, then fail on any finding of it or of the test."""
     await watch_task
-    assert watch.done and watch.checked == X_WINDOW
+    assert watch.done and watch.checked == watch.window
     assert watch.accessed, "no APB access seen in the X window"
     findings = watch.report() + problems
     for line in findings + watch.events:
         dut._log.error(line)
     assert not findings, "outputs not known after reset:\n" + "\n".join(findings)
-    dut._log.info("%d cycles after reset checked in %d accesses, every output known",
-                  watch.checked, len(apb.log))
+    dut._log.info("%d cycles after reset checked in %d accesses%s, every output known",
+                  watch.checked, len(apb.log), traffic)

@@ -15,7 +15,7 @@ from tb.rg_env import RgApb
 from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver
 from gate_rg_env import GateRgEnv, GateRgModel
 import tb_gate
-from tb_gate import RawApb, find_memory, known, power_up
+from tb_gate import RawApb, find_memory, finish_x_check, known, power_up
 
 # Cycles checked for X after the internal reset ends
 X_WINDOW = 1500
@@ -217,12 +217,4 @@ async def rg_x_check(dut):
     else:
         dut._log.info("accesses and the frame ended %d cycles after reset", watch.checked)
 
-    await watch_task
-    assert watch.done and watch.checked == X_WINDOW
-    assert watch.accessed, "no APB access seen in the X window"
-    findings = watch.report() + problems
-    for line in findings + watch.events:
-        dut._log.error(line)
-    assert not findings, "outputs not known after reset:\n" + "\n".join(findings)
-    dut._log.info("%d cycles after reset checked in %d accesses and one frame, every output "
-                  "known", watch.checked, len(apb.log))
+    await finish_x_check(dut, watch, watch_task, apb, problems, " and one frame")
