@@ -22,9 +22,9 @@ Ports
 Every port is synchronous to ``clk`` except ``rst_n``. A transfer happens at the rising
 edge where its qualifiers are high, and "edge n" below names that edge.
 
-=====================  ===  =====  ============================================================
+=====================  ===  =====  ==================================================================
 Port                   Dir  Width  Description
-=====================  ===  =====  ============================================================
+=====================  ===  =====  ==================================================================
 ``clk``                in   1      312.5 MHz clock
 ``rst_n``              in   1      asynchronous active-low reset
 ``xgmii_rxd/rxc``      in   32, 4  receive data and control from the network, lane 0 (bits 7:0) first
@@ -67,7 +67,7 @@ Port                   Dir  Width  Description
 ``cons_last``          out  1      last beat of a segment's burst
 ``cons_eos``           out  1      end-of-stream beat, the peer's FIN
 ``irq``                out  1      interrupt, high while an unmasked cause is pending
-=====================  ===  =====  ============================================================
+=====================  ===  =====  ==================================================================
 
 Reset and initialization
 ------------------------
@@ -105,15 +105,15 @@ Admission
 Every first beat that is taken is admitted or dropped at once. The checks run in this
 order and the first that fails gives the drop reason:
 
-=================  ================================================================================
-Reason             Condition
-=================  ================================================================================
-``DROP_STATE``     the connection is not ESTABLISHED or CLOSE_WAIT
-``DROP_LENGTH``    ``msg_len`` is 0 or over the connection's send limit, min(1,460, peer MSS)
+=====================================================================================================  ===========================================================================
+Reason                                                                                                 Condition
+=====================================================================================================  ===========================================================================
+``DROP_STATE``                                                                                         the connection is not ESTABLISHED or CLOSE_WAIT
+``DROP_LENGTH``                                                                                        ``msg_len`` is 0 or over the connection's send limit, min(1,460, peer MSS)
 ``DROP_SPEC_BUSY`` a group is open on the connection and the message is not speculative in that group
-``DROP_DESC``      the connection's message descriptor region is full
-``DROP_BUFFER``    the connection's transmit buffer region lacks ceil(``msg_len``/8) free rows
-=================  ================================================================================
+``DROP_DESC``                                                                                          the connection's message descriptor region is full
+``DROP_BUFFER``                                                                                        the connection's transmit buffer region lacks ceil(``msg_len``/8) free rows
+=====================================================================================================  ===========================================================================
 
 A dropped message gets one report with its reason on the report port, ahead of any
 report of a later event, and its payload beats are ignored. An admitted message takes the
@@ -184,17 +184,17 @@ Every admitted message ends with exactly one final report, and every dropped mes
 with one drop report. Source messages report on the ``rep_*`` port, host messages into the
 host report queue (see Host messages).
 
-======================  ========  =============================================================
-Reason                  Encoding  The message
-======================  ========  =============================================================
-``ACKED``               0         was acknowledged whole by the peer
-``CANCELLED``           1         was removed by a cancel of its group
-``RESOLVE_TIMEOUT``     2         was removed because a frame of its group reached ``MAX_FRAME``
-``GATE_REJECTED``       3         was rejected by the gate (see Gate rejects)
-``BEHIND_REJECT``       4         was admitted after a gate-rejected message on its connection
-``ABORTED``             5         was outstanding when its connection was aborted
-``DROP_STATE`` .. ``DROP_BUFFER``  8 to 12  was dropped at its first beat, see Admission
-======================  ========  =============================================================
+=================================  ========  ==============================================================
+Reason                             Encoding  The message
+=================================  ========  ==============================================================
+``ACKED``                          0         was acknowledged whole by the peer
+``CANCELLED``                      1         was removed by a cancel of its group
+``RESOLVE_TIMEOUT``                2         was removed because a frame of its group reached ``MAX_FRAME``
+``GATE_REJECTED``                  3         was rejected by the gate (see Gate rejects)
+``BEHIND_REJECT``                  4         was admitted after a gate-rejected message on its connection
+``ABORTED``                        5         was outstanding when its connection was aborted
+``DROP_STATE`` .. ``DROP_BUFFER``  8 to 12   was dropped at its first beat, see Admission
+=================================  ========  ==============================================================
 
 A message's final reason is fixed by the first event that ends it, and later events
 change nothing. Reports of one connection's admitted messages come out in admission
@@ -255,33 +255,33 @@ Every frame starts with /S/ in lane 0, six preamble bytes and the SFD, and ends 
 FCS and /T/. Between frames at least 12 bytes of idle, the /T/ included, go out, and at
 most 15, so /S/ stays in lane 0. Frames are built as follows.
 
-============================  ===================================================================
-Field                         Value
-============================  ===================================================================
-Destination, source address   the entry's peer MAC, ``LOCAL_MAC``
-802.1Q tag                    0x8100 and the entry's TCI, when the entry's ``VLAN_EN`` is set
-EtherType                     0x0800
-IPv4 header                   version 4, IHL 5, TOS 0, total length, identification 0, DF set,
-                              TTL 64, protocol 6, header checksum, ``LOCAL_IP``, the peer address
-TCP header                    local port, peer port, sequence number, acknowledgement number
-                              RCV.NXT, data offset 5 (6 on SYN), flags, window RCV.WND, checksum,
-                              urgent pointer 0
-SYN option                    MSS (kind 2, length 4) with the ``MSS`` register
-Padding                       zero bytes up to 60 bytes before the FCS
-============================  ===================================================================
+===========================  ===================================================================
+Field                        Value
+===========================  ===================================================================
+Destination, source address  the entry's peer MAC, ``LOCAL_MAC``
+802.1Q tag                   0x8100 and the entry's TCI, when the entry's ``VLAN_EN`` is set
+EtherType                    0x0800
+IPv4 header                  version 4, IHL 5, TOS 0, total length, identification 0, DF set,
+                             TTL 64, protocol 6, header checksum, ``LOCAL_IP``, the peer address
+TCP header                   local port, peer port, sequence number, acknowledgement number
+                             RCV.NXT, data offset 5 (6 on SYN), flags, window RCV.WND, checksum,
+                             urgent pointer 0
+SYN option                   MSS (kind 2, length 4) with the ``MSS`` register
+Padding                      zero bytes up to 60 bytes before the FCS
+===========================  ===================================================================
 
-=================  =========================  ============================================
-Segment            Flags                      Sequence number
-=================  =========================  ============================================
-data, first        ACK, PSH                   the message's first sequence number
-data, resend       ACK, PSH                   the message's first sequence number
-acknowledgement    ACK                        SND.PTR
-window update      ACK                        SND.PTR
-zero-window probe  ACK                        SND.NXT - 1
-SYN                SYN                        ISS, acknowledgement number 0
-FIN                FIN, ACK                   SND.NXT, the end of the admitted data
-RST                RST, ACK                   SND.MAX
-=================  =========================  ============================================
+=================  ========  =====================================
+Segment            Flags     Sequence number
+=================  ========  =====================================
+data, first        ACK, PSH  the message's first sequence number
+data, resend       ACK, PSH  the message's first sequence number
+acknowledgement    ACK       SND.PTR
+window update      ACK       SND.PTR
+zero-window probe  ACK       SND.NXT - 1
+SYN                SYN       ISS, acknowledgement number 0
+FIN                FIN, ACK  SND.NXT, the end of the admitted data
+RST                RST, ACK  SND.MAX
+=================  ========  =====================================
 
 The acknowledgement number and window are RCV.NXT and RCV.WND as they stand when the
 frame's header is formed, so every segment settles any acknowledgement or window update
@@ -355,19 +355,19 @@ Connection events
 Every connection is in one of the states below. The host writes a connection's entry
 while it is CLOSED and gives the commands of Commands.
 
-==============  ====================================================================================
-State           Meaning
-==============  ====================================================================================
-CLOSED          no traffic, the entry may be written
-SYN_SENT        SYN sent after OPEN, waiting for the SYN-ACK
-ESTABLISHED     messages are admitted, data is taken
-FIN_WAIT_1      CLOSE given, FIN due or sent and not yet acknowledged
-FIN_WAIT_2      our FIN acknowledged, waiting for the peer's FIN
-CLOSING         both FINs sent, ours not yet acknowledged
-TIME_WAIT       both FINs done, waiting ``TIME_WAIT`` ticks
-CLOSE_WAIT      the peer's FIN taken, messages still admitted
-LAST_ACK        CLOSE given after the peer's FIN, waiting for our FIN's acknowledgement
-==============  ====================================================================================
+===========  =======================================================================
+State        Meaning
+===========  =======================================================================
+CLOSED       no traffic, the entry may be written
+SYN_SENT     SYN sent after OPEN, waiting for the SYN-ACK
+ESTABLISHED  messages are admitted, data is taken
+FIN_WAIT_1   CLOSE given, FIN due or sent and not yet acknowledged
+FIN_WAIT_2   our FIN acknowledged, waiting for the peer's FIN
+CLOSING      both FINs sent, ours not yet acknowledged
+TIME_WAIT    both FINs done, waiting ``TIME_WAIT`` ticks
+CLOSE_WAIT   the peer's FIN taken, messages still admitted
+LAST_ACK     CLOSE given after the peer's FIN, waiting for our FIN's acknowledgement
+===========  =======================================================================
 
 Segments
 ~~~~~~~~
@@ -480,49 +480,49 @@ cycle of a read). A write to a read-only register, a read of a write-only regist
 access to an unmapped address complete with ``PSLVERR`` and change nothing. A refused command
 completes with ``PSLVERR``.
 
-===================  =======  ======  =====================================================================
-Register             Address  Access  Fields and reset value
-===================  =======  ======  =====================================================================
-``ID``               0x0000   RO      0x414D4F45
-``VERSION``          0x0004   RO      0x00000001
-``CTRL``             0x0008   RW      0: ``GATE_ENABLE``. Reset 0
-``STATUS``           0x000C   RO      0: ``INIT_DONE``, 1: ``CMD_BUSY``
-``IRQ_STATUS``       0x0010   RW1C    0: ``STATE`` (a connection changed state), 1: ``ABORT``,
-                                      2: ``RAW_RX`` (raw receive FIFO not empty, read-only level),
-                                      3: ``HOST_REPORT`` (host report queue not empty, read-only level)
-``IRQ_MASK``         0x0014   RW      bits 3:0, 1 enables the cause. Reset 0
-``MAX_FRAME``        0x0018   RW      10:0, 64 to 1,522, reset 1,522. Other values are refused
-``MSS``              0x001C   RW      10:0, the MSS option of our SYN, 64 to 1,460, reset 1,460
-``TICK_PERIOD``      0x0020   RW      15:0, cycles per tick, at least 1, reset 312
-``RTO_INIT``         0x0024   RW      15:0, ticks, at least 1, reset 200
-``RTO_MAX``          0x0028   RW      15:0, ticks, reset 6,400
-``RETRY_LIMIT``      0x002C   RW      3:0, at least 1, reset 8
-``PERSIST_TIME``     0x0030   RW      15:0, ticks, at least 1, reset 200
-``TIME_WAIT``        0x0034   RW      15:0, ticks, at least 1, reset 1,000
-``GATE_WINDOW``      0x0038   RW      7:0, cycles, reset 64
-``WAIT_BOUND``       0x003C   RW      11:0, cycles, reset 256
-``LOCAL_MAC_LO``     0x0040   RW      address bytes 0 to 3, byte 0 (first on the wire) in bits 7:0. Reset 0
-``LOCAL_MAC_HI``     0x0044   RW      15:0, address bytes 4 and 5. Reset 0
-``LOCAL_IP``         0x0048   RW      the local IPv4 address, first byte on the wire in bits 31:24. Reset 0
-``CNT_CLEAR``        0x004C   WO      any write clears every counter
-``CONN_STAGE``       0x0100   RW      10 words of a connection entry, see below
-``CONN_CMD``         0x0140   WO      3:0 connection, 10:8 command
-``CONN_SEL``         0x0144   RW      3:0, the connection whose live state ``LIVE`` shows
-``LIVE``             0x0180   RO      12 words of live state, see below
-``HMSG_DATA``        0x0200   WO      pushes a word into the host message staging buffer (512 words)
-``HMSG_SEND``        0x0204   WO      10:0 length, 15:12 connection, 31:16 tag
-``HMSG_STATUS``      0x0208   RO      9:0 words staged, 16: a host message is being taken
-``HREP_POP``         0x020C   RO      pops a host report: 15:0 tag, 19:16 connection, 23:20 reason,
-                                      31 valid (0 when the queue was empty, nothing popped)
-``HREP_STATUS``      0x0210   RO      4:0 reports queued, 12:8 host messages outstanding
-``RAW_TX_DATA``      0x0300   WO      pushes a word into the raw transmit FIFO (512 words)
-``RAW_TX_SEND``      0x0304   WO      10:0 frame length in bytes
-``RAW_TX_STATUS``    0x0308   RO      9:0 words in the FIFO, 16: a frame is pending
-``RAW_RX_DATA``      0x0310   RO      pops the next word of the head frame (0 when empty)
-``RAW_RX_INFO``      0x0314   RO      10:0 length, 17:16 kind (0 not IPv4 TCP, 1 no connection), 31 valid
-``RAW_RX_DROP``      0x0318   WO      discards the rest of the head frame
-``CNT``              0x0400   RO      35 counters of 32 bits, in the order of Counters, wrapping
-===================  =======  ======  =====================================================================
+=================  =======  ======  =====================================================================
+Register           Address  Access  Fields and reset value
+=================  =======  ======  =====================================================================
+``ID``             0x0000   RO      0x414D4F45
+``VERSION``        0x0004   RO      0x00000001
+``CTRL``           0x0008   RW      0: ``GATE_ENABLE``. Reset 0
+``STATUS``         0x000C   RO      0: ``INIT_DONE``, 1: ``CMD_BUSY``
+``IRQ_STATUS``     0x0010   RW1C    0: ``STATE`` (a connection changed state), 1: ``ABORT``,
+                                    2: ``RAW_RX`` (raw receive FIFO not empty, read-only level),
+                                    3: ``HOST_REPORT`` (host report queue not empty, read-only level)
+``IRQ_MASK``       0x0014   RW      bits 3:0, 1 enables the cause. Reset 0
+``MAX_FRAME``      0x0018   RW      10:0, 64 to 1,522, reset 1,522. Other values are refused
+``MSS``            0x001C   RW      10:0, the MSS option of our SYN, 64 to 1,460, reset 1,460
+``TICK_PERIOD``    0x0020   RW      15:0, cycles per tick, at least 1, reset 312
+``RTO_INIT``       0x0024   RW      15:0, ticks, at least 1, reset 200
+``RTO_MAX``        0x0028   RW      15:0, ticks, reset 6,400
+``RETRY_LIMIT``    0x002C   RW      3:0, at least 1, reset 8
+``PERSIST_TIME``   0x0030   RW      15:0, ticks, at least 1, reset 200
+``TIME_WAIT``      0x0034   RW      15:0, ticks, at least 1, reset 1,000
+``GATE_WINDOW``    0x0038   RW      7:0, cycles, reset 64
+``WAIT_BOUND``     0x003C   RW      11:0, cycles, reset 256
+``LOCAL_MAC_LO``   0x0040   RW      address bytes 0 to 3, byte 0 (first on the wire) in bits 7:0. Reset 0
+``LOCAL_MAC_HI``   0x0044   RW      15:0, address bytes 4 and 5. Reset 0
+``LOCAL_IP``       0x0048   RW      the local IPv4 address, first byte on the wire in bits 31:24. Reset 0
+``CNT_CLEAR``      0x004C   WO      any write clears every counter
+``CONN_STAGE``     0x0100   RW      10 words of a connection entry, see below
+``CONN_CMD``       0x0140   WO      3:0 connection, 10:8 command
+``CONN_SEL``       0x0144   RW      3:0, the connection whose live state ``LIVE`` shows
+``LIVE``           0x0180   RO      12 words of live state, see below
+``HMSG_DATA``      0x0200   WO      pushes a word into the host message staging buffer (512 words)
+``HMSG_SEND``      0x0204   WO      10:0 length, 15:12 connection, 31:16 tag
+``HMSG_STATUS``    0x0208   RO      9:0 words staged, 16: a host message is being taken
+``HREP_POP``       0x020C   RO      pops a host report: 15:0 tag, 19:16 connection, 23:20 reason,
+                                    31 valid (0 when the queue was empty, nothing popped)
+``HREP_STATUS``    0x0210   RO      4:0 reports queued, 12:8 host messages outstanding
+``RAW_TX_DATA``    0x0300   WO      pushes a word into the raw transmit FIFO (512 words)
+``RAW_TX_SEND``    0x0304   WO      10:0 frame length in bytes
+``RAW_TX_STATUS``  0x0308   RO      9:0 words in the FIFO, 16: a frame is pending
+``RAW_RX_DATA``    0x0310   RO      pops the next word of the head frame (0 when empty)
+``RAW_RX_INFO``    0x0314   RO      10:0 length, 17:16 kind (0 not IPv4 TCP, 1 no connection), 31 valid
+``RAW_RX_DROP``    0x0318   WO      discards the rest of the head frame
+``CNT``            0x0400   RO      35 counters of 32 bits, in the order of Counters, wrapping
+=================  =======  ======  =====================================================================
 
 Connection entry
 ~~~~~~~~~~~~~~~~
@@ -534,20 +534,20 @@ has been delivered. Regions are aligned: a base must be a multiple of the region
 and a write whose region is not aligned or runs past its store is refused. Regions of
 different connections must not overlap, which the engine does not check.
 
-====  ====================  ======================================================================
-Word  Name                  Fields
-====  ====================  ======================================================================
-0     ``PEER_IP``           the peer's IPv4 address, first byte on the wire in bits 31:24
-1     ``PORTS``             15:0 peer port, 31:16 local port
-2     ``PEER_MAC_LO``       peer address bytes 0 to 3, byte 0 in bits 7:0
-3     ``PEER_MAC_HI``       15:0 peer address bytes 4 and 5, 31:16 VLAN TCI
-4     ``OPTIONS``           0: ``VLAN_EN``, 12:8 gate session
-5     ``ISS``               initial send sequence number
-6     ``TXB``               12:0 base row of the transmit buffer region, 19:16 log2 of its rows
-7     ``MDESC``             9:0 base of the message descriptor region, 19:16 log2 of its size
-8     ``RXB``               12:0 base row of the receive buffer region, 19:16 log2 of its rows
-9     ``RSEG``              8:0 base of the segment descriptor region, 19:16 log2 of its size
-====  ====================  ======================================================================
+====  ===============  ===================================================================
+Word  Name             Fields
+====  ===============  ===================================================================
+0     ``PEER_IP``      the peer's IPv4 address, first byte on the wire in bits 31:24
+1     ``PORTS``        15:0 peer port, 31:16 local port
+2     ``PEER_MAC_LO``  peer address bytes 0 to 3, byte 0 in bits 7:0
+3     ``PEER_MAC_HI``  15:0 peer address bytes 4 and 5, 31:16 VLAN TCI
+4     ``OPTIONS``      0: ``VLAN_EN``, 12:8 gate session
+5     ``ISS``          initial send sequence number
+6     ``TXB``          12:0 base row of the transmit buffer region, 19:16 log2 of its rows
+7     ``MDESC``        9:0 base of the message descriptor region, 19:16 log2 of its size
+8     ``RXB``          12:0 base row of the receive buffer region, 19:16 log2 of its rows
+9     ``RSEG``         8:0 base of the segment descriptor region, 19:16 log2 of its size
+====  ===============  ===================================================================
 
 At reset connection c has the regions ``TXB`` c x 512 rows (log2 9), ``MDESC`` c x 64
 (log2 6), ``RXB`` c x 512 rows (log2 9) and ``RSEG`` c x 32 (log2 5), and every other word 0.
@@ -558,16 +558,16 @@ Commands
 ``CONN_CMD`` takes one command on one connection. ``STATUS.CMD_BUSY`` is high until it has been
 applied, at most 4 cycles, and a command written while it is high is refused.
 
-=======  ====  ==================================================================================
+=======  ====  ===================================================================================
 Command  Code  Action, and when it is refused
-=======  ====  ==================================================================================
+=======  ====  ===================================================================================
 WRITE    1     staging words into the entry, see Connection entry
 READ     2     entry into the staging words
 OPEN     3     SND.NXT = SND.PTR = ISS + 1, SYN due, SYN_SENT. Refused unless CLOSED
 CLOSE    4     FIN due after the admitted data (once SND.PTR reaches SND.NXT and no group is
                open), ESTABLISHED to FIN_WAIT_1 or CLOSE_WAIT to LAST_ACK. Refused in other states
 ABORT    5     abort, see Aborts. Refused when CLOSED
-=======  ====  ==================================================================================
+=======  ====  ===================================================================================
 
 Live state
 ~~~~~~~~~~
@@ -581,48 +581,48 @@ Counters
 
 Each counter counts once per event. Counters with a message count once per message.
 
-=====  =====================  ================================================================
-Index  Name                   Counts
-=====  =====================  ================================================================
-0      ``TX_FRAMES``          every frame sent, raw frames included
-1      ``TX_DATA``            first transmissions of messages
-2      ``TX_RESEND``          data frames that resend a message
-3      ``TX_CONTROL``         segments without data (ACK, window update, probe, SYN, FIN, RST)
-4      ``TX_RAW``             raw frames sent
-5      ``TX_POISONED``        frames sent with a poisoned FCS
-6      ``RTO``                retransmission timeouts
-7      ``FAST_RETRANSMIT``    fast retransmits
-8      ``CANCELLED``          messages removed by a cancel
-9      ``RESOLVE_TIMEOUT``    messages removed by a resolve timeout
-10     ``GATE_REJECT``        gate rejects that rewound
-11     ``GATE_IGNORED``       gate rejects that changed nothing
-12     ``UNDERRUN``           data frames poisoned for a late payload word
-13     ``SUM_MISMATCH``       data frames poisoned for a wrong supplied sum
-14     ``RX_FRAMES``          received frames that passed the MAC check
-15     ``RX_MAC_FAIL``        received frames the MAC failed or dropped
-16     ``RX_IP_CSUM``         IPv4 header checksum or header errors
-17     ``RX_TCP_CSUM``        TCP checksum errors
-18     ``RX_FRAGMENT``        fragments
-19     ``RX_MALFORMED``       bad data offset or lengths
-20     ``RX_RAW``             frames put into the raw receive FIFO
-21     ``RX_RAW_DROP``        raw frames dropped for lack of room
-22     ``RX_SEGMENTS``        segments whose data was taken
-23     ``RX_OUT_OF_ORDER``    segments starting after RCV.NXT
-24     ``RX_DUPLICATE``       segments with data wholly before RCV.NXT
-25     ``RX_ACK_UNSENT``      segments acknowledging data not sent
-26     ``RX_RST_DROP``        RSTs not taken
-27     ``RX_SYN_DROP``        SYNs not taken
-28-32  ``DROP_*``             messages dropped at the first beat, one counter per reason in order
-33     ``ABORTS``             connections aborted
-34     ``DUP_ACKS``           duplicate acknowledgements received
-=====  =====================  ================================================================
+=====  ===================  ===================================================================
+Index  Name                 Counts
+=====  ===================  ===================================================================
+0      ``TX_FRAMES``        every frame sent, raw frames included
+1      ``TX_DATA``          first transmissions of messages
+2      ``TX_RESEND``        data frames that resend a message
+3      ``TX_CONTROL``       segments without data (ACK, window update, probe, SYN, FIN, RST)
+4      ``TX_RAW``           raw frames sent
+5      ``TX_POISONED``      frames sent with a poisoned FCS
+6      ``RTO``              retransmission timeouts
+7      ``FAST_RETRANSMIT``  fast retransmits
+8      ``CANCELLED``        messages removed by a cancel
+9      ``RESOLVE_TIMEOUT``  messages removed by a resolve timeout
+10     ``GATE_REJECT``      gate rejects that rewound
+11     ``GATE_IGNORED``     gate rejects that changed nothing
+12     ``UNDERRUN``         data frames poisoned for a late payload word
+13     ``SUM_MISMATCH``     data frames poisoned for a wrong supplied sum
+14     ``RX_FRAMES``        received frames that passed the MAC check
+15     ``RX_MAC_FAIL``      received frames the MAC failed or dropped
+16     ``RX_IP_CSUM``       IPv4 header checksum or header errors
+17     ``RX_TCP_CSUM``      TCP checksum errors
+18     ``RX_FRAGMENT``      fragments
+19     ``RX_MALFORMED``     bad data offset or lengths
+20     ``RX_RAW``           frames put into the raw receive FIFO
+21     ``RX_RAW_DROP``      raw frames dropped for lack of room
+22     ``RX_SEGMENTS``      segments whose data was taken
+23     ``RX_OUT_OF_ORDER``  segments starting after RCV.NXT
+24     ``RX_DUPLICATE``     segments with data wholly before RCV.NXT
+25     ``RX_ACK_UNSENT``    segments acknowledging data not sent
+26     ``RX_RST_DROP``      RSTs not taken
+27     ``RX_SYN_DROP``      SYNs not taken
+28-32  ``DROP_*``           messages dropped at the first beat, one counter per reason in order
+33     ``ABORTS``           connections aborted
+34     ``DUP_ACKS``         duplicate acknowledgements received
+=====  ===================  ===================================================================
 
 Errors
 ------
 
-=====================================================  ===========================================================
+=====================================================  =============================================================
 Case                                                   Result
-=====================================================  ===========================================================
+=====================================================  =============================================================
 message to a connection that cannot send, bad length,  dropped at its first beat, one report, counted
 no room, or another group open
 cut-through payload late, or supplied sum wrong        frame poisoned, message kept and resent with the computed sum
@@ -635,4 +635,4 @@ segment out of order, or acknowledging unsent data     dropped, duplicate acknow
 acceptable RST, ABORT, retry limit                     abort
 raw receive FIFO full                                  whole raw frame dropped and counted
 report port held                                       descriptors held, admissions drop for room, no report lost
-=====================================================  ===========================================================
+=====================================================  =============================================================
