@@ -65,19 +65,19 @@ port serves the writer and the reader at 4 bytes a cycle each. A writer keeps th
 is filling in flops and writes whole rows, and a reader that asks for that row gets it
 from the flops.
 
-==============================  =============  ==============================================================  =======================================
-RAM                             Words x bits   Owner                                                           Users
-==============================  =============  ==============================================================  =======================================
-TX buffer                       8,192 x 64     ``amb_oe_accept`` writes from the message port and the
-                                                                                                               host copy, reads for ``amb_oe_tx``
-message descriptors             1,024 x ~100   ``amb_oe_accept`` admission, sum write-back, reads for
-                                                                                                               ``amb_oe_sched`` and the walker
-RX buffer                       8,192 x 64     ``amb_oe_receive`` writes from the parser, reads for
-                                                                                                               ``amb_oe_deliver``
-segment descriptors             512 x 24       ``amb_oe_receive`` commit writes, reads for ``amb_oe_deliver``
-host message staging            512 x 32       ``amb_oe_regs``                                                 APB writes, reads for ``amb_oe_accept``
-raw transmit and receive FIFOs  512 x 32 each  ``amb_oe_regs``                                                 APB, ``amb_oe_tx``, ``amb_oe_parser``
-==============================  =============  ==============================================================  =======================================
+==============================  =============  ==================  ===========================================
+RAM                             Words x bits   Owner               Users
+==============================  =============  ==================  ===========================================
+TX buffer                       8,192 x 64     ``amb_oe_accept``   writes from the message port and the
+                                                                   host copy, reads for ``amb_oe_tx``
+message descriptors             1,024 x ~100   ``amb_oe_accept``   admission, sum write-back, reads for
+                                                                   ``amb_oe_sched`` and the walker
+RX buffer                       8,192 x 64     ``amb_oe_receive``  writes from the parser, reads for
+                                                                   ``amb_oe_deliver``
+segment descriptors             512 x 24       ``amb_oe_receive``  commit writes, reads for ``amb_oe_deliver``
+host message staging            512 x 32       ``amb_oe_regs``     APB writes, reads for ``amb_oe_accept``
+raw transmit and receive FIFOs  512 x 32 each  ``amb_oe_regs``     APB, ``amb_oe_tx``, ``amb_oe_parser``
+==============================  =============  ==================  ===========================================
 
 Per-descriptor state that events change in bulk (live or removed, final reason, resolved,
 first good frame sent) is held in flops in ``amb_oe_accept``, so that an event that ends
@@ -142,36 +142,36 @@ Names below are the output names. Vectors marked [c] are per connection, flatten
 ``amb_oe_regs`` outputs (configuration, all flops)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================================  ===============================================================  ====================================================
-Signal                                         Width                                                            Meaning
-=============================================  ===============================================================  ====================================================
-``or_init_done``                               1                                                                RAM sweeps of every unit done
-``or_gate_enable``                             1                                                                ``CTRL.GATE_ENABLE``
-``or_max_frame``, ``or_mss``                   11                                                               registers of the same names
-``or_tick``                                    1                                                                one-cycle pulse every ``TICK_PERIOD`` cycles
-``or_rto_init``, ``or_rto_max``                16                                                               ticks
+=============================================  =======  =======================================================
+Signal                                         Width    Meaning
+=============================================  =======  =======================================================
+``or_init_done``                               1        RAM sweeps of every unit done
+``or_gate_enable``                             1        ``CTRL.GATE_ENABLE``
+``or_max_frame``, ``or_mss``                   11       registers of the same names
+``or_tick``                                    1        one-cycle pulse every ``TICK_PERIOD`` cycles
+``or_rto_init``, ``or_rto_max``                16       ticks
 ``or_retry_limit``                             4
-``or_persist_time``, ``or_time_wait``          16                                                               ticks
-``or_gate_window``                             8                                                                cycles
-``or_wait_bound``                              12                                                               cycles
-``or_local_mac``, ``or_local_ip``              48, 32                                                           byte 0 of the MAC in bits 7:0, IP as in the register
+``or_persist_time``, ``or_time_wait``          16       ticks
+``or_gate_window``                             8        cycles
+``or_wait_bound``                              12       cycles
+``or_local_mac``, ``or_local_ip``              48, 32   byte 0 of the MAC in bits 7:0, IP as in the register
 ``or_peer_ip`` [c]                             32
 ``or_peer_port``, ``or_local_port`` [c]        16
 ``or_peer_mac`` [c]                            48
 ``or_vlan_en`` [c], ``or_tci`` [c]             1, 16
-``or_session`` [c]                             5                                                                gate session
+``or_session`` [c]                             5        gate session
 ``or_iss`` [c]                                 32
-``or_txb_base`` [c], ``or_txb_log2`` [c]       13, 4                                                            TX buffer region
-``or_mdesc_base`` [c], ``or_mdesc_log2`` [c]   10, 4                                                            descriptor region
-``or_rxb_base`` [c], ``or_rxb_log2`` [c]       13, 4                                                            RX buffer region
-``or_rseg_base`` [c], ``or_rseg_log2`` [c]     9, 4                                                             segment descriptor region
-``or_cmd_valid``, ``or_cmd``, ``or_cmd_conn``  1, 3, 4 OPEN, CLOSE or ABORT, already checked against the state
-``or_hmsg_valid``, ``or_hmsg_conn``,           1, 4,                                                            a host send, held until ``acc_hmsg_taken``
+``or_txb_base`` [c], ``or_txb_log2`` [c]       13, 4    TX buffer region
+``or_mdesc_base`` [c], ``or_mdesc_log2`` [c]   10, 4    descriptor region
+``or_rxb_base`` [c], ``or_rxb_log2`` [c]       13, 4    RX buffer region
+``or_rseg_base`` [c], ``or_rseg_log2`` [c]     9, 4     segment descriptor region
+``or_cmd_valid``, ``or_cmd``, ``or_cmd_conn``  1, 3, 4  OPEN, CLOSE or ABORT, already checked against the state
+``or_hmsg_valid``, ``or_hmsg_conn``,           1, 4,    a host send, held until ``acc_hmsg_taken``
 ``or_hmsg_len``, ``or_hmsg_tag``               11, 16
-``or_hmsg_rdata``                              32                                                               staging word, one cycle after ``acc_hmsg_rd_en``
-``or_raw_pending``, ``or_raw_len``             1, 11                                                            a raw frame waits
-``or_raw_rdata``                               32                                                               head word of the raw transmit FIFO
-=============================================  ===============================================================  ====================================================
+``or_hmsg_rdata``                              32       staging word, one cycle after ``acc_hmsg_rd_en``
+``or_raw_pending``, ``or_raw_len``             1, 11    a raw frame waits
+``or_raw_rdata``                               32       head word of the raw transmit FIFO
+=============================================  =======  =======================================================
 
 ``amb_oe_regs`` takes every ``*_ev_*`` pulse of the other units as a counter increment of
 one, and the host report bundle ``acc_hrep_*``. It checks a command against
@@ -180,26 +180,26 @@ one, and the host report bundle ``acc_hrep_*``. It checks a command against
 ``amb_oe_parser`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-========================================================================================================  ==============================  =============================================
-Signal                                                                                                    Width                           Meaning
-========================================================================================================  ==============================  =============================================
-``prs_hdr_valid``                                                                                         1                               one pulse per matched TCP frame, once its TCP
-                                                                                                                                          header and options are in
-``prs_conn``, ``prs_seq``, ``prs_ack``                                                                    4,32,32 with ``prs_hdr_valid``
-``prs_flags``, ``prs_wnd``                                                                                6, 16
-``prs_mss_valid``, ``prs_mss``                                                                            1, 16                           MSS option, on a SYN only
-``prs_len``                                                                                               11                              payload length from the IPv4 total length
-``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be`` 1,32,4 payload words realigned to lane 0, padding
-                                                                                                                                          removed, ``be`` contiguous from lane 0
-``prs_end_valid``, ``prs_end_pass``                                                                       1, 1                            one per ``prs_hdr_valid``, after its payload:
-                                                                                                                                          MAC verdict, IPv4 and TCP checks all passed
-``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof`` 1,32,1 every frame's bytes without the FCS, as they
-                                                                                                                                          arrive, lane 0 first
-``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``, 1,1,2, the frame's end: keep it in the raw FIFO or
-``prs_raw_len``                                                                                           11                              roll it back
-``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,                                                                  1 each                          counter pulses
+===================================================  ========  =============================================
+Signal                                               Width     Meaning
+===================================================  ========  =============================================
+``prs_hdr_valid``                                    1         one pulse per matched TCP frame, once its TCP
+                                                               header and options are in
+``prs_conn``, ``prs_seq``, ``prs_ack``               4,32,32   with ``prs_hdr_valid``
+``prs_flags``, ``prs_wnd``                           6, 16
+``prs_mss_valid``, ``prs_mss``                       1, 16     MSS option, on a SYN only
+``prs_len``                                          11        payload length from the IPv4 total length
+``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be``  1,32,4    payload words realigned to lane 0, padding
+                                                               removed, ``be`` contiguous from lane 0
+``prs_end_valid``, ``prs_end_pass``                  1, 1      one per ``prs_hdr_valid``, after its payload:
+                                                               MAC verdict, IPv4 and TCP checks all passed
+``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof`  ` 1,32,1  every frame's bytes without the FCS, as they
+                                                               arrive, lane 0 first
+``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``  , 1,1,2,  the frame's end: keep it in the raw FIFO or
+``prs_raw_len``                                      11        roll it back
+``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,             1 each    counter pulses
 ``prs_ev_fragment``, ``prs_ev_malformed``
-========================================================================================================  ==============================  =============================================
+===================================================  ========  =============================================
 
 ``amb_oe_receive`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -236,47 +236,47 @@ connection always sees the previous segment applied. An assertion checks this.
 ``amb_oe_deliver`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-================================================  =====  ========================================
-Signal                                            Width  Meaning
-================================================  =====  ========================================
-``cons_*``                                        -      the consumer port
-``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``             1, 13  RX buffer read, in a read cycle
-``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``           1, 9   segment descriptor read, in a read cycle
-``dlv_seg_head`` [c], ``dlv_row_head`` [c] 9, 13         freed up to here
-``dlv_conn_idle`` [c]                             1      nothing committed and undelivered
-================================================  =====  ========================================
+==========================================  =====  ========================================
+Signal                                      Width  Meaning
+==========================================  =====  ========================================
+``cons_*``                                  -      the consumer port
+``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``       1, 13  RX buffer read, in a read cycle
+``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``     1, 9   segment descriptor read, in a read cycle
+``dlv_seg_head`` [c], ``dlv_row_head`` [c]  9, 13  freed up to here
+``dlv_conn_idle`` [c]                       1      nothing committed and undelivered
+==========================================  =====  ========================================
 
 ``amb_oe_accept`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================================================================  =========  ==================================================
-Signal                                                             Width      Meaning
-=================================================================  =========  ==================================================
-``msg_ready``, ``rep_*``                                           -          ports
-``acc_snd_nxt`` [c]                                                32         SND.NXT
-``acc_head`` [c]                                                   10         oldest descriptor not yet reported
-``acc_conn_idle`` [c]                                              1          no descriptor of the connection outstanding
-``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,             1,4,10,    an admission, edge n + 1 for a first beat at
-``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,                 32,11,16,  edge n. ``ready`` is set for a cut-through
-``acc_adm_row``, ``acc_adm_ready``                                 13, 1      message
-``acc_ready_valid``, ``acc_ready_desc``                            1, 10      a message without a supplied sum is now ready
-``acc_rewind_valid``, ``acc_rewind_conn``,                         1,4,32,10  SND.NXT moved back, ``desc`` is the ring tail
+========================================================  =========  ==================================================
+Signal                                                    Width      Meaning
+========================================================  =========  ==================================================
+``msg_ready``, ``rep_*``                                  -          ports
+``acc_snd_nxt`` [c]                                       32         SND.NXT
+``acc_head`` [c]                                          10         oldest descriptor not yet reported
+``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
+``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
+``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n. ``ready`` is set for a cut-through
+``acc_adm_row``, ``acc_adm_ready``                        13, 1      message
+``acc_ready_valid``, ``acc_ready_desc``                   1, 10      a message without a supplied sum is now ready
+``acc_rewind_valid``, ``acc_rewind_conn``,                1,4,32,10  SND.NXT moved back, ``desc`` is the ring tail
 ``acc_rewind_seq``, ``acc_rewind_desc``
-``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``, 1,1,32,              descriptor read data, exactly 2 cycles after
-``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,              11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum until
-``acc_desc_ready``, ``acc_desc_sent``                              1, 1       the first good frame, then the computed one
-``acc_txb_rvalid``, ``acc_txb_rdata``                              1, 64      TX buffer row, in request order, 2 or 3 cycles
-                                                                              after ``otx_txb_rd`` (at most one a 2 cycles)
-``acc_wire_hold``, ``acc_wire_poison``                             1, 3       for ``otx_wire_desc``: group unresolved, and the
-                                                                              poison reason (0 none) as it stands
-``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                           1, 9       host staging read
-``acc_hmsg_taken``                                                 1          the host message has been copied
-``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``, 1,4,16,4             a host message's report
+``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``,  1,1,32,    descriptor read data, exactly 2 cycles after
+``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,     11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum until
+``acc_desc_ready``, ``acc_desc_sent``                     1, 1       the first good frame, then the computed one
+``acc_txb_rvalid``, ``acc_txb_rdata``                     1, 64      TX buffer row, in request order, 2 or 3 cycles
+                                                                     after ``otx_txb_rd`` (at most one a 2 cycles)
+``acc_wire_hold``, ``acc_wire_poison``                    1, 3       for ``otx_wire_desc``: group unresolved, and the
+                                                                     poison reason (0 none) as it stands
+``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                  1, 9       host staging read
+``acc_hmsg_taken``                                        1          the host message has been copied
+``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``,  1,4,16,4   a host message's report
 ``acc_hrep_reason``
-``acc_ev_*``                                                       1 each     counter pulses: the five drops, cancelled,
-                                                                              resolve timeout, gate reject, gate ignored,
-                                                                              underrun, sum mismatch
-=================================================================  =========  ==================================================
+``acc_ev_*``                                              1 each     counter pulses: the five drops, cancelled,
+                                                                     resolve timeout, gate reject, gate ignored,
+                                                                     underrun, sum mismatch
+========================================================  =========  ==================================================
 
 Reports of removed messages count ``CANCELLED`` and ``RESOLVE_TIMEOUT`` when the walker issues
 them, so ``acc_ev_cancelled`` is one pulse a cycle at most.
@@ -284,28 +284,28 @@ them, so ``acc_ev_cancelled`` is one pulse a cycle at most.
 ``amb_oe_conn`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-====================================================  ================================================  =============================================
-Signal                                                Width                                             Meaning
-====================================================  ================================================  =============================================
-``con_state`` [c]                                     4                                                 connection state
-``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` 32                                                    send variables
+=================================================  ========  =============================================
+Signal                                             Width     Meaning
+=================================================  ========  =============================================
+``con_state`` [c]                                  4         connection state
+``con_snd_una``, ``con_snd_ptr``, ``con_snd_max``  32        send variables
 [c]
-``con_snd_wnd`` [c]                                   16                                                peer's window
-``con_ptr_desc`` [c]                                  10                                                ``PTR.DESC``
-``con_rcv_nxt`` [c], ``con_irs`` [c]                  32
-``con_send_limit`` [c]                                11                                                min(1,460, peer MSS)
-``con_fin_seq`` [c]                                   32                                                sequence number of our FIN
-``con_due_syn``, ``con_due_fin``, ``con_due_rst``,    1 [c] owed segments without data, cleared by the
-``con_due_ack``, ``con_due_dupack``,                                                                    transmit event that sends them
+``con_snd_wnd`` [c]                                16        peer's window
+``con_ptr_desc`` [c]                               10        ``PTR.DESC``
+``con_rcv_nxt`` [c], ``con_irs`` [c]               32
+``con_send_limit`` [c]                             11        min(1,460, peer MSS)
+``con_fin_seq`` [c]                                32        sequence number of our FIN
+``con_due_syn``, ``con_due_fin``, ``con_due_rst``  ,  1 [c]  owed segments without data, cleared by the
+``con_due_ack``, ``con_due_dupack``,                         transmit event that sends them
 ``con_due_wupd``, ``con_due_probe``
-``con_open_valid``, ``con_open_conn``                 1, 4                                              OPEN applied, SND.NXT = ISS + 1
-``con_abort_valid``, ``con_abort_conn``               1, 4                                              abort applied
-``con_timer`` [c], ``con_retries`` [c]                16, 4                                             for the live state words
-``con_rto`` [c]                                       16                                                current timeout
-``con_ev_*``                                          1 each                                            counter pulses: RTO, fast retransmit, aborts,
-                                                                                                        RST drop, SYN drop, ACK unsent, dup acks
-``con_irq_state``                                     1                                                 a connection changed state
-====================================================  ================================================  =============================================
+``con_open_valid``, ``con_open_conn``              1, 4      OPEN applied, SND.NXT = ISS + 1
+``con_abort_valid``, ``con_abort_conn``            1, 4      abort applied
+``con_timer`` [c], ``con_retries`` [c]             16, 4     for the live state words
+``con_rto`` [c]                                    16        current timeout
+``con_ev_*``                                       1 each    counter pulses: RTO, fast retransmit, aborts,
+                                                             RST drop, SYN drop, ACK unsent, dup acks
+``con_irq_state``                                  1         a connection changed state
+=================================================  ========  =============================================
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -328,21 +328,21 @@ Signal                                               Width       Meaning
 ``amb_oe_tx`` outputs
 ~~~~~~~~~~~~~~~~~~~~~
 
-==========================================================================================================  ======  ==============================================
-Signal                                                                                                      Width   Meaning
-==========================================================================================================  ======  ==============================================
-``xgmii_txd``, ``xgmii_txc``                                                                                32, 4   port
-``otx_idle``                                                                                                1       a frame may be chosen this cycle
-``otx_txb_rd``, ``otx_txb_row``                                                                             1, 13   TX buffer read
-``otx_wire_valid``, ``otx_wire_desc``                                                                       1, 10   a data frame of this descriptor is on the wire
-``otx_raw_pop``                                                                                             1       take the raw FIFO's head word
-``otx_end_valid``, ``otx_end_conn``,                                                                        1,4,4,  a frame's last FCS byte has left: kind, data
-``otx_end_kind``, ``otx_end_desc``, ``otx_end_seq``, 10,32,3,1 descriptor, sequence number, poison reason,
-``otx_end_poison``, ``otx_end_first``                                                                               first transmission
-``otx_timeout_valid``, ``otx_timeout_desc``                                                                 1, 10   a frame reached ``MAX_FRAME`` unresolved
-``otx_ev_*``                                                                                                1 each  counter pulses: frames, data, resend, control,
-                                                                                                                    raw, poisoned
-==========================================================================================================  ======  ==============================================
+===================================================  ===========  ==============================================
+Signal                                               Width        Meaning
+===================================================  ===========  ==============================================
+``xgmii_txd``, ``xgmii_txc``                         32, 4        port
+``otx_idle``                                         1            a frame may be chosen this cycle
+``otx_txb_rd``, ``otx_txb_row``                      1, 13        TX buffer read
+``otx_wire_valid``, ``otx_wire_desc``                1, 10        a data frame of this descriptor is on the wire
+``otx_raw_pop``                                      1            take the raw FIFO's head word
+``otx_end_valid``, ``otx_end_conn``,                 1,4,4,       a frame's last FCS byte has left: kind, data
+``otx_end_kind``, ``otx_end_desc``, ``otx_end_seq``  , 10,32,3,1  descriptor, sequence number, poison reason,
+``otx_end_poison``, ``otx_end_first``                             first transmission
+``otx_timeout_valid``, ``otx_timeout_desc``          1, 10        a frame reached ``MAX_FRAME`` unresolved
+``otx_ev_*``                                         1 each       counter pulses: frames, data, resend, control,
+                                                                  raw, poisoned
+===================================================  ===========  ==============================================
 
 Unit boundaries
 ---------------

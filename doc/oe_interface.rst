@@ -105,15 +105,15 @@ Admission
 Every first beat that is taken is admitted or dropped at once. The checks run in this
 order and the first that fails gives the drop reason:
 
-=====================================================================================================  ===========================================================================
-Reason                                                                                                 Condition
-=====================================================================================================  ===========================================================================
-``DROP_STATE``                                                                                         the connection is not ESTABLISHED or CLOSE_WAIT
-``DROP_LENGTH``                                                                                        ``msg_len`` is 0 or over the connection's send limit, min(1,460, peer MSS)
-``DROP_SPEC_BUSY`` a group is open on the connection and the message is not speculative in that group
-``DROP_DESC``                                                                                          the connection's message descriptor region is full
-``DROP_BUFFER``                                                                                        the connection's transmit buffer region lacks ceil(``msg_len``/8) free rows
-=====================================================================================================  ===========================================================================
+==================  ==================================================================================
+Reason              Condition
+==================  ==================================================================================
+``DROP_STATE``      the connection is not ESTABLISHED or CLOSE_WAIT
+``DROP_LENGTH``     ``msg_len`` is 0 or over the connection's send limit, min(1,460, peer MSS)
+``DROP_SPEC_BUSY``  a group is open on the connection and the message is not speculative in that group
+``DROP_DESC``       the connection's message descriptor region is full
+``DROP_BUFFER``     the connection's transmit buffer region lacks ceil(``msg_len``/8) free rows
+==================  ==================================================================================
 
 A dropped message gets one report with its reason on the report port, ahead of any
 report of a later event, and its payload beats are ignored. An admitted message takes the
@@ -184,17 +184,17 @@ Every admitted message ends with exactly one final report, and every dropped mes
 with one drop report. Source messages report on the ``rep_*`` port, host messages into the
 host report queue (see Host messages).
 
-=================================  ========  ==============================================================
-Reason                             Encoding  The message
-=================================  ========  ==============================================================
-``ACKED``                          0         was acknowledged whole by the peer
-``CANCELLED``                      1         was removed by a cancel of its group
-``RESOLVE_TIMEOUT``                2         was removed because a frame of its group reached ``MAX_FRAME``
-``GATE_REJECTED``                  3         was rejected by the gate (see Gate rejects)
-``BEHIND_REJECT``                  4         was admitted after a gate-rejected message on its connection
-``ABORTED``                        5         was outstanding when its connection was aborted
-``DROP_STATE`` .. ``DROP_BUFFER``  8 to 12   was dropped at its first beat, see Admission
-=================================  ========  ==============================================================
+=====================  ========  ==============================================================
+Reason                 Encoding  The message
+=====================  ========  ==============================================================
+``ACKED``              0         was acknowledged whole by the peer
+``CANCELLED``          1         was removed by a cancel of its group
+``RESOLVE_TIMEOUT``    2         was removed because a frame of its group reached ``MAX_FRAME``
+``GATE_REJECTED``      3         was rejected by the gate (see Gate rejects)
+``BEHIND_REJECT``      4         was admitted after a gate-rejected message on its connection
+``ABORTED``            5         was outstanding when its connection was aborted
+The five drop reasons  8 to 12   was dropped at its first beat, see Admission
+=====================  ========  ==============================================================
 
 A message's final reason is fixed by the first event that ends it, and later events
 change nothing. Reports of one connection's admitted messages come out in admission
