@@ -224,7 +224,8 @@ with its session and sequence number. The queue holds 16 frames, which covers th
 ``GATE_WINDOW`` of 255 cycles at the shortest data frame.
 
 Only a match to an entry that was the message's first good frame, with the message still
-live, rewinds. It counts ``GATE_REJECT``. The rejected message and every message admitted
+live, rewinds. It counts ``GATE_REJECT``. A matched entry is closed, so it takes one reject
+at most. The rejected message and every message admitted
 after it on the connection are removed: SND.NXT goes back to the rejected message's
 first sequence number, SND.PTR and SND.MAX follow as for a cancel, the rejected message
 gets ``GATE_REJECTED`` and the later live ones ``BEHIND_REJECT``, and an open group on the
@@ -234,6 +235,15 @@ message, or no entry at all is counted in ``GATE_IGNORED`` and changes nothing.
 
 A frame that left poisoned never reached the gate's sequence state, so the gate takes the
 message's next good frame as new, and that frame is the one whose reject counts.
+
+Every reject must match the frame it belongs to, and the gate may or may not reject a
+frame that the engine poisoned. So a data frame does not start while an open queue entry
+of its connection has a sequence number at or after the frame's own. A resend, or a new
+message that reuses sequence numbers after a rewind, then waits at most ``GATE_WINDOW``
+cycles, and every reject matches exactly one entry. Without this rule a rejected
+retransmission of a message whose first good frame is still queued would match that
+first frame and remove a message the peer already holds (found by the message model, see
+Protocol models).
 
 Consumer port
 -------------
@@ -636,3 +646,21 @@ acceptable RST, ABORT, retry limit                     abort
 raw receive FIFO full                                  whole raw frame dropped and counted
 report port held                                       descriptors held, admissions drop for room, no report lost
 =====================================================  =============================================================
+
+Protocol models
+---------------
+
+The send sequence rules are model-checked in Murphi by ``make model`` (``dv/murphi``). The
+message model runs one connection, three messages, two descriptors, two groups, a lossy and
+reordering path to the peer, duplicated acknowledgements, and a gate that rejects at E,
+rejects retransmissions and poisons frames after E, with rejects that arrive late. It
+checks that the peer's stream is the committed messages minus the removed ones, that an
+acknowledged message is in the stream and a removed one never, that every message ends
+with one report, and that no state is stuck.
+
+The plan matched a reject to the oldest open queue entry with its sequence number. The
+model found that a retransmission rejected by the gate then matched the message's first
+frame, still queued, and removed a message the peer held. The rule of Gate rejects that
+holds a data frame behind a queued entry of its connection fixes this, and the model runs
+clean with it.
+
