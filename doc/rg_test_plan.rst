@@ -79,10 +79,16 @@ Features
        ``test_rg_tables.py``; gate ``registers``, ``counters_and_clear``
    * - Table command busy time of at most 544 cycles
      - gate ``busy_against_longest_frames`` (every table kind at points from /S/ to the gap
-       of back-to-back 2,048-byte frames); ``ap_busy_bound`` in every gate case
+       of back-to-back 2,048-byte frames); ``ap_busy_bound`` in every gate case; the
+       ``BUSY`` poll after every descriptor command of the ``tb_rg_desc.py`` cases
    * - Reset and initialization
      - ``rg_state`` ``init_sweep``; ``rg_regs`` ``init_done``; gate ``reset_in_traffic``,
        ``rg5_bad_preamble_with_good_fcs``
+   * - Descriptor writes: a write changes its own descriptor and no other of its session
+       or of the sessions beside it, descriptors never written or cleared by a reset read
+       invalid, and a write takes effect between two frames of its session
+     - gate ``every_descriptor_of_a_row_in_turn``, ``descriptor_write_after_frame_end``,
+       ``descriptor_write_inside_a_frame``, ``descriptor_writes_racing_other_rows``
    * - Hitless update of limits, sessions, descriptors and keys
      - ``rg_parser`` ``hitless_update``; gate ``limit_write_racing_traffic``,
        ``session_and_descriptor_writes_racing_frames``, ``key_move_racing_traffic``
