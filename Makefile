@@ -15,7 +15,7 @@ PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS)
 # A test run with AMB_COVERAGE=1 leaves its coverage data and this stamp for make coverage
 COVERAGE_DONE := build/coverage/complete
 
-.PHONY: all setup lint test elab mutants formal coverage synth synth-rg pnr clean
+.PHONY: all setup lint test elab mutants formal coverage synth synth-rg synth-oe pnr clean
 
 all: lint elab test
 
@@ -49,6 +49,9 @@ synth:
 
 synth-rg:
 	$(MAKE) -C syn synth-rg
+
+synth-oe:
+	$(MAKE) -C syn synth-oe
 
 pnr:
 	$(MAKE) -C syn pnr

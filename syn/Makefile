@@ -35,7 +35,7 @@ HIER_RESULT = $(HIER_WORK)/results/asap7/amb_t2t_hier/base
 UNIT_WORK = $(ROOT)/build/syn/units
 LIB_FILES_OF = $$($(ORFS) WORK_HOME=$(1) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')
 
-.PHONY: synth sta synth-rg sta-rg synth-reduced budgets place-block place-block-run pnr units $(UNITS) clean
+.PHONY: synth sta synth-rg sta-rg synth-oe sta-oe synth-reduced budgets place-block place-block-run pnr units $(UNITS) clean
 
 # Full size, timed before placement
 synth:
@@ -73,6 +73,27 @@ sta-rg:
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_rg.log
 	grep -q "^worst slack max" $(ROOT)/build/sta/synth_rg.log
 	test "$$(grep -c '^unit u_.*:$$' $(ROOT)/build/sta/synth_rg.log)" = $(words $(RG_STA_UNITS))
+
+# The order-entry engine at full size, timed the same way, with the worst path of each unit
+OE_WORK = $(ROOT)/build/syn/oe
+OE_RESULT = $(OE_WORK)/results/asap7/amb_oe/base
+OE_FILES = $(addprefix $(ROOT)/,$(shell sed -e 's://.*::' $(ROOT)/rtl/amb_oe.f))
+OE_ORFS = $(ORFS) WORK_HOME=$(OE_WORK) DESIGN_NAME=amb_oe DESIGN_NICKNAME=amb_oe \
+  VERILOG_FILES="$(OE_FILES)" SDC_FILE=$(ROOT)/syn/constraints_oe.sdc
+OE_STA_UNITS = u_parser u_receive u_deliver u_accept u_conn u_sched u_tx u_regs
+
+synth-oe:
+	$(OE_ORFS) synth synth-report
+	$(MAKE) sta-oe
+
+sta-oe:
+	mkdir -p $(ROOT)/build/sta
+	LIB_FILES="$(call LIB_FILES_OF,$(OE_WORK))" \
+	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(OE_RESULT) \
+	  STA_UNITS="$(OE_STA_UNITS)" \
+	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_oe.log
+	grep -q "^worst slack max" $(ROOT)/build/sta/synth_oe.log
+	test "$$(grep -c '^unit u_.*:$$' $(ROOT)/build/sta/synth_oe.log)" = $(words $(OE_STA_UNITS))
 
 # Whole block at the layout sizes, flat, for the gate-level checks
 synth-reduced:
