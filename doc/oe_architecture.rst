@@ -220,16 +220,22 @@ Signal                                                 Width   Meaning
                                                                or SYN on a synchronized connection)
 ``rcv_wnd`` [c]                                        16      RCV.WND
 ``rcv_wnd_open``, ``rcv_wnd_open_conn``                1, 4    a window update is owed
-``rcv_seg_tail`` [c]                                   9       committed segment ring tails
-``rcv_rxb_rdata``, ``rcv_rseg_rdata``                  64, 24  read data for ``amb_oe_deliver``
+``rcv_seg_tail`` [c]                                   10      committed segment ring tails, counted
+                                                               modulo 1,024
+``rcv_rxb_rdata``, ``rcv_rseg_rdata``                  64, 25  read data for ``amb_oe_deliver``
 ``rcv_phase``                                          1       1 in a buffer read cycle
+``rcv_init_done``                                      1       the unit is ready, for ``or_init_done``
 ``rcv_ev_segments``, ``rcv_ev_out_of_order``,          1 each  counter pulses
 ``rcv_ev_duplicate``
 =====================================================  ======  =============================================
 
-A segment descriptor holds the first row, the byte count and a FIN flag. The receive unit
-reads ``con_state``, ``con_rcv_nxt``, ``con_snd_una`` and ``con_snd_max`` at the segment's header to
-decide what it takes. Frames of one connection are at least 21 cycles apart, and
+A segment descriptor holds the first row, the byte count and a FIN flag (bits 12:0, 23:13
+and 24, so the descriptor RAM is 25 bits wide). Ring tails and heads are counters with one
+bit more than a region's index, so that a full region is told from an empty one, and an
+index is the region's base with the counter's low bits. The receive unit reads
+``con_state``, ``con_rcv_nxt`` and ``con_snd_max`` at the segment's header to decide what it
+takes, and ``con_send_limit`` for window updates. Its event leaves 3 cycles after
+``prs_end_valid``. Frames of one connection are at least 21 cycles apart, and
 ``amb_oe_conn`` applies a segment event within 3 cycles, so the next header of the
 connection always sees the previous segment applied. An assertion checks this.
 
@@ -242,7 +248,7 @@ Signal                                     Width   Meaning
 ``cons_*``                                 -       the consumer port
 ``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``      1, 13   RX buffer read, in a read cycle
 ``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``    1, 9    segment descriptor read, in a read cycle
-``dlv_seg_head`` [c], ``dlv_row_head`` [c] 9, 13   freed up to here
+``dlv_seg_head`` [c], ``dlv_row_head`` [c] 10, 14  freed up to here, counters as the tails
 ``dlv_conn_idle`` [c]                      1       nothing committed and undelivered
 =========================================  ======  ===============================================
 
