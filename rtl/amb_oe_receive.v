@@ -186,6 +186,7 @@ module amb_oe_receive (
   // descriptor and the segment's last row are in the RAMs.
   reg [CONNS*ROW_CTR_W-1:0] rcv_row_tail;
   reg [CONNS*SEG_CTR_W-1:0] rcv_seg_res;
+  reg [CONNS-1:0] rcv_seg_full_w1;
 
   // ---------------------------------------------------------------------------------------
   // Decision at the header
@@ -201,6 +202,7 @@ module amb_oe_receive (
   reg [ROW_AW-1:0] rcv_row_base_d1;
   reg [ROW_AW-1:0] rcv_row_mask_d1;
   reg [SEG_AW-1:0] rcv_seg_idx_d1;
+  reg rcv_seg_full_d1;
 
   wire [ROW_AW-1:0] hdr_row_mask = row_mask(or_rxb_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W]);
   wire [ROW_AW-1:0] hdr_row_base = or_rxb_base[prs_conn*ROW_AW+:ROW_AW] & ~hdr_row_mask;
@@ -236,6 +238,7 @@ module amb_oe_receive (
       rcv_row_mask_d1 <= hdr_row_mask;
       rcv_row_first_d1 <= hdr_row_base | (hdr_row_ctr[ROW_AW-1:0] & hdr_row_mask);
       rcv_seg_idx_d1 <= hdr_seg_idx;
+      rcv_seg_full_d1 <= rcv_seg_full_w1[prs_conn];
     end
   end
 
@@ -310,8 +313,10 @@ module amb_oe_receive (
       rcv_taken_d3 <= dec_taken;
       rcv_rows_d3 <= dec_rows;
       rcv_data_d3 <= dec_data;
+      // A FIN needs a descriptor for its end-of-stream mark, so it waits while the
+      // connection has none free, as the peer would see at a zero window
       rcv_fin_d3 <= dec_live && rcv_take_state_d2 && rcv_ev_flags[AMB_OE_FLAG_FIN] &&
-          dec_in_reach && !dec_trim_end;
+          dec_in_reach && !dec_trim_end && !rcv_seg_full_d1;
       rcv_drop_d3 <= dec_drop;
     end
   end
@@ -554,7 +559,6 @@ module amb_oe_receive (
   // ---------------------------------------------------------------------------------------
 
   reg [CONNS*ROW_CTR_W-1:0] rcv_free_w1;
-  reg [CONNS-1:0] rcv_seg_full_w1;
   reg [CONNS-1:0] rcv_open_pend;
   reg [CONNS*ROW_CTR_W-1:0] free_next;
   reg [CONNS-1:0] full_next;

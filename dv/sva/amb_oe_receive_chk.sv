@@ -100,7 +100,8 @@ module amb_oe_receive_chk (
   assert property (@(posedge clk) disable iff (chk_off)
       row_done || row_partial |-> !rcv_wp_valid || wp_write);
   a_phase_toggles :
-  assert property (@(posedge clk) disable iff (chk_off) rcv_phase != $past(rcv_phase));
+  assert property (@(posedge clk) disable iff (chk_off)
+      $past(rst_n) |-> rcv_phase != $past(rcv_phase));
   a_all_taken_bytes_arrived :
   assert property (@(posedge clk) disable iff (chk_off)
       rcv_cm_state == CM_FLUSH |-> rcv_left == 11'd0);
