@@ -195,10 +195,12 @@ module amb_oe_deliver (
       (row_has1 ? dlv_cur_bytes[BYTES_W-1:0] - 3'd4 : 3'd0);
   wire [LEN_W-1:0] cur_bytes_next = (dlv_cur_bytes > 11'd8) ? dlv_cur_bytes - 11'd8 : {LEN_W{1'b0}};
 
-  // Segment freed: its last row read, or a FIN without data taken from the prefetch
+  // Segment freed once its last row has been read, in the cycle after the read cycle, or
+  // at once for a FIN without data
+  reg dlv_free_valid;
+  reg [CONN_W-1:0] dlv_free_conn;
+  reg [ROWS_W-1:0] dlv_free_rows;
   wire free_valid = row_final || (cur_load && nd_empty);
-  wire [CONN_W-1:0] free_conn = row_final ? dlv_cur_conn : dlv_nd_conn;
-  wire [ROWS_W-1:0] free_rows = row_final ? dlv_cur_rows : {ROWS_W{1'b0}};
 
   // Burst ends taken by the consumer
   reg dlv_cons_end;
@@ -222,6 +224,7 @@ module amb_oe_deliver (
       dlv_seg_head <= {(CONNS * SEG_CTR_W) {1'b0}};
       dlv_row_head <= {(CONNS * ROW_CTR_W) {1'b0}};
       dlv_conn_idle <= {CONNS{1'b1}};
+      dlv_free_valid <= 1'b0;
     end else begin
       dlv_pend <= pend_now;
       dlv_rseg_rd_en <= desc_issue;
@@ -266,12 +269,13 @@ module amb_oe_deliver (
         dlv_eos_pend <= 1'b0;
       end
 
-      if (free_valid) begin
-        dlv_seg_head[free_conn*SEG_CTR_W+:SEG_CTR_W] <=
-            dlv_seg_head[free_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
-        dlv_row_head[free_conn*ROW_CTR_W+:ROW_CTR_W] <=
-            dlv_row_head[free_conn*ROW_CTR_W+:ROW_CTR_W] +
-            {{(ROW_CTR_W - ROWS_W) {1'b0}}, free_rows};
+      dlv_free_valid <= free_valid;
+      if (dlv_free_valid) begin
+        dlv_seg_head[dlv_free_conn*SEG_CTR_W+:SEG_CTR_W] <=
+            dlv_seg_head[dlv_free_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
+        dlv_row_head[dlv_free_conn*ROW_CTR_W+:ROW_CTR_W] <=
+            dlv_row_head[dlv_free_conn*ROW_CTR_W+:ROW_CTR_W] +
+            {{(ROW_CTR_W - ROWS_W) {1'b0}}, dlv_free_rows};
       end
     end
   end
@@ -297,6 +301,10 @@ module amb_oe_deliver (
       dlv_cur_row   <= cur_row_next;
       dlv_cur_left  <= dlv_cur_left - 1'b1;
       dlv_cur_bytes <= cur_bytes_next;
+    end
+    if (free_valid) begin
+      dlv_free_conn <= row_final ? dlv_cur_conn : dlv_nd_conn;
+      dlv_free_rows <= row_final ? dlv_cur_rows : {ROWS_W{1'b0}};
     end
     if (row_issue) begin
       dlv_rxb_rd_row <= dlv_cur_row;
