@@ -226,7 +226,15 @@ async def line_rate(dut):
     await tb.drain()
     tb.check()
     span = tb.beats[-1] - tb.beats[0]
-    assert span <= 64 * 21, f"64 short segments took {span} cycles"
+    assert span <= 64 * 5, f"64 short segments took {span} cycles"
+    tb.beats.clear()
+    for number in range(32):
+        tb.commit(number % 3, random_bytes(64))
+    await tb.publish()
+    await tb.drain()
+    tb.check()
+    span = tb.beats[-1] - tb.beats[0]
+    assert span <= 32 * 16 + 8, f"32 segments of 64 bytes took {span} cycles"
 
 
 @cocotb.test()
