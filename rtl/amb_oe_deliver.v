@@ -125,9 +125,7 @@ module amb_oe_deliver (
     end
   endfunction
 
-  // ---------------------------------------------------------------------------------------
   // Descriptor prefetch
-  // ---------------------------------------------------------------------------------------
 
   reg [CONNS*SEG_CTR_W-1:0] dlv_seg_rd;
   reg [CONNS-1:0] dlv_pend;
@@ -155,9 +153,7 @@ module amb_oe_deliver (
   wire [SEG_AW-1:0] desc_idx = (or_rseg_base[desc_conn*SEG_AW+:SEG_AW] & ~desc_mask) |
       (desc_ctr[SEG_AW-1:0] & desc_mask);
 
-  // ---------------------------------------------------------------------------------------
   // Row reads of the current segment
-  // ---------------------------------------------------------------------------------------
 
   reg dlv_cur_valid;
   reg [CONN_W-1:0] dlv_cur_conn;
@@ -314,9 +310,7 @@ module amb_oe_deliver (
     end
   end
 
-  // ---------------------------------------------------------------------------------------
   // Row queue and consumer beats
-  // ---------------------------------------------------------------------------------------
 
   reg dlv_sub;
   wire cons_load = !cons_valid || cons_ready;

@@ -1,10 +1,9 @@
 // Receive parser of the order-entry engine.
-// The IPv4 header always starts at lane 2 of a MAC word, so we first rebuild the stream
-// with the IPv4 packet on word boundaries, and every header field, the checksums and the
-// payload then sit at fixed lanes of that aligned stream. Per-frame facts are gathered as
-// the words pass, and the frame is judged two cycles after the MAC verdict, when the last
-// aligned word has been summed. Every frame is also copied to the raw port one word late,
-// so that the word holding only FCS bytes is never sent.
+// The IPv4 header always starts at lane 2 of a MAC word, so we rebuild the stream with the
+// IPv4 packet on word boundaries, where every header field, both checksums and the payload
+// sit at fixed lanes. Frame facts are gathered as the words pass, and the frame is judged two
+// cycles after the MAC verdict. Every frame is also copied to the raw port one word late, so
+// that a word holding only FCS bytes is never sent.
 module amb_oe_parser (
     clk,
     rst_n,
@@ -201,9 +200,7 @@ module amb_oe_parser (
     end
   endfunction
 
-  // ---------------------------------------------------------------------------------------
   // MAC words: EtherType, the aligned stream and the raw copy
-  // ---------------------------------------------------------------------------------------
 
   wire [WORD_IDX_W-1:0] mac_word = rxm_offset[AMB_FOFF_W-1:2];
   wire [HALF_W-1:0] mac_etype = {rxm_data[7:0], rxm_data[15:8]};
@@ -295,9 +292,7 @@ module amb_oe_parser (
     end
   end
 
-  // ---------------------------------------------------------------------------------------
   // Aligned words: IPv4 and TCP headers
-  // ---------------------------------------------------------------------------------------
 
   wire [BYTE_W-1:0] al_b0 = prs_al_data_s2[7:0];
   wire [BYTE_W-1:0] al_b1 = prs_al_data_s2[15:8];
@@ -522,9 +517,7 @@ module amb_oe_parser (
     prs_pay_be   <= al_be;
   end
 
-  // ---------------------------------------------------------------------------------------
   // Frame end: judged two cycles after the verdict
-  // ---------------------------------------------------------------------------------------
 
   reg prs_end_e1;
   reg prs_pass_e1;
