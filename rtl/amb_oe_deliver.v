@@ -198,6 +198,10 @@ module amb_oe_deliver (
   reg [ROWS_W-1:0] dlv_free_rows;
   wire free_valid = row_final || (cur_load && nd_empty);
 
+  wire [SEG_CTR_W-1:0] seg_head_next = dlv_seg_head[dlv_free_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
+  wire [ROW_CTR_W-1:0] row_head_next = dlv_row_head[dlv_free_conn*ROW_CTR_W+:ROW_CTR_W] +
+      {{(ROW_CTR_W - ROWS_W) {1'b0}}, dlv_free_rows};
+
   // Burst ends taken by the consumer
   reg dlv_cons_end;
   wire cons_take = cons_valid && cons_ready;
@@ -229,7 +233,6 @@ module amb_oe_deliver (
       dlv_rxb_ret <= dlv_rxb_rd_en;
 
       if (desc_issue) begin
-        dlv_seg_rd[desc_conn*SEG_CTR_W+:SEG_CTR_W] <= desc_ctr + 1'b1;
         dlv_rr_last <= desc_conn;
         dlv_nd_busy <= 1'b1;
       end
@@ -242,6 +245,13 @@ module amb_oe_deliver (
 
       // Segments in flight per connection, from prefetch to the burst's end taken
       for (conn = 0; conn < CONNS; conn = conn + 1) begin
+        if (desc_issue && (desc_conn == conn[CONN_W-1:0])) begin
+          dlv_seg_rd[conn*SEG_CTR_W+:SEG_CTR_W] <= desc_ctr + 1'b1;
+        end
+        if (dlv_free_valid && (dlv_free_conn == conn[CONN_W-1:0])) begin
+          dlv_seg_head[conn*SEG_CTR_W+:SEG_CTR_W] <= seg_head_next;
+          dlv_row_head[conn*ROW_CTR_W+:ROW_CTR_W] <= row_head_next;
+        end
         if ((desc_issue && (desc_conn == conn[CONN_W-1:0])) &&
             !(seg_done && (cons_conn == conn[CONN_W-1:0]))) begin
           dlv_flight[conn*FLIGHT_W+:FLIGHT_W] <= dlv_flight[conn*FLIGHT_W+:FLIGHT_W] + 1'b1;
@@ -266,13 +276,6 @@ module amb_oe_deliver (
       end
 
       dlv_free_valid <= free_valid;
-      if (dlv_free_valid) begin
-        dlv_seg_head[dlv_free_conn*SEG_CTR_W+:SEG_CTR_W] <=
-            dlv_seg_head[dlv_free_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
-        dlv_row_head[dlv_free_conn*ROW_CTR_W+:ROW_CTR_W] <=
-            dlv_row_head[dlv_free_conn*ROW_CTR_W+:ROW_CTR_W] +
-            {{(ROW_CTR_W - ROWS_W) {1'b0}}, dlv_free_rows};
-      end
     end
   end
 

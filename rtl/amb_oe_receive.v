@@ -473,6 +473,13 @@ module amb_oe_receive (
 
   // Events, ring tails and the RAMs
 
+  // Tails of the segment's connection, moved by one shared adder each
+  wire [ROW_CTR_W-1:0] row_tail_next = rcv_row_tail[rcv_ev_conn*ROW_CTR_W+:ROW_CTR_W] +
+      {{(ROW_CTR_W - ROWS_W) {1'b0}}, rcv_rows_d3};
+  wire [SEG_CTR_W-1:0] seg_res_next = rcv_seg_res[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
+  wire [SEG_CTR_W-1:0] seg_tail_next = rcv_seg_tail[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
+  integer slot;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rcv_ev_valid <= 1'b0;
@@ -497,16 +504,16 @@ module amb_oe_receive (
         rcv_ev_fin   <= rcv_fin_d3;
         rcv_ev_drop  <= rcv_drop_d3;
       end
-      if (commit_now) begin
-        rcv_row_tail[rcv_ev_conn*ROW_CTR_W+:ROW_CTR_W] <=
-            rcv_row_tail[rcv_ev_conn*ROW_CTR_W+:ROW_CTR_W] +
-            {{(ROW_CTR_W - ROWS_W) {1'b0}}, rcv_rows_d3};
-        rcv_seg_res[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] <=
-            rcv_seg_res[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
-      end
-      if (desc_write) begin
-        rcv_seg_tail[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] <=
-            rcv_seg_tail[rcv_ev_conn*SEG_CTR_W+:SEG_CTR_W] + 1'b1;
+      for (slot = 0; slot < CONNS; slot = slot + 1) begin
+        if (rcv_ev_conn == slot[AMB_OE_CONN_W-1:0]) begin
+          if (commit_now) begin
+            rcv_row_tail[slot*ROW_CTR_W+:ROW_CTR_W] <= row_tail_next;
+            rcv_seg_res[slot*SEG_CTR_W+:SEG_CTR_W]  <= seg_res_next;
+          end
+          if (desc_write) begin
+            rcv_seg_tail[slot*SEG_CTR_W+:SEG_CTR_W] <= seg_tail_next;
+          end
+        end
       end
     end
   end
