@@ -1,5 +1,4 @@
-// Receive path of the order-entry engine: MAC, parser, receive and delivery, wired as in
-// the top level
+// Receive MAC, parser, receive and delivery units, wired as in the top level
 module amb_oe_rx_path_tb (
     input wire clk,
     input wire rst_n,

@@ -1,6 +1,4 @@
-"""Cocotb tests of amb_oe_deliver. The bench stands for the receive unit: it keeps the RX
-buffer and the segment descriptors in Python, answers reads made in read-phase cycles one
-cycle later, and publishes committed segments through the ring tails."""
+"""Cocotb tests of amb_oe_deliver, with the bench standing for the receive unit and its RAMs."""
 
 import collections
 import random

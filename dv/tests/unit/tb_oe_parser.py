@@ -1,5 +1,4 @@
-"""Cocotb tests of amb_oe_parser, driving the receive MAC's word stream with scapy frames
-and predicting every output from a Python reading of the interface specification."""
+"""Cocotb tests of amb_oe_parser on scapy frames, against a Python model of its checks."""
 
 import random
 import struct

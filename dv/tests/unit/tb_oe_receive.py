@@ -1,7 +1,4 @@
-"""Cocotb tests of amb_oe_receive. The bench stands for the parser, the connection unit and
-the delivery unit: it sends segments per the parser's port table, applies each expected
-segment event to its own connection model, and reads committed segments back out of the
-RX buffer through the read-phase port, comparing every byte with a Python model."""
+"""Cocotb tests of amb_oe_receive, the bench standing for its neighbouring units."""
 
 import collections
 import random

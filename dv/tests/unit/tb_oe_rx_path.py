@@ -1,7 +1,4 @@
-"""Cocotb tests of the receive path (MAC, parser, receive, delivery) from the XGMII pins to
-the consumer port. The bench applies each segment event to its own RCV.NXT as the
-connection unit would, and checks every connection's delivered stream against the data
-its in-order frames carried."""
+"""Cocotb tests of the receive path from the XGMII pins to the consumer port."""
 
 import collections
 import random
@@ -16,8 +13,6 @@ from tb_oe_parser import default_conns, good_segment, ip_value, patch
 
 CONNS = 16
 MOD = 1 << 32
-ESTABLISHED = 2
-FIN = 0x01
 # Connection 9 shares connection 3's addresses and ports, so it never receives
 ACTIVE = [0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 11]
 
@@ -131,7 +126,8 @@ class RxPathTb:
             await RisingEdge(self.dut.clk)
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
-            if int(self.dut.dlv_conn_idle.value) == (1 << CONNS) - 1 and not int(self.dut.cons_valid.value):
+            idle = int(self.dut.dlv_conn_idle.value) == (1 << CONNS) - 1
+            if idle and not int(self.dut.cons_valid.value):
                 break
         for _ in range(20):
             await RisingEdge(self.dut.clk)
@@ -184,7 +180,8 @@ async def minimum_frames_at_line_rate(dut):
     await tb.start()
     frames = []
     for number in range(300):
-        frames.append(tb.segment(ACTIVE[number % 11], random_bytes(random.randint(1, 6)), gap_words=2))
+        payload = random_bytes(random.randint(1, 6))
+        frames.append(tb.segment(ACTIVE[number % 11], payload, gap_words=2))
     await tb.finish()
     tb.check()
     assert tb.events == 300
