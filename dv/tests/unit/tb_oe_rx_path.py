@@ -200,3 +200,17 @@ async def full_frames_at_line_rate(dut):
     await tb.finish()
     tb.check()
     assert tb.events == 40
+
+
+@cocotb.test()
+async def short_gaps(dut):
+    """Gaps of 5 to 8 idle bytes, under the legal minimum, still lose no frame."""
+    random.seed(44)
+    tb = RxPathTb(dut)
+    await tb.start()
+    for number in range(200):
+        payload = random_bytes(random.choice([1, 6, 7, 40]))
+        tb.segment(ACTIVE[number % 11], payload, vlan=random.choice([None, 8]), gap_words=1)
+    await tb.finish()
+    tb.check()
+    assert tb.events == 200

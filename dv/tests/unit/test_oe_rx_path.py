@@ -15,7 +15,8 @@ SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/common/amb_fifo.v",
            ROOT / "rtl/amb_rx_mac.v", ROOT / "rtl/amb_oe_parser.v", ROOT / "rtl/amb_oe_receive.v",
            ROOT / "rtl/amb_oe_deliver.v", HERE / "amb_oe_rx_path_tb.v"]
 CHECKERS = ["amb_oe_parser_chk.sv", "amb_oe_receive_chk.sv", "amb_oe_deliver_chk.sv"]
-TESTS = ["stream_with_errors", "minimum_frames_at_line_rate", "full_frames_at_line_rate"]
+TESTS = ["stream_with_errors", "minimum_frames_at_line_rate", "full_frames_at_line_rate",
+         "short_gaps"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
