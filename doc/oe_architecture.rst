@@ -180,26 +180,26 @@ one, and the host report bundle ``acc_hrep_*``. It checks a command against
 ``amb_oe_parser`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================================================  ======  ===============================================
-Signal                                             Width   Meaning
-=================================================  ======  ===============================================
-``prs_hdr_valid``                                  1       one pulse per matched TCP frame, once its TCP
-                                                           header and options are in
-``prs_conn``, ``prs_seq``, ``prs_ack``             4,32,32 with ``prs_hdr_valid``
-``prs_flags``, ``prs_wnd``                         6, 16
-``prs_mss_valid``, ``prs_mss``                     1, 16   MSS option, on a SYN only
-``prs_len``                                        11      payload length from the IPv4 total length
-``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be`` 1,32,4 payload words realigned to lane 0, padding
-                                                           removed, ``be`` contiguous from lane 0
-``prs_end_valid``, ``prs_end_pass``                1, 1    one per ``prs_hdr_valid``, after its payload:
-                                                           MAC verdict, IPv4 and TCP checks all passed
-``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof`` 1,32,1 every frame's bytes without the FCS, as they
-                                                           arrive, lane 0 first
-``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``, 1,1,2, the frame's end: keep it in the raw FIFO or
-``prs_raw_len``                                    11      roll it back
-``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,           1 each  counter pulses
+====================================================  =======  =============================================
+Signal                                                Width    Meaning
+====================================================  =======  =============================================
+``prs_hdr_valid``                                     1        one pulse per matched TCP frame, once its TCP
+                                                               header and options are in
+``prs_conn``, ``prs_seq``, ``prs_ack``                4,32,32  with ``prs_hdr_valid``
+``prs_flags``, ``prs_wnd``                            6, 16
+``prs_mss_valid``, ``prs_mss``                        1, 16    MSS option, on a SYN only
+``prs_len``                                           11       payload length from the IPv4 total length
+``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be``   1,32,4   payload words realigned to lane 0, padding
+                                                               removed, ``be`` contiguous from lane 0
+``prs_end_valid``, ``prs_end_pass``                   1, 1     one per ``prs_hdr_valid``, after its payload:
+                                                               MAC verdict, IPv4 and TCP checks all passed
+``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof``  1,32,1   every frame's bytes without the FCS, as they
+                                                               arrive, lane 0 first
+``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``,  1,1,2,   the frame's end: keep it in the raw FIFO or
+``prs_raw_len``                                       11       roll it back
+``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,              1 each   counter pulses
 ``prs_ev_fragment``, ``prs_ev_malformed``
-=================================================  ======  ===============================================
+====================================================  =======  =============================================
 
 ``amb_oe_receive`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
