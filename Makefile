@@ -69,6 +69,14 @@ coverage: setup
 clean:
 	rm -rf build
 
+# Murphi models of the order-entry engine's protocol, kept out of CI
+MODELS := dv/murphi/oe_messages.m dv/murphi/oe_pipeline.m
+
+.PHONY: model
+
+model:
+	sh scripts/murphi.sh $(MODELS)
+
 # Gate-level checks of the whole block synthesized at the layout sizes, kept out of the
 # test command. The netlist is made or brought up to date first.
 GATE_NETLIST ?= build/syn/reduced/results/asap7/amb_t2t_reduced/base/1_2_yosys.v

@@ -1,7 +1,7 @@
 -- Cycle model of how amb_oe_accept and amb_oe_conn apply the events of one connection
 
 const
-  NDESC: 3;         -- descriptors in the connection's ring
+  NDESC: 2;         -- descriptors in the connection's ring
   NMSG: 4;          -- admissions in one run
   NQUEUE: 2;        -- gate frame queue entries
   NPOS: 2 * NDESC;  -- ring positions, with the wrap bit
@@ -87,6 +87,13 @@ var
   end_seq: seq_t;
   end_self: boolean;       -- poisoned by the engine itself (underrun, sum mismatch)
 
+  -- the inputs of amb_oe_accept for the cycle, chosen before the others
+  inputs_set: boolean;
+  admit: admit_t;
+  resolve: resolve_t;
+  reject: boolean;
+  report: boolean;
+
   -- the peer and the run
   peer_nxt: seq_t;
   may_abort: boolean;      -- ghost: runs with aborts are not asked to finish without one
@@ -119,6 +126,15 @@ function ack_value(k: ack_t): seq_t;
 begin
   if k = K_NEXT then return con_una + 1; end;
   return peer_nxt;
+end;
+
+-- Verdicts come in send order, so a reject is for the oldest entry still waiting for one
+function oldest_reject(): queue0_t;
+begin
+  for i: queue_t do
+    if queue[i].used & queue[i].reject then return i; end;
+  end;
+  return 0;
 end;
 
 -- Remove every live message from sequence number s on and register the rewind for conn
@@ -211,20 +227,40 @@ begin
   undefine end_self;
   peer_nxt := 0;
   may_abort := aborts;
+  inputs_set := false;
+  admit := A_NONE;
+  resolve := R_NONE;
+  reject := false;
+  report := false;
 end;
 end;
 
--- One clock cycle. The parameters are the inputs of the cycle: a first beat, a resolve, a
--- gate reject (of queue entry reject_at), a report taken, the end of the frame on the wire
+-- One clock cycle is two rules, which keeps the number of rules per state small. The first
+-- picks the inputs of amb_oe_accept: a first beat, a resolve, a gate reject and a report
+-- taken. The second picks the rest and clocks every unit: the end of the frame on the wire
 -- (good, rejected by the gate or poisoned by the engine itself), an acknowledgement, a
 -- go-back (retransmission timeout or third duplicate acknowledgement) and an ABORT command.
-ruleset admit: admit_t; resolve: resolve_t; reject_at: queue0_t; report: boolean;
-        finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
+ruleset a: admit_t; r: resolve_t; j: boolean; k: boolean do
+  rule "accept inputs"
+    !inputs_set
+    & (a != A_NONE -> (admitted < NMSG & alive & acc_count < NDESC
+                       & !(group_open & a = A_PLAIN)))
+    & (r != R_NONE -> (group_open | a = A_SPEC))
+    & (j -> oldest_reject() != 0)
+    & (k -> acc_count > 0)
+  ==>
+  begin
+    inputs_set := true;
+    admit := a;
+    resolve := r;
+    reject := j;
+    report := k;
+  end;
+end;
+
+ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
   rule "cycle"
-    (admit != A_NONE -> (admitted < NMSG & alive & acc_count < NDESC
-                         & !(group_open & admit = A_PLAIN)))
-    & (resolve != R_NONE -> (group_open | admit = A_SPEC))
-    & (reject_at != 0 -> (queue[reject_at].used & queue[reject_at].reject))
+    inputs_set
     & (finish != F_NONE -> (wire_busy & !desc[wire_desc % NDESC].open
                             & exists i: queue_t do !queue[i].used end))
     & (ack != K_NONE -> (alive & con_una < peer_nxt & !reject_before(ack_value(ack))))
@@ -266,6 +302,8 @@ ruleset admit: admit_t; resolve: resolve_t; reject_at: queue0_t; report: boolean
       if rd_live then p_rd_seq := rd_seq; end;
     end;
 
+    inputs_set := false;
+
     -- amb_oe_accept: admission, resolve, gate reject, abort, then the walker
     adm_valid := false;
     undefine adm_desc;
@@ -303,13 +341,14 @@ ruleset admit: admit_t; resolve: resolve_t; reject_at: queue0_t; report: boolean
       rewind(s);
     end;
 
-    if reject_at != 0 then
-      s := queue[reject_at].seq;
+    if reject then
+      e := oldest_reject();
+      s := queue[e].seq;
       hit := 0;
       for i: queue_t do
         if hit = 0 & queue[i].used & queue[i].seq = s then hit := i; end;
       end;
-      queue[reject_at].reject := false;
+      queue[e].reject := false;
       if queue[hit].first_good & queue[hit].live then
         assert desc[queue[hit].desc % NDESC].state = LIVE
                & desc[queue[hit].desc % NDESC].id = queue[hit].id
@@ -494,6 +533,11 @@ ruleset admit: admit_t; resolve: resolve_t; reject_at: queue0_t; report: boolean
   undefine rd_removed;
       undefine rd_seq;
     endswitch;
+
+    admit := A_NONE;
+    resolve := R_NONE;
+    reject := false;
+    report := false;
 
     -- the gate window closes on the oldest entry once its reject has come
     if queue[1].used & !queue[1].reject & !frame_end then
