@@ -137,7 +137,6 @@ begin
   return 0;
 end;
 
--- Remove every live message from sequence number s on and register the rewind for conn
 -- PTR.DESC as the scheduler takes it: a pointer behind the walker's head counts as the head
 function ptr_desc(): pos_t;
 begin
@@ -145,6 +144,7 @@ begin
   return con_pdesc;
 end;
 
+-- Remove every live message from sequence number s on and register the rewind for conn
 procedure rewind(s: seq_t);
 begin
   for d: desc_t do
@@ -276,8 +276,8 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     p_end_valid: boolean; p_end_desc: pos_t; p_end_seq: seq_t; p_end_self: boolean;
     p_wire_busy: boolean; p_adm_valid: boolean; p_adm_desc: pos_t; p_adm_seq: seq_t;
     p_desc: array [desc_t] of desc_rec;
-    p_stage: stage_t; p_rd_desc: pos_t; p_rd_live: boolean; p_rd_removed: boolean; p_rd_seq: seq_t;
-    p_queue: array [queue_t] of entry_rec;
+    p_stage: stage_t; p_rd_desc: pos_t; p_rd_live: boolean; p_rd_removed: boolean;
+    p_rd_seq: seq_t;
     d: pos_t; s: seq_t; hit: queue0_t; una_moved: boolean; chosen: boolean;
     good: boolean; e: queue0_t; frame_end: boolean; self_poison: boolean;
     gate_rejects: boolean; a: seq_t;
@@ -289,7 +289,7 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     p_ptr := con_ptr; p_pdesc := con_pdesc; p_abort := abort_valid;
     p_rw_valid := rw_valid; p_ev_kind := ev_kind; p_end_valid := end_valid;
     p_wire_busy := wire_busy; p_adm_valid := adm_valid; p_stage := stage;
-    p_desc := desc; p_queue := queue;
+    p_desc := desc;
     if rw_valid then p_rw_seq := rw_seq; p_rw_desc := rw_desc; end;
     if ev_kind != E_NONE then p_ev_desc := ev_desc; end;
     if ev_kind = E_FRAME then p_ev_seq := ev_seq; end;
@@ -449,10 +449,9 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
         end;
       end;
 
-      -- A frame chosen before a rewind of its message reached conn is not counted as sent.
-      -- It leaves poisoned, and SND.PTR stays at the new SND.NXT.
-      -- A transmit event moves the pointers only while PTR.DESC is still its descriptor,
-      -- because a go-back or rewind applied since the read has moved them elsewhere.
+      -- A frame chosen before a rewind of its message reached conn leaves poisoned and
+      -- moves nothing. A transmit event moves PTR.DESC only while PTR.DESC is still its
+      -- descriptor, because a go-back or rewind applied since the read has moved it.
       if p_ev_kind = E_FRAME & !(p_rw_valid & p_ev_seq >= p_rw_seq) then
         if con_pdesc = p_ev_desc then
           -- an acknowledgement earlier in the cycle may have moved SND.PTR past the frame
@@ -502,7 +501,8 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       end;
     end;
     if chosen then
-      assert p_desc[d % NDESC].state = LIVE & p_desc[d % NDESC].pos = d "a frame starts after its message's removal was applied";
+      assert p_desc[d % NDESC].state = LIVE & p_desc[d % NDESC].pos = d
+        "a frame starts after its message's removal was applied";
       ev_kind := E_FRAME;
       ev_desc := d;
       ev_seq := p_desc[d % NDESC].seq;
@@ -512,6 +512,8 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       wire_id := p_desc[d % NDESC].id;
     end;
 
+    -- A read is issued only when no transmit event is on its way to conn, since PTR.DESC
+    -- would still be the old one.
     switch p_stage
     case S_IDLE:
       if p_alive & p_ptr != p_acc_nxt & ev_kind = E_NONE & p_ev_kind = E_NONE then
@@ -530,7 +532,7 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       stage := S_IDLE;
       undefine rd_desc;
       undefine rd_live;
-  undefine rd_removed;
+      undefine rd_removed;
       undefine rd_seq;
     endswitch;
 
