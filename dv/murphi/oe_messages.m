@@ -423,11 +423,12 @@ end;
 rule "reject"
   verdicts[1].used
 ==>
-var c: conn_t; s: seq_t; hit: 0..NQUEUE;
+var c: conn_t; s: seq_t; hit: 0..NQUEUE; own: queue_t;
 begin
   c := verdicts[1].conn;
   s := verdicts[1].seq;
-  queue[verdicts[1].entry].pending := queue[verdicts[1].entry].pending - 1;
+  own := verdicts[1].entry;
+  queue[own].pending := queue[own].pending - 1;
   pop_verdict();
   hit := 0;
   for i: queue_t do
@@ -435,6 +436,7 @@ begin
       hit := i;
     end;
   end;
+  assert hit = own "a reject matches another frame than the one it was given for";
   if hit != 0 then
     if queue[hit].first_good & msgs[queue[hit].msg].status = LIVE & conns[c].alive then
       rewind(c, s, R_REJECTED, R_BEHIND);
