@@ -125,14 +125,38 @@ sit in its descriptor ring in sequence order, and a removed message keeps its pl
 its report is taken, so the scheduler steps ``PTR.DESC`` over a removed descriptor (or one
 already acknowledged after a go-back) with a skip event and sends nothing for it.
 
-- A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1.
-- A rewind moves SND.PTR back to the new SND.NXT and ``PTR.DESC`` to the ring tail when
-  SND.PTR was beyond the new SND.NXT.
+- A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1,
+  but SND.PTR only forward and ``PTR.DESC`` only while it still equals d. SND.MAX follows
+  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped index.
+- A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
+  SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
+  rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
+  poisoned.
 - A go-back (timeout, fast retransmit) sets ``PTR.DESC`` to the walker's head for the
   connection (``acc_head``) and SND.PTR to SND.UNA, and the scheduler skips forward over
-  acknowledged and removed descriptors.
+  acknowledged and removed descriptors. Descriptor indices carry a wrap bit, and
+  ``amb_oe_conn`` takes a ``PTR.DESC`` that is behind ``acc_head`` as ``acc_head``.
 - A data frame that left poisoned by the engine itself (underrun or sum mismatch) sets
-  SND.PTR and ``PTR.DESC`` back to that message, when the message is still live.
+  SND.PTR and ``PTR.DESC`` back to that message when the message is still live and starts
+  at or after SND.UNA as it stands after that cycle's segment event.
+
+The pipeline model (Protocol models in the interface specification) found each of these
+conditions as a counterexample to the plain rules, and also fixed these:
+
+- ``acc_adm_valid`` is raised only for a message that is still live at the end of its
+  admission cycle, and ``acc_desc_live`` is registered from the live bit after that
+  cycle's events, so a message removed while its admission or read is in flight is never
+  picked.
+- The scheduler reads a descriptor only when no transmit event of the connection is on
+  its way to ``amb_oe_conn``, uses the data only while ``PTR.DESC`` still equals the index it
+  read, and skips only a removed or acknowledged descriptor inside the ring, never a free
+  slot.
+- ``amb_oe_tx`` takes an abort from ``amb_oe_conn`` directly, so a frame on the wire is poisoned
+  in the cycle of the abort, and a gate queue entry's live bit includes the removals of
+  the cycle it is written in.
+- ``amb_oe_accept`` sends one rewind a cycle to ``amb_oe_conn``, the lower one when a cancel and
+  a gate reject meet.
+- The walker decides ``ACKED`` from the registered ``con_snd_una``.
 
 Unit ports
 ----------
