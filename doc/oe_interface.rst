@@ -666,7 +666,7 @@ clean with it.
 
 A second, pipeline model follows one connection cycle by cycle through admission, the
 scheduler, the transmitter and the connection unit, with the two-cycle descriptor read and
-the registered events between units. It found eleven counterexamples to the plain sender
+the registered events between units. It found ten counterexamples to the plain sender
 pointer rules where events meet (an admission cancelled in its own cycle, a frame chosen
 in the cycle of a rewind, a go-back meeting the walker, a skip racing a go-back, a
 self-poisoned resend meeting an acknowledgement and others). The rules that fix them are
