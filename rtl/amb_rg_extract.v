@@ -1,7 +1,7 @@
 // Message extract for the risk gate.
 // We frame messages on the payload stream by the session's length field, and match each
-// header against the frame's 16 descriptors, which are read once at the session match and
-// then held on the descriptor RAM outputs. The fields unit captures the role fields of
+// header against the frame's 16 descriptors, which are read as one RAM row at the session
+// match and then held on the RAM output. The fields unit captures the role fields of
 // NEW and REPLACE messages, and every parser fact gets a frame record one cycle later.
 module amb_rg_extract (
     clk,
@@ -107,6 +107,7 @@ module amb_rg_extract (
   localparam integer DR_FIELD0 = 22;
   localparam integer DR_FIELD_W = 15;
   localparam integer DR_W = DR_FIELD0 + NF * DR_FIELD_W;
+  localparam integer ROW_W = ND * DR_W;
   localparam integer DF_OFF = AMB_RG_DESC_FIELD_OFFSET_LSB;
   localparam integer DF_WM1 = AMB_RG_DESC_FIELD_WIDTH_LSB;
   localparam integer DF_LE = AMB_RG_DESC_FIELD_LE;
@@ -227,7 +228,7 @@ module amb_rg_extract (
   wire [3:0] type_last = {1'b0, type_offset} + {3'd0, type_w2};
   wire [3:0] head_last = (len_last > type_last) ? len_last : type_last;
 
-  // Initialization sweep of the descriptor valid bits
+  // Initialization sweep, one whole descriptor row per cycle
   reg rx_sweep_on;
   reg [AMB_RG_SESSION_AW-1:0] rx_sweep_row;
 
@@ -249,8 +250,15 @@ module amb_rg_extract (
   reg rx_open;
   reg rx_framing;
 
-  // Host port, served only between frames so that the descriptor outputs stay put
-  wire host_go = rr_rx_req && !rx_tbl_ack && !rx_sweep_on && !rx_open && !rp_sess_valid;
+  // Host port, served only between frames so that the descriptor row stays put. Every
+  // command reads its session row, and a write merges its descriptor into that row and
+  // writes the row back in the next cycle, because the RAM has no write mask.
+  reg rx_merge;
+  wire host_go = rr_rx_req && !rx_tbl_ack && !rx_merge && !rx_sweep_on && !rx_open &&
+      !rp_sess_valid;
+  // A match in the merge cycle takes the port. The write is dropped and the command runs
+  // again after that frame, since the row on the RAM output now belongs to the frame.
+  wire merge_write = rx_merge && !rp_sess_valid;
   wire [AMB_RG_DESC_AW-1:0] host_desc = rr_tbl_index[AMB_RG_DESC_AW-1:0];
   wire [AMB_RG_SESSION_AW-1:0] host_row = rr_tbl_index[AMB_RG_DESC_AW+:AMB_RG_SESSION_AW];
   reg [AMB_RG_DESC_AW-1:0] rx_host_desc;
@@ -269,37 +277,49 @@ module amb_rg_extract (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_tbl_ack <= 1'b0;
+      rx_merge <= 1'b0;
       rx_host_desc <= {AMB_RG_DESC_AW{1'b0}};
     end else begin
-      rx_tbl_ack <= host_go;
+      rx_tbl_ack <= (host_go && !rr_tbl_we) || merge_write;
+      rx_merge   <= host_go && rr_tbl_we;
       if (host_go) begin
         rx_host_desc <= host_desc;
       end
     end
   end
 
-  // Descriptor RAMs, one per descriptor number, all read at the session match
-  wire [DR_W-1:0] desc_row[0:ND-1];
+  // Descriptor RAM, the 16 descriptors of a session in one row, read at the session match
+  wire [ROW_W-1:0] row_rdata;
+  wire [ROW_W-1:0] merge_row;
+  wire [ DR_W-1:0] desc_row  [0:ND-1];
 
   genvar gd;
   generate
     for (gd = 0; gd < ND; gd = gd + 1) begin : g_desc
-      wire host_here = host_go && (host_desc == gd[AMB_RG_DESC_AW-1:0]);
-
-      amb_ram_sp #(
-          .WIDTH(DR_W),
-          .DEPTH(SESS_ROWS),
-          .AW(AMB_RG_SESSION_AW)
-      ) u_desc_ram (
-          .clk(clk),
-          .ram_en(rx_sweep_on || rp_sess_valid || host_here),
-          .ram_we(rx_sweep_on || (!rp_sess_valid && rr_tbl_we)),
-          .ram_addr(rx_sweep_on ? rx_sweep_row : rp_sess_valid ? rp_sess_index : host_row),
-          .ram_wdata(rx_sweep_on ? {DR_W{1'b0}} : host_pack),
-          .ram_rdata(desc_row[gd])
-      );
+      assign desc_row[gd] = row_rdata[gd*DR_W+:DR_W];
+      assign merge_row[gd*DR_W+:DR_W] =
+          (rx_host_desc == gd[AMB_RG_DESC_AW-1:0]) ? host_pack : desc_row[gd];
     end
   endgenerate
+
+  wire row_en = rx_sweep_on || rp_sess_valid || host_go || merge_write;
+  wire row_we = rx_sweep_on || merge_write;
+  wire [AMB_RG_SESSION_AW-1:0] row_addr =
+      rx_sweep_on ? rx_sweep_row : rp_sess_valid ? rp_sess_index : host_row;
+  wire [ROW_W-1:0] row_wdata = rx_sweep_on ? {ROW_W{1'b0}} : merge_row;
+
+  amb_ram_sp #(
+      .WIDTH(ROW_W),
+      .DEPTH(SESS_ROWS),
+      .AW(AMB_RG_SESSION_AW)
+  ) u_desc_ram (
+      .clk(clk),
+      .ram_en(row_en),
+      .ram_we(row_we),
+      .ram_addr(row_addr),
+      .ram_wdata(row_wdata),
+      .ram_rdata(row_rdata)
+  );
 
   integer uf;
   always @* begin

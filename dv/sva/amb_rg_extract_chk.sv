@@ -29,7 +29,18 @@ module amb_rg_extract_chk (
     input wire [1:0] rx_ev_msg_unknown,
     input wire rx_init_done,
     input wire rr_rx_req,
+    input wire rr_tbl_we,
+    input wire [12:0] rr_tbl_index,
+    input wire [511:0] rr_tbl_wdata,
     input wire rx_tbl_ack,
+    input wire [511:0] rx_tbl_rdata,
+    input wire [4:0] rp_sess_index,
+    input wire rx_merge,
+    input wire row_en,
+    input wire row_we,
+    input wire [4:0] row_addr,
+    input wire [1311:0] row_wdata,
+    input wire [1311:0] row_rdata,
     input wire rx_open,
     input wire rx_sweep_on,
     input wire [10:0] rx_word,
@@ -157,6 +168,61 @@ module amb_rg_extract_chk (
       rx_tbl_ack |-> !$past(rx_open) && !$past(rp_sess_valid) && !$past(rx_sweep_on));
   ap_single_ack :
   assert property (@(posedge clk) disable iff (!rst_n) rx_tbl_ack |=> !rx_tbl_ack);
+
+  // Descriptor rows, 16 descriptors of 82 bits per session
+  localparam int DESC_W = 82;
+  localparam int ROW_W = 16 * DESC_W;
+
+  wire [3:0] host_slot = rr_tbl_index[3:0];
+  wire [4:0] host_row = rr_tbl_index[8:4];
+  wire host_write = row_we && !rx_sweep_on;
+  logic [DESC_W-1:0] host_desc;
+  logic [DESC_W-1:0] row_desc;
+  logic [ROW_W-1:0] merged_row;
+  logic [511:0] read_entry;
+
+  always_comb begin
+    host_desc = {60'd0, rr_tbl_wdata[21:0]};
+    for (int f = 0; f < 4; f++) host_desc[22+15*f+:15] = rr_tbl_wdata[32+16*f+:15];
+    merged_row = row_rdata;
+    merged_row[host_slot*DESC_W+:DESC_W] = host_desc;
+    row_desc = row_rdata[host_slot*DESC_W+:DESC_W];
+    read_entry = {490'd0, row_desc[21:0]};
+    for (int f = 0; f < 4; f++) read_entry[32+16*f+:15] = row_desc[22+15*f+:15];
+  end
+
+  ap_sweep_clears_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_sweep_on |-> row_en && row_we && row_wdata == '0);
+  ap_match_reads_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rp_sess_valid |-> row_en && !row_we && row_addr == rp_sess_index);
+  ap_row_held_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_open |-> !row_en);
+
+  // A host write is a read of its session row and, in the next cycle, a write of the same
+  // row with only the addressed descriptor replaced. A match in between cancels the write.
+  ap_merge_after_row_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_write |-> rx_merge && $past(row_en && !row_we && rr_rx_req && rr_tbl_we) &&
+          $past(!rp_sess_valid) && row_addr == $past(row_addr));
+  ap_no_match_in_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) host_write |-> !rp_sess_valid);
+  ap_merge_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_write |-> row_addr == host_row && row_wdata == merged_row);
+  ap_merge_dropped_on_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_merge && rp_sess_valid |=> !rx_tbl_ack && !rx_merge);
+  ap_write_acked_after_row_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_tbl_ack && rr_tbl_we |-> $past(host_write));
+
+  // A host read returns the addressed descriptor of the row it read
+  ap_read_from_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rx_tbl_ack && !rr_tbl_we |-> $past(row_en && !row_we && !rp_sess_valid) &&
+          $past(row_addr) == host_row && rx_tbl_rdata == read_entry);
 
 endmodule
 

@@ -235,6 +235,9 @@ class Env:
         self.last_rec = -1
         self.ends = []
         self.acks = []
+        self.matches = []
+        self.aborts = 0
+        self.merging = 0
         self.slips = 0
         self.sched = {}
 
@@ -295,6 +298,11 @@ class Env:
                 inc = int(getattr(dut, "rx_ev_msg_" + name).value)
                 for _ in range(inc):
                     self.seen["ev"].append((c, name))
+            # A merge cycle that met a match, from the merge flag of the cycle before and
+            # the match input still on the port
+            if self.merging and int(dut.rp_sess_valid.value):
+                self.aborts += 1
+            self.merging = int(dut.rx_merge.value)
             self.idle_inputs()
             for name, value in self.sched.pop(c, {}).items():
                 getattr(dut, name).value = value
@@ -337,6 +345,7 @@ class Env:
         fact_cycle = None
         word_cycle = {}
         if sess is not None:
+            self.matches.append(t)
             sched.setdefault(t, {}).update(rp_sess_valid=1, rp_sess_index=sess.index,
                                            rp_sess_entry=sess.entry(),
                                            rp_sess_pl_len=fr.l4_len)
@@ -507,6 +516,64 @@ async def table_access(dut):
     assert env.acks[-1] > end + 1, f"host acked in cycle {env.acks[-1]}, payload ended in {end}"
     assert env.acks[-1] > start + 2
     await task
+    env.check()
+
+
+@cocotb.test()
+async def descriptor_row_merge(dut):
+    """A DESC write keeps the other 15 descriptors of its session row, also when its merge
+    cycle meets a session match of the same or another session and the write runs again
+    after that frame, and a rewritten descriptor is used from the next frame's match."""
+    sess = basic_session(index=14)
+    sess.descs += [order_desc(0x110 + d, (NEW, REPLACE)[d % 2], qty=(13, 1 + d % 3))
+                   for d in range(10)]
+    sess.descs.append(Desc(0x1FF, CANCEL))
+    other = Session(index=15)
+    other.descs = [order_desc(0x200 + d, NEW, side=(8, 1 + d % 2)) for d in range(16)]
+    env = await setup(dut, [sess, other])
+    rng = random.Random(14)
+    rows = {s.index: [d.pack() for d in s.desc_slots()] for s in (sess, other)}
+
+    async def check_rows():
+        for index, row in rows.items():
+            for d, entry in enumerate(row):
+                got = await env.host(index * 16 + d, 0)
+                assert got == entry, f"DESC {index * 16 + d}: read {got:#x}, expected {entry:#x}"
+
+    await check_rows()
+
+    # Writes raised from four cycles before a match to three after it. The frame uses
+    # descriptors 0 to 2 only, so slot 15 of its own row can change under it.
+    payload = (order(sess, sess.descs[0], rng=rng) + order(sess, sess.descs[1], rng=rng)
+               + message(sess, sess.descs[2], 8, rng=rng))
+    for target in (other, sess):
+        for offset in range(-4, 4):
+            slot = 15 if target is sess else rng.randrange(16)
+            entry = Desc(0x8000 | rng.getrandbits(15), rng.randrange(8), rng.randrange(4),
+                         [Field(rng.randrange(512), rng.randrange(1, 9), rng.randrange(2),
+                                rng.randrange(2), rng.randrange(2)) for _ in range(4)]).pack()
+            task = cocotb.start_soon(env.run([Frame(sess, payload, gap=6)], tail=12))
+            await FallingEdge(dut.clk)
+            match = env.matches[-1]
+            while env.cycle < match + offset - 1:
+                await FallingEdge(dut.clk)
+            await env.host(target.index * 16 + slot, 1, entry)
+            rows[target.index][slot] = entry
+            await task
+    dut._log.info(f"{env.aborts} merges met a match and ran again")
+    assert env.aborts >= 2, f"only {env.aborts} merges met a match"
+    await check_rows()
+
+    # Descriptor 0 becomes a CANCEL and slot 15 a NEW, each used from the next frame
+    sess.descs[0] = Desc(0x100, CANCEL)
+    sess.descs[15] = order_desc(0x1FE, NEW)
+    for slot in (0, 15):
+        await env.host(sess.index * 16 + slot, 1, sess.descs[slot].pack())
+        rows[sess.index][slot] = sess.descs[slot].pack()
+    await env.run([Frame(sess, order(sess, sess.descs[0], rng=rng)
+                         + order(sess, sess.descs[15], rng=rng)
+                         + order(sess, sess.descs[1], rng=rng))])
+    await check_rows()
     env.check()
 
 

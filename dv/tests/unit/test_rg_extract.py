@@ -11,9 +11,10 @@ sys.path.insert(0, str(HERE.parents[1]))
 
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
-TESTS = ["table_access", "classes_and_types", "field_values", "offsets_and_straddles",
-         "line_rate_and_cap", "framing_errors", "descriptor_faults", "worst_case_timing",
-         "two_in_one_word", "random_mix", "random_dense", "fields_past_the_end"]
+TESTS = ["table_access", "descriptor_row_merge", "classes_and_types", "field_values",
+         "offsets_and_straddles", "line_rate_and_cap", "framing_errors", "descriptor_faults",
+         "worst_case_timing", "two_in_one_word", "random_mix", "random_dense",
+         "fields_past_the_end"]
 
 
 def sources():
