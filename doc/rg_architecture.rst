@@ -51,7 +51,7 @@ Units
        stream, one fact record per frame
    * - ``amb_rg_extract``
      - ``rx_``
-     - message framing, descriptor RAMs and type match, role field capture, keys, message
+     - message framing, descriptor RAM and type match, role field capture, keys, message
        records and frame records
    * - ``amb_instr_lookup`` (reused)
      - ``lk_``
@@ -233,25 +233,60 @@ RAMs
      - lookup
      - 1,024 x 85
      - as in Amber-T2T
-   * - descriptor RAMs (16)
+   * - descriptor RAM
      - extract
-     - 32 x 82 each, one per descriptor number
-     - all 16 read once per checked frame at the session match, host ``DESC`` access in
-       other cycles
+     - 32 x 1,312
+     - one row of 16 descriptors per session, read once per checked frame at the session
+       match, host ``DESC`` reads and read-modify-writes between frames
 
 Every RAM is an ``amb_ram_sp`` (single port, no write mask, read data one cycle later).
 The limit row packs ``ENABLE``, ``REF_VALID``, ``MAX_QTY``, the four 64-bit values and the
 four 48-bit maximums without gaps, in that order (``amb_rg_defs.vh`` gives the positions).
-The exposure row holds open buy, open sell and position, 48 bits each. A descriptor row
-holds the type code, valid, class, side mode and four role fields of 15 bits each.
+The exposure row holds open buy, open sell and position, 48 bits each. The descriptor row
+is described under Descriptor table below.
 
 The sweeps run in parallel after reset: the limit and exposure RAMs for 4,096 cycles, the
-key RAMs for 1,024 (the lookup's own) and the descriptor RAMs for 32. ``rr_init_done``
+key RAMs for 1,024 (the lookup's own) and the descriptor RAM for 32. ``rr_init_done``
 is the AND of the three ``_init_done`` outputs.
 
 Sessions and the TCP sequence state are flops. The session table lives in the parser,
 which needs every entry in the match cycle, and the check unit keeps its own copy of the
 32 ``RATE_REFILL`` and ``RATE_BURST`` pairs for the buckets.
+
+Descriptor table
+----------------
+
+The descriptors are held in one RAM in ``amb_rg_extract`` with one row per session. A row
+holds the session's 16 descriptors side by side, descriptor d in bits 82d to 82d + 81.
+Each is the ``DESC`` entry without its unused bits: type code, valid, class, side mode and
+the four role fields of 15 bits each. The row is 1,312 bits wide, which the RAM wrapper
+builds from six 64 x 256 macros at 32 sessions and at the layout size of 8 alike, with the
+top 224 bits of the last macro unused.
+
+At the session match (``rp_sess_valid``) the unit reads the frame's row, and the row stays
+on the RAM output until the next read. The type match compares the 16 type codes on that
+output with each message's type value, and the field selection takes the winning
+descriptor from the same output. No other read is issued while a frame is open, so a frame
+uses one set of descriptors throughout.
+
+Host commands are served only between frames, in a cycle with no match. A ``DESC`` read
+reads the row, and the ack in the next cycle carries the addressed descriptor from the RAM
+output. The RAM has no write mask, so a ``DESC`` write is a read-modify-write of the row.
+We read the row in the first cycle, and in the second we write it back from the RAM output
+with the addressed descriptor replaced by the new entry. The ack follows one cycle after
+the write.
+
+The unit gets no warning of a match, so a match can arrive in the write cycle. It then
+takes the port and the write is dropped, which leaves the old row in the RAM and on its
+output for that frame. The command stays pending and runs again once the frame has ended.
+It cannot be dropped a second time, because a frame's match comes at least 14 cycles after
+its /S/, well after the previous frame has ended. A frame matched after the write uses the
+new row. Against back-to-back 2,048-byte frames, ``test_rg_busy`` measures 509 cycles for
+the slowest ``DESC`` write (raised two cycles before a match, so it is dropped once) and
+506 for the slowest read, both inside the 544-cycle bound of the specification.
+
+The initialization sweep writes a zero row per cycle, so all 16 valid bits of a session
+are cleared at once.
 
 Pending charges and the commit pipeline
 ---------------------------------------

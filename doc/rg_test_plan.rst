@@ -84,8 +84,9 @@ Features
      - ``rg_state`` ``init_sweep``; ``rg_regs`` ``init_done``; gate ``reset_in_traffic``,
        ``rg5_bad_preamble_with_good_fcs``
    * - Hitless update of limits, sessions, descriptors and keys
-     - ``rg_parser`` ``hitless_update``; gate ``limit_write_racing_traffic``,
-       ``session_and_descriptor_writes_racing_frames``, ``key_move_racing_traffic``
+     - ``rg_parser`` ``hitless_update``; ``rg_extract`` ``descriptor_row_merge``; gate
+       ``limit_write_racing_traffic``, ``session_and_descriptor_writes_racing_frames``,
+       ``key_move_racing_traffic``
    * - Everything at once
      - gate ``random_line_rate`` on four seeds
 

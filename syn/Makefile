@@ -150,9 +150,8 @@ clean:
 # Risk gate layout sizes. The gate's sizes are localparams of amb_rg_defs.vh, not top-level
 # parameters, so the flow reads a copy of that file with 256 instruments and 8 sessions,
 # placed ahead of rtl/include. Everything else is as shipped. The session count is cut as
-# well because the descriptor table is held in flops, as 16 arrays of one row per session
-# that each stay under the macro threshold, and at 32 sessions it alone is about 215,000
-# cells.
+# well because the session table, the TCP sequence state and the token buckets are flops
+# for every session.
 RG_INSTR_AW_PNR = 8
 RG_SESSION_AW_PNR = 3
 RG_SIZES_DIR = $(ROOT)/build/syn/rg_sizes
