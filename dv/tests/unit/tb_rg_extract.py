@@ -547,6 +547,7 @@ async def descriptor_row_merge(dut):
     payload = (order(sess, sess.descs[0], rng=rng) + order(sess, sess.descs[1], rng=rng)
                + message(sess, sess.descs[2], 8, rng=rng))
     for target in (other, sess):
+        aborts = env.aborts
         for offset in range(-4, 4):
             slot = 15 if target is sess else rng.randrange(16)
             entry = Desc(0x8000 | rng.getrandbits(15), rng.randrange(8), rng.randrange(4),
@@ -560,8 +561,8 @@ async def descriptor_row_merge(dut):
             await env.host(target.index * 16 + slot, 1, entry)
             rows[target.index][slot] = entry
             await task
-    dut._log.info(f"{env.aborts} merges met a match and ran again")
-    assert env.aborts >= 2, f"only {env.aborts} merges met a match"
+        dut._log.info(f"{env.aborts - aborts} merges into session {target.index} met a match")
+        assert env.aborts > aborts, f"no merge into session {target.index} met a match"
     await check_rows()
 
     # Descriptor 0 becomes a CANCEL and slot 15 a NEW, each used from the next frame
