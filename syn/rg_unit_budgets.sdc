@@ -7,11 +7,11 @@ set amb_unit_budgets {
     xgmii_rxc input 640
     xgmii_txd output 640
     xgmii_txc output 640
-    rv_dl_valid input 298
+    rv_dl_valid input 339
     rv_dl_action input 681
-    rd_late output 1528
-    rd_ev_poisoned output 2710
-    rd_ev_late output 2723
+    rd_late output 1306
+    rd_ev_poisoned output 2678
+    rd_ev_late output 2703
   }
   amb_rg_parser {
     xgmii_rxc input 640
@@ -22,25 +22,25 @@ set amb_unit_budgets {
     rxm_offset input 456
     rxm_verdict_valid input 851
     rxm_verdict_pass input 1586
-    rxm_ev_preamble_err input 539
-    rxm_ev_init_drop input 531
-    rxm_ev_abort input 533
-    rxm_ev_runt input 527
-    rxm_ev_oversize input 543
-    rxm_ev_fcs_err input 524
-    rp_pl_valid output 3004
-    rp_pl_data output 2984
-    rp_pl_be output 2975
+    rxm_ev_preamble_err input 532
+    rxm_ev_init_drop input 512
+    rxm_ev_abort input 522
+    rxm_ev_runt input 564
+    rxm_ev_oversize input 520
+    rxm_ev_fcs_err input 582
+    rp_pl_valid output 3007
+    rp_pl_data output 2988
+    rp_pl_be output 2974
     rp_pl_offset output 1317
-    rp_pl_last output 2657
-    rp_sess_valid output 2716
-    rp_sess_index output 2566
-    rp_sess_entry output 2995
-    rp_sess_pl_len output 2278
-    rp_fact_valid output 2603
+    rp_pl_last output 2642
+    rp_sess_valid output 2753
+    rp_sess_index output 2347
+    rp_sess_entry output 2994
+    rp_sess_pl_len output 2280
+    rp_fact_valid output 2587
     rp_fact_inbound output 1269
-    rp_fact_reason output 2310
-    rp_fact_checked output 1350
+    rp_fact_reason output 2229
+    rp_fact_checked output 1351
     rp_fact_arp output 1351
     rp_fact_session output 1588
     rp_fact_tcp output 1598
@@ -50,27 +50,27 @@ set amb_unit_budgets {
     rp_fact_seq output 1598
     rp_fact_pl_len output 1588
     rr_rp_req input 786
-    rr_tbl_we input 856
-    rr_tbl_table input 575
-    rr_tbl_index input 795
-    rr_tbl_wdata input 486
+    rr_tbl_we input 806
+    rr_tbl_table input 567
+    rr_tbl_index input 761
+    rr_tbl_wdata input 508
     rp_tbl_ack output 2601
     rp_tbl_rdata output 2270
   }
   amb_rg_extract {
-    rp_pl_valid input 196
-    rp_pl_data input 216
-    rp_pl_be input 225
+    rp_pl_valid input 193
+    rp_pl_data input 212
+    rp_pl_be input 226
     rp_pl_offset input 1883
-    rp_sess_entry input 205
-    rp_pl_last input 543
-    rp_sess_valid input 484
-    rp_sess_index input 634
-    rp_sess_pl_len input 922
-    rp_fact_valid input 597
+    rp_sess_entry input 206
+    rp_pl_last input 558
+    rp_sess_valid input 447
+    rp_sess_index input 853
+    rp_sess_pl_len input 920
+    rp_fact_valid input 613
     rp_fact_inbound input 1931
-    rp_fact_reason input 890
-    rp_fact_checked input 1850
+    rp_fact_reason input 971
+    rp_fact_checked input 1849
     rp_fact_arp input 1849
     rp_fact_session input 1612
     rp_fact_tcp input 1602
@@ -79,186 +79,186 @@ set amb_unit_budgets {
     rp_fact_fin input 1601
     rp_fact_seq input 1602
     rp_fact_pl_len input 1612
-    rx_key_valid output 2411
-    rx_key_msg output 1388
-    rx_key_value output 2709
-    rx_key_space output 2714
+    rx_key_valid output 2550
+    rx_key_msg output 1384
+    rx_key_value output 2713
+    rx_key_space output 2706
     rx_rec_valid output 1349
     rx_rec_msg output 1368
-    rx_rec_frame output 1301
-    rx_rec_abandon output 1405
+    rx_rec_frame output 1373
+    rx_rec_abandon output 1134
     rx_rec_msg_index output 995
     rx_rec_class output 995
-    rx_rec_session output 1301
-    rx_rec_desc_ok output 1421
-    rx_rec_side_ok output 1423
-    rx_rec_buy output 1423
-    rx_rec_qty output 1489
-    rx_rec_qty_ok output 995
+    rx_rec_session output 1373
+    rx_rec_desc_ok output 1398
+    rx_rec_side_ok output 1238
+    rx_rec_buy output 1418
+    rx_rec_qty output 1431
+    rx_rec_qty_ok output 1404
     rx_rec_price output 2966
     rx_rec_mult output 2977
-    rx_fr_valid output 2696
-    rx_fr_frame output 2861
-    rx_fr_inbound output 2814
-    rx_fr_reason output 2819
-    rx_fr_msg_index output 2635
-    rx_fr_msg_valid output 2806
-    rx_fr_class output 1569
-    rx_fr_checked output 2794
-    rx_fr_checked_frame output 2813
-    rx_fr_arp output 2810
-    rx_fr_session output 2940
-    rx_fr_tcp output 2802
-    rx_fr_syn output 2780
-    rx_fr_rst output 2569
-    rx_fr_fin output 2830
-    rx_fr_seq output 2897
-    rx_fr_pl_len output 2915
-    rx_ev_msg_new output 2595
-    rx_ev_msg_replace output 2618
-    rx_ev_msg_cancel output 2703
-    rx_ev_msg_pass output 2628
-    rx_ev_msg_block output 2668
-    rx_ev_msg_unknown output 2663
+    rx_fr_valid output 2711
+    rx_fr_frame output 2826
+    rx_fr_inbound output 2770
+    rx_fr_reason output 2774
+    rx_fr_msg_index output 2638
+    rx_fr_msg_valid output 2753
+    rx_fr_class output 1564
+    rx_fr_checked output 2765
+    rx_fr_checked_frame output 2778
+    rx_fr_arp output 2734
+    rx_fr_session output 2935
+    rx_fr_tcp output 2783
+    rx_fr_syn output 2755
+    rx_fr_rst output 2668
+    rx_fr_fin output 2836
+    rx_fr_seq output 2881
+    rx_fr_pl_len output 2888
+    rx_ev_msg_new output 2655
+    rx_ev_msg_replace output 2692
+    rx_ev_msg_cancel output 2735
+    rx_ev_msg_pass output 2596
+    rx_ev_msg_block output 2636
+    rx_ev_msg_unknown output 2643
     rx_init_done output 1263
-    rr_rx_req input 708
-    rr_tbl_we input 856
-    rr_tbl_table input 575
-    rr_tbl_index input 795
-    rr_tbl_wdata input 486
-    rx_tbl_ack output 2526
-    rx_tbl_rdata output 1155
+    rr_rx_req input 976
+    rr_tbl_we input 806
+    rr_tbl_table input 567
+    rr_tbl_index input 761
+    rr_tbl_wdata input 508
+    rx_tbl_ack output 2509
+    rx_tbl_rdata output 1147
   }
   amb_rg_state {
-    lk_valid input 1102
-    lk_hit input 2536
-    lk_index input 2891
+    lk_valid input 1361
+    lk_hit input 2523
+    lk_index input 2885
     rx_rec_valid input 1851
     rx_rec_msg input 1832
-    rx_rec_frame input 1899
-    rx_rec_abandon input 1795
-    rx_rec_desc_ok input 1779
-    rx_rec_side_ok input 1777
-    rx_rec_buy input 1777
-    rx_rec_qty input 1711
+    rx_rec_frame input 1827
+    rx_rec_abandon input 2066
+    rx_rec_desc_ok input 1802
+    rx_rec_side_ok input 1962
+    rx_rec_buy input 1782
+    rx_rec_qty input 1769
     rs_hit output 521
     rs_index output 521
     rs_lim_enable output 521
     rs_lim_ref_valid output 521
-    rs_lim_max_qty output 2559
-    rs_lim_ref_price output 2954
-    rs_lim_buy_band output 2954
-    rs_lim_sell_band output 2940
+    rs_lim_max_qty output 2524
+    rs_lim_ref_price output 2965
+    rs_lim_buy_band output 2960
+    rs_lim_sell_band output 2965
     rs_lim_max_notional output 521
     rs_lim_max_open_buy output 521
     rs_lim_max_open_sell output 521
     rs_lim_max_long output 521
     rs_lim_max_short output 2988
-    rs_open_buy output 2980
-    rs_open_sell output 2958
-    rs_position output 2980
-    rv_commit_valid input 419
-    rv_commit_pass input 435
+    rs_open_buy output 2990
+    rs_open_sell output 2977
+    rs_position output 2989
+    rv_commit_valid input 374
+    rv_commit_pass input 399
     rv_commit_frame input 788
-    rs_ev_release_underflow output 2663
-    rs_init_done output 884
-    rr_rs_req input 546
-    rr_tbl_we input 856
-    rr_tbl_table input 575
-    rr_tbl_index input 795
-    rr_tbl_wdata input 486
-    rs_tbl_ack output 2514
-    rs_tbl_rdata output 1968
+    rs_ev_release_underflow output 2699
+    rs_init_done output 758
+    rr_rs_req input 536
+    rr_tbl_we input 806
+    rr_tbl_table input 567
+    rr_tbl_index input 761
+    rr_tbl_wdata input 508
+    rs_tbl_ack output 2502
+    rs_tbl_rdata output 1961
   }
   amb_rg_check {
     rx_rec_valid input 1851
     rx_rec_msg input 1832
-    rx_rec_frame input 1899
-    rx_rec_abandon input 1795
+    rx_rec_frame input 1827
+    rx_rec_abandon input 2066
     rx_rec_msg_index input 2205
     rx_rec_class input 2205
-    rx_rec_session input 1899
-    rx_rec_desc_ok input 1779
-    rx_rec_side_ok input 1777
-    rx_rec_buy input 1777
-    rx_rec_qty input 1711
-    rx_rec_qty_ok input 2205
-    ps_rec_price input 178
+    rx_rec_session input 1827
+    rx_rec_desc_ok input 1802
+    rx_rec_side_ok input 1962
+    rx_rec_buy input 1782
+    rx_rec_qty input 1769
+    rx_rec_qty_ok input 1796
+    ps_rec_price input 187
     rs_hit input 2679
     rs_index input 2679
     rs_lim_enable input 2679
     rs_lim_ref_valid input 2679
-    rs_lim_max_qty input 641
-    rs_lim_ref_price input 246
-    rs_lim_buy_band input 246
-    rs_lim_sell_band input 260
+    rs_lim_max_qty input 676
+    rs_lim_ref_price input 235
+    rs_lim_buy_band input 240
+    rs_lim_sell_band input 235
     rs_lim_max_notional input 2679
     rs_lim_max_open_buy input 2679
     rs_lim_max_open_sell input 2679
     rs_lim_max_long input 2679
     rs_lim_max_short input 212
-    rs_open_buy input 220
-    rs_open_sell input 242
-    rs_position input 220
-    rr_kill_active input 2716
-    rv_tok_valid input 552
-    rv_tok_commit input 623
-    rv_tok_count input 421
-    rc_res_valid output 2891
-    rc_res_frame output 2900
-    rc_res_msg_index output 2793
-    rc_res_class output 2261
-    rc_res_hit output 2519
-    rc_res_index output 2404
-    rc_res_order_reason output 2792
-    rc_res_cumul_reason output 2726
-    rc_ev_check_pass output 2748
-    rc_ev_check_fail output 2737
-    rr_rc_req input 890
-    rr_tbl_we input 856
-    rr_tbl_table input 575
-    rr_tbl_index input 795
-    rr_tbl_wdata input 486
-    rc_tbl_ack output 1308
+    rs_open_buy input 210
+    rs_open_sell input 223
+    rs_position input 211
+    rr_kill_active input 1292
+    rv_tok_valid input 492
+    rv_tok_commit input 526
+    rv_tok_count input 465
+    rc_res_valid output 2857
+    rc_res_frame output 2882
+    rc_res_msg_index output 2782
+    rc_res_class output 2305
+    rc_res_hit output 2578
+    rc_res_index output 2451
+    rc_res_order_reason output 2785
+    rc_res_cumul_reason output 2696
+    rc_ev_check_pass output 2683
+    rc_ev_check_fail output 2654
+    rr_rc_req input 921
+    rr_tbl_we input 806
+    rr_tbl_table input 567
+    rr_tbl_index input 761
+    rr_tbl_wdata input 508
+    rc_tbl_ack output 1595
   }
   amb_rg_verdict {
-    rxm_frame_start input 1602
-    rr_now input 1264
-    rr_default_pass input 437
-    rx_fr_valid input 504
-    rx_fr_frame input 339
-    rx_fr_inbound input 386
-    rx_fr_reason input 381
-    rx_fr_msg_index input 565
-    rx_fr_msg_valid input 394
-    rx_fr_class input 1631
-    rx_fr_checked input 406
-    rx_fr_checked_frame input 387
-    rx_fr_arp input 390
-    rx_fr_session input 260
-    rx_fr_tcp input 398
-    rx_fr_syn input 420
-    rx_fr_rst input 631
-    rx_fr_fin input 370
-    rx_fr_seq input 303
-    rx_fr_pl_len input 285
-    rc_res_valid input 309
-    rc_res_frame input 300
-    rc_res_msg_index input 407
-    rc_res_class input 939
-    rc_res_hit input 681
-    rc_res_index input 796
-    rc_res_order_reason input 408
-    rc_res_cumul_reason input 474
-    rd_late input 1672
-    rv_dl_valid output 2902
+    rxm_frame_start input 1646
+    rr_now input 1033
+    rr_default_pass input 572
+    rx_fr_valid input 489
+    rx_fr_frame input 374
+    rx_fr_inbound input 430
+    rx_fr_reason input 426
+    rx_fr_msg_index input 562
+    rx_fr_msg_valid input 447
+    rx_fr_class input 1636
+    rx_fr_checked input 435
+    rx_fr_checked_frame input 422
+    rx_fr_arp input 466
+    rx_fr_session input 265
+    rx_fr_tcp input 417
+    rx_fr_syn input 445
+    rx_fr_rst input 532
+    rx_fr_fin input 364
+    rx_fr_seq input 319
+    rx_fr_pl_len input 312
+    rc_res_valid input 343
+    rc_res_frame input 318
+    rc_res_msg_index input 418
+    rc_res_class input 895
+    rc_res_hit input 622
+    rc_res_index input 749
+    rc_res_order_reason input 415
+    rc_res_cumul_reason input 504
+    rd_late input 1894
+    rv_dl_valid output 2861
     rv_dl_action output 2519
-    rv_commit_valid output 2781
-    rv_commit_pass output 2765
+    rv_commit_valid output 2826
+    rv_commit_pass output 2801
     rv_commit_frame output 2412
-    rv_tok_valid output 2648
-    rv_tok_commit output 2577
-    rv_tok_count output 2779
+    rv_tok_valid output 2708
+    rv_tok_commit output 2674
+    rv_tok_count output 2735
     rej_valid output 640
     rej_reason output 640
     rej_class output 640
@@ -271,16 +271,16 @@ set amb_unit_budgets {
     rej_tcp output 640
     rej_seq output 640
     rej_ts output 640
-    rv_ev_passed output 2672
-    rv_ev_default_pass output 2726
-    rv_ev_arp output 2689
-    rv_ev_retrans output 2717
-    rr_rv_req input 755
-    rr_tbl_we input 856
-    rr_tbl_table input 575
-    rr_tbl_index input 795
-    rr_tbl_wdata input 486
-    rv_tbl_ack output 2621
+    rv_ev_passed output 2663
+    rv_ev_default_pass output 2625
+    rv_ev_arp output 2709
+    rv_ev_retrans output 2731
+    rr_rv_req input 740
+    rr_tbl_we input 806
+    rr_tbl_table input 567
+    rr_tbl_index input 761
+    rr_tbl_wdata input 508
+    rv_tbl_ack output 2643
     rv_tbl_rdata output 2260
   }
   amb_rg_regs {
@@ -292,41 +292,41 @@ set amb_unit_budgets {
     prdata output 640
     pready output 640
     pslverr output 640
-    kill_sync input 2065
+    kill_sync input 1972
     irq output 640
-    rr_max_frame output 2656
-    rr_default_pass output 2763
-    rr_hash_seed0 output 2567
-    rr_hash_seed1 output 2583
-    rr_kill_active output 484
-    rr_now output 1936
+    rr_max_frame output 2651
+    rr_default_pass output 2628
+    rr_hash_seed0 output 2616
+    rr_hash_seed1 output 2556
+    rr_kill_active output 1908
+    rr_now output 2167
     rr_init_done output 637
-    lk_init_done input 1827
+    lk_init_done input 1672
     rx_init_done input 1937
-    rs_init_done input 2316
-    rr_tbl_we output 2344
-    rr_tbl_table output 2625
-    rr_tbl_index output 2405
-    rr_tbl_wdata output 2714
-    rr_lk_req output 2325
+    rs_init_done input 2442
+    rr_tbl_we output 2394
+    rr_tbl_table output 2633
+    rr_tbl_index output 2439
+    rr_tbl_wdata output 2692
+    rr_lk_req output 2309
     rr_rp_req output 2414
-    rr_rx_req output 2492
-    rr_rs_req output 2654
-    rr_rc_req output 2310
-    rr_rv_req output 2445
-    lk_ta_ack input 706
-    lk_ta_rdata input 2367
+    rr_rx_req output 2224
+    rr_rs_req output 2664
+    rr_rc_req output 2279
+    rr_rv_req output 2460
+    lk_ta_ack input 723
+    lk_ta_rdata input 2457
     rp_tbl_ack input 599
     rp_tbl_rdata input 930
-    rx_tbl_ack input 674
-    rx_tbl_rdata input 2045
-    rs_tbl_ack input 686
-    rs_tbl_rdata input 1232
-    rc_tbl_ack input 1892
-    rv_tbl_ack input 579
+    rx_tbl_ack input 691
+    rx_tbl_rdata input 2053
+    rs_tbl_ack input 698
+    rs_tbl_rdata input 1239
+    rc_tbl_ack input 1605
+    rv_tbl_ack input 557
     rv_tbl_rdata input 940
-    rej_valid input 443
-    rej_reason input 447
+    rej_valid input 475
+    rej_reason input 470
     rej_class input 463
     rej_msg_index input 463
     rej_msg_valid input 463
@@ -337,35 +337,35 @@ set amb_unit_budgets {
     rej_tcp input 463
     rej_seq input 463
     rej_ts input 463
-    rxm_ev_frame input 466
-    rxm_ev_ok input 529
-    rxm_ev_preamble_err input 539
-    rxm_ev_abort input 533
-    rxm_ev_runt input 527
-    rxm_ev_oversize input 543
-    rxm_ev_fcs_err input 524
-    rxm_ev_init_drop input 531
-    rx_ev_msg_new input 605
-    rx_ev_msg_replace input 582
-    rx_ev_msg_cancel input 497
-    rx_ev_msg_pass input 572
-    rx_ev_msg_block input 532
-    rx_ev_msg_unknown input 537
-    rc_ev_check_pass input 452
-    rc_ev_check_fail input 463
-    rv_ev_passed input 528
-    rv_ev_default_pass input 474
-    rv_ev_arp input 511
-    rv_ev_retrans input 483
-    rd_ev_poisoned input 490
-    rd_ev_late input 477
-    rs_ev_release_underflow input 537
+    rxm_ev_frame input 474
+    rxm_ev_ok input 469
+    rxm_ev_preamble_err input 532
+    rxm_ev_abort input 522
+    rxm_ev_runt input 564
+    rxm_ev_oversize input 520
+    rxm_ev_fcs_err input 582
+    rxm_ev_init_drop input 512
+    rx_ev_msg_new input 545
+    rx_ev_msg_replace input 508
+    rx_ev_msg_cancel input 465
+    rx_ev_msg_pass input 604
+    rx_ev_msg_block input 564
+    rx_ev_msg_unknown input 557
+    rc_ev_check_pass input 517
+    rc_ev_check_fail input 546
+    rv_ev_passed input 537
+    rv_ev_default_pass input 575
+    rv_ev_arp input 491
+    rv_ev_retrans input 469
+    rd_ev_poisoned input 522
+    rd_ev_late input 497
+    rs_ev_release_underflow input 501
   }
   amb_rx_mac {
     xgmii_rxd input 640
     xgmii_rxc input 640
-    rg_max_frame input 544
-    rg_now input 1264
+    rg_max_frame input 549
+    rg_now input 1033
     init_done input 2563
     rxm_valid output 2820
     rxm_data output 2788
@@ -376,42 +376,42 @@ set amb_unit_budgets {
     rxm_ts output 999
     rxm_verdict_valid output 2349
     rxm_verdict_pass output 1614
-    rxm_frame_start output 1598
+    rxm_frame_start output 1554
     rxm_frame_bank output 1215
-    rxm_ev_frame output 2734
-    rxm_ev_ok output 2671
-    rxm_ev_preamble_err output 2661
-    rxm_ev_abort output 2667
-    rxm_ev_runt output 2673
-    rxm_ev_oversize output 2657
-    rxm_ev_fcs_err output 2676
-    rxm_ev_init_drop output 2669
+    rxm_ev_frame output 2726
+    rxm_ev_ok output 2731
+    rxm_ev_preamble_err output 2668
+    rxm_ev_abort output 2678
+    rxm_ev_runt output 2636
+    rxm_ev_oversize output 2680
+    rxm_ev_fcs_err output 2618
+    rxm_ev_init_drop output 2688
   }
   amb_instr_lookup {
-    fx_key_valid input 789
-    fx_key_msg input 1812
-    fx_key_value input 491
-    fx_key_space input 486
-    rg_hash_seed0 input 633
-    rg_hash_seed1 input 617
-    lk_valid output 2098
-    lk_hit output 664
-    lk_index output 309
-    lk_init_done output 1373
-    ta_lk_req input 875
-    ta_we input 856
-    ta_table input 575
-    ta_index input 795
-    ta_wdata input 486
-    lk_ta_ack output 2494
-    lk_ta_rdata output 833
+    fx_key_valid input 650
+    fx_key_msg input 1816
+    fx_key_value input 487
+    fx_key_space input 494
+    rg_hash_seed0 input 584
+    rg_hash_seed1 input 644
+    lk_valid output 1839
+    lk_hit output 677
+    lk_index output 315
+    lk_init_done output 1528
+    ta_lk_req input 891
+    ta_we input 806
+    ta_table input 567
+    ta_index input 761
+    ta_wdata input 508
+    lk_ta_ack output 2477
+    lk_ta_rdata output 743
   }
   amb_price_scale {
     fx_rec_valid input 1851
     fx_rec_msg input 1832
     fx_rec_bid_px input 234
     fx_rec_mult input 223
-    fx_rec_feed input 1899
-    ps_rec_bid_px output 3022
+    fx_rec_feed input 1827
+    ps_rec_bid_px output 3013
   }
 }
