@@ -90,8 +90,9 @@ Features
      - gate ``every_descriptor_of_a_row_in_turn``, ``descriptor_write_after_frame_end``,
        ``descriptor_write_inside_a_frame``, ``descriptor_writes_racing_other_rows``
    * - Hitless update of limits, sessions, descriptors and keys
-     - ``rg_parser`` ``hitless_update``; gate ``limit_write_racing_traffic``,
-       ``session_and_descriptor_writes_racing_frames``, ``key_move_racing_traffic``
+     - ``rg_parser`` ``hitless_update``; ``rg_extract`` ``descriptor_row_merge``; gate
+       ``limit_write_racing_traffic``, ``session_and_descriptor_writes_racing_frames``,
+       ``key_move_racing_traffic``
    * - Everything at once
      - gate ``random_line_rate`` on four seeds
 
