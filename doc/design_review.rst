@@ -343,8 +343,8 @@ task names are those of ``dv/formal/README.rst``.
        543 cycles, and shows that the reject log loses, duplicates and reorders no entry
        and counts every overflow, including one with a ``LOG_POP`` in the same cycle.
      - ``make formal`` (``amb_rg_regs_*``, 6 deliberate test bugs caught); ``ap_busy_bound``
-       in every gate top-level test; gate ``busy_against_longest_frames`` (506 cycles at
-       most, on a descriptor command, against back-to-back 2,048-byte frames)
+       in every gate top-level test; gate ``busy_against_longest_frames`` (509 cycles at
+       most, on a descriptor write, against back-to-back 2,048-byte frames)
    * - GC-6
      - The verdict unit's frame queue and timestamp queue repeated the same pointer and
        count logic.
@@ -423,3 +423,16 @@ task names are those of ``dv/formal/README.rst``.
      - ``make gate-rg`` runs one top-level test on the netlist at the layout sizes, and
        ``make gate-rg-x`` checks the control outputs from X.
      - ``make gate-rg``, ``make gate-rg-x``
+   * - GC-17
+     - The extraction unit held its descriptors in 16 RAMs of 32 rows by 82 bits, each
+       under the wrapper's 4,096-bit limit, so all were flops: about 215,000 cells at full
+       size, nearly half the gate, and 69,000 of the unit's cells at the layout sizes.
+     - Medium
+     - One RAM row per session holds its 16 descriptors and maps to fakeram macros at
+       both sizes. A host write is a read-modify-write of the row between frames, and a
+       session match in the write cycle drops the write, which runs again after the
+       frame. The busy bound of 544 cycles holds.
+     - gate ``every_descriptor_of_a_row_in_turn``, ``descriptor_write_after_frame_end``,
+       ``descriptor_write_inside_a_frame``, ``descriptor_writes_racing_other_rows``; unit
+       ``rg_extract`` ``descriptor_row_merge``; ``test_rg_busy`` (509 cycles); ``make
+       synth-rg`` (230,293 cells, +917.4 ps); ``make -C syn budgets-rg``

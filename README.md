@@ -318,7 +318,7 @@ common wrappers of Amber-T2T unchanged.
 - Registers: APB with no write wait state and one read wait state, 51 counters, the /S/
   timestamp, and indirect table access for sessions, descriptors, key tables, limits,
   exposure and TCP sequence commands, each entry written in one RAM write or flop load,
-  and a table command busy for at most 544 cycles once initialization is done (506 measured
+  and a table command busy for at most 544 cycles once initialization is done (509 measured
   against back-to-back 2,048-byte frames by `test_rg_busy`). `VERSION`
   reads 0.9, because the gate's release is not declared yet.
 - Unit boundaries: every gate unit output comes from a flop, a RAM or the unit's own logic
@@ -340,7 +340,7 @@ invariants.
 | Poisoning | good FCS if and only if the inbound FCS was good and the model passes every check | every frame's FCS checked with zlib against the model's decision in every gate top-level test, including every reason code, bad preambles and SFDs, frames during the sweep and late verdicts | `make test` |
 | Exposure | matches the model after every frame and host command; no charge lost or counted twice | every touched exposure record read back and compared after every burst and at the end of the random test and of every directed test; the RG-1 test sweeps gaps of 2 to 40 words at limits where the second order passes only if the first counts once | `make test` (`test_rg_random`, `rg1_back_to_back_charges_every_gap`) |
 | Hitless update | a check never sees half a limit record; a frame uses one session entry throughout | limit, session and descriptor writes racing traffic on the same instrument and session, with either entry accepted only inside the specified window | `make test` (`test_rg_top`) |
-| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 450,009 cells, 208,053 um2 and 130 fakeram macros; worst data-path setup slack +861.7 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst paths are the state unit's pending sums (+861.7, +865.1 and +885.5 ps). Worst per unit: state +861.7, check +900.5, extract +908.1, verdict +916.2, regs +1,179.2, parser +1,877.5, delay +1,966.3 ps. Measured on the final gate RTL | `make synth-rg` |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 230,293 cells, 186,037 um2 and 136 fakeram macros, with the descriptor table in RAM; worst data-path setup slack +917.4 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst path is still the state unit's pending sum. Worst per unit: state +917.4, extract +939.4, check +996.9, verdict +1,034.0, regs +1,083.6, parser +1,760.2, delay +2,028.6 ps. With the descriptors in flops the gate was 450,009 cells (+861.7 ps) | `make synth-rg` |
 | Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,971 of 2,006) and 98.3% of branches (2,306 of 2,345), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
 | Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes, synthesized from the gate RTL before the verdict FIFO and the `VERSION` change (see Known issues). `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
@@ -352,16 +352,16 @@ The gate is laid out unit by unit like Amber-T2T, from the same `syn/config.mk`,
 layout sizes of 256 instruments and 8 sessions. The sizes are localparams of
 `amb_rg_defs.vh`, so the flow reads a copy of that file with these four lines changed,
 which `make -C syn rg-sizes` writes. Sessions are cut as well as instruments because the
-descriptor table is held in flops, and at 32 sessions it alone is about 215,000 cells.
-`make -C syn budgets-rg` synthesizes the gate hierarchically at these sizes (227,535
-cells, 28 fakeram macros, +851.4 ps before placement) and writes the port budgets
-`syn/rg_unit_budgets.sdc` with the same `syn/budgets.tcl`. They were generated from the
-RTL before the verdict unit's queues moved to the common FIFO, a change that left the
-unit's ports and cycle behaviour as they were.
+session table, the TCP sequence state and the token buckets are flops for every session.
+`make -C syn budgets-rg` synthesizes the gate hierarchically at these sizes (186,073
+cells, 34 fakeram macros, +825.2 ps before placement) and writes the port budgets
+`syn/rg_unit_budgets.sdc` with the same `syn/budgets.tcl`. The committed budgets come
+from the RTL with the descriptor table in RAM. The two gate units already laid out used
+the budgets before that change (see Known issues).
 
 The reused units need a gate layout only where a gate budget is tighter than their
 Amber-T2T budget. `make -C syn rg-reuse` compares the two files port by port into
-`syn/rg_reuse_budgets.txt`. All three are tighter at some port (`amb_rx_mac` at 13 ports,
+`syn/rg_reuse_budgets.txt`. All three are tighter at some port (`amb_rx_mac` at 12 ports,
 `amb_instr_lookup` at 3, `amb_price_scale` at 1), so `make -C syn pnr-rg` lays out the
 seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes.
 
@@ -376,10 +376,11 @@ amb_rg_delay         348.60  0.00  0.00       37.47  0.00  0.00       419.34  0.
 amb_rg_verdict       169.16  0.00  0.00       37.29  0.00  0.00       238.55  0.00  0.00       38.25  0.00  0.00   16485         0    0  17370       0
 ```
 
-Cells per unit after the hierarchical synthesis: `amb_rg_extract` about 69,300,
-`amb_rg_regs` 38,225, `amb_rg_state` about 34,600 with 20 macros, `amb_rg_check` 24,449,
-`amb_price_scale` 19,653, `amb_rg_parser` 17,281, `amb_rg_verdict` 14,895,
-`amb_instr_lookup` 4,566 with 8 macros, `amb_rg_delay` 2,810 and `amb_rx_mac` 1,659.
+Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
+32,304, `amb_rg_check` 23,997, `amb_price_scale` 19,653, `amb_rg_parser`
+17,281, `amb_rg_verdict` 15,050, `amb_rg_extract` 14,204 with 6 macros (about 69,300
+with the descriptors in flops), `amb_instr_lookup` 4,464, `amb_rg_delay`
+2,810 and `amb_rx_mac` 1,659.
 `make -C syn place-block-rg` places the whole gate and reports the paths between units,
 with the same two-hour stop as `place-block`. It has not been run.
 
@@ -388,11 +389,11 @@ with the same two-hour stop as `place-block`. It has not been run.
 | Issue | Reason |
 | --- | --- |
 | Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` and `amb_rg_verdict` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
-| Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 506 cycles (a descriptor command at /S/ + 13) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
+| Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
 | Gate-level checks not rerun on the final RTL | `make gate-rg` and `make gate-rg-x` passed on a netlist of the gate RTL before the verdict unit's queues moved to the common FIFO (an equivalent change) and before `VERSION` became 0.9. On that netlist the smoke test now stops at its `VERSION` read, as it must. Both need a rerun on a new netlist, which was left out because the machine's memory was taken by layouts. |
 | `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
 | Gate budgets vary between syntheses | A second `make -C syn budgets-rg` on the final RTL moved most port budgets by under 300 ps, but split the `rr_kill_active` path between `amb_rg_regs` and `amb_rg_check` the other way round (484 and 2,716 ps became 2,301 and 899 ps), because each unit's own delay on a short path differs from run to run. The committed budgets are the first generation, which the gate layouts so far used. |
-| `amb_rg_extract` is large for the flow | At the layout sizes it is about 69,000 cells, more than Amber-T2T's largest unit, which needed 18.4 GB in detailed routing. |
+| Two gate layouts predate the gate's current budgets | `amb_rg_delay` and `amb_rg_verdict` were laid out against the budgets generated before the descriptor table moved into RAM. The new budgets differ at most ports, so these two results are indicative until they are rerun. |
 | Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
