@@ -1,0 +1,796 @@
+// Accept unit of the order-entry engine: admission, SND.NXT, groups and rewinds.
+// Beats, resolves and gate rejects are registered at their edge and applied in the next
+// cycle in the order admission, resolve, gate reject, resolve timeout, abort, OPEN, each on
+// the state left by the ones before. The TX buffer, the descriptor state, the descriptor
+// RAMs, the gate queue and the report walker sit in submodules.
+module amb_oe_accept (
+    input wire clk,
+    input wire rst_n,
+
+    // Message port
+    input wire msg_valid,
+    input wire msg_first,
+    output wire msg_ready,
+    input wire [31:0] msg_data,
+    input wire [3:0] msg_conn,
+    input wire [10:0] msg_len,
+    input wire [15:0] msg_tag,
+    input wire msg_spec,
+    input wire [3:0] msg_group,
+    input wire msg_sum_valid,
+    input wire [15:0] msg_sum,
+    input wire res_valid,
+    input wire [3:0] res_group,
+    input wire res_commit,
+
+    // Report port
+    output wire rep_valid,
+    input wire rep_ready,
+    output wire [3:0] rep_conn,
+    output wire [15:0] rep_tag,
+    output wire [3:0] rep_reason,
+
+    // Gate rejects
+    input wire gate_rej_valid,
+    input wire [4:0] gate_rej_session,
+    input wire gate_rej_tcp,
+    input wire [31:0] gate_rej_seq,
+
+    // Configuration
+    input wire or_init_done,
+    input wire or_gate_enable,
+    input wire [7:0] or_gate_window,
+    input wire [79:0] or_session,
+    input wire [511:0] or_iss,
+    input wire [207:0] or_txb_base,
+    input wire [63:0] or_txb_log2,
+    input wire [159:0] or_mdesc_base,
+    input wire [63:0] or_mdesc_log2,
+
+    // Host messages
+    input wire or_hmsg_valid,
+    input wire [3:0] or_hmsg_conn,
+    input wire [10:0] or_hmsg_len,
+    input wire [15:0] or_hmsg_tag,
+    input wire [31:0] or_hmsg_rdata,
+    output wire acc_hmsg_rd_en,
+    output wire [8:0] acc_hmsg_rd_addr,
+    output reg acc_hmsg_taken,
+    output wire acc_hrep_valid,
+    output wire [3:0] acc_hrep_conn,
+    output wire [15:0] acc_hrep_tag,
+    output wire [3:0] acc_hrep_reason,
+
+    // Connection unit
+    input wire [63:0] con_state,
+    input wire [175:0] con_send_limit,
+    input wire [511:0] con_snd_una,
+    input wire con_open_valid,
+    input wire [3:0] con_open_conn,
+    input wire con_abort_valid,
+    input wire [3:0] con_abort_conn,
+    output wire [511:0] acc_snd_nxt,
+    output wire [159:0] acc_head,
+    output wire [15:0] acc_conn_idle,
+    output reg acc_adm_valid,
+    output reg [3:0] acc_adm_conn,
+    output reg [9:0] acc_adm_desc,
+    output reg [31:0] acc_adm_seq,
+    output reg [10:0] acc_adm_len,
+    output reg [15:0] acc_adm_sum,
+    output reg [12:0] acc_adm_row,
+    output reg acc_adm_ready,
+    output reg acc_ready_valid,
+    output reg [9:0] acc_ready_desc,
+    output reg acc_rewind_valid,
+    output reg [3:0] acc_rewind_conn,
+    output reg [31:0] acc_rewind_seq,
+    output reg [9:0] acc_rewind_desc,
+
+    // Scheduler
+    input wire sch_desc_rd,
+    input wire [9:0] sch_desc_idx,
+    output wire acc_desc_valid,
+    output wire acc_desc_live,
+    output wire [31:0] acc_desc_seq,
+    output wire [10:0] acc_desc_len,
+    output wire [15:0] acc_desc_sum,
+    output wire [12:0] acc_desc_row,
+    output wire acc_desc_ready,
+    output wire acc_desc_sent,
+
+    // Transmitter
+    input wire otx_txb_rd,
+    input wire [12:0] otx_txb_row,
+    output wire acc_txb_rvalid,
+    output wire [63:0] acc_txb_rdata,
+    input wire otx_wire_valid,
+    input wire [9:0] otx_wire_desc,
+    output wire acc_wire_hold,
+    output wire [2:0] acc_wire_poison,
+    input wire otx_end_valid,
+    input wire [3:0] otx_end_conn,
+    input wire [3:0] otx_end_kind,
+    input wire [9:0] otx_end_desc,
+    input wire [31:0] otx_end_seq,
+    input wire [2:0] otx_end_poison,
+    input wire otx_end_first,
+    input wire otx_timeout_valid,
+    input wire [9:0] otx_timeout_desc,
+
+    // Counter pulses
+    output reg acc_ev_drop_state,
+    output reg acc_ev_drop_length,
+    output reg acc_ev_drop_spec_busy,
+    output reg acc_ev_drop_desc,
+    output reg acc_ev_drop_buffer,
+    output wire acc_ev_cancelled,
+    output wire acc_ev_resolve_timeout,
+    output reg acc_ev_gate_reject,
+    output reg acc_ev_gate_ignored,
+    output reg acc_ev_underrun,
+    output reg acc_ev_sum_mismatch
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer C = AMB_OE_CONNS;
+
+  function [9:0] desc_mask;
+    input [3:0] log2;
+    begin
+      desc_mask = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
+    end
+  endfunction
+
+  function [12:0] row_mask;
+    input [3:0] log2;
+    begin
+      row_mask = (log2 >= 4'd13) ? 13'h1FFF : ((13'd1 << log2) - 13'd1);
+    end
+  endfunction
+
+  // a at or before b, modulo 2^32
+  function seq_le;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      seq_le = (b - a) < 32'h8000_0000;
+    end
+  endfunction
+
+  // Input stage
+  reg init_q;
+  reg fb_valid_q;
+  reg [3:0] fb_conn_q;
+  reg [10:0] fb_len_q;
+  reg [15:0] fb_tag_q;
+  reg fb_spec_q;
+  reg [3:0] fb_group_q;
+  reg fb_cut_q;
+  reg [15:0] fb_sum_q;
+  reg pw_valid_q;
+  reg [31:0] pw_data_q;
+  reg rs_valid_q;
+  reg [3:0] rs_group_q;
+  reg rs_commit_q;
+  reg rj_valid_q;
+  reg [4:0] rj_session_q;
+  reg [31:0] rj_seq_q;
+
+  wire [2:0] dq_count;
+  assign msg_ready = init_q && dq_count <= 3'd2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b0;
+      fb_valid_q <= 1'b0;
+      fb_conn_q <= 4'd0;
+      fb_len_q <= 11'd0;
+      fb_tag_q <= 16'd0;
+      fb_spec_q <= 1'b0;
+      fb_group_q <= 4'd0;
+      fb_cut_q <= 1'b0;
+      fb_sum_q <= 16'd0;
+      pw_valid_q <= 1'b0;
+      pw_data_q <= 32'd0;
+      rs_valid_q <= 1'b0;
+      rs_group_q <= 4'd0;
+      rs_commit_q <= 1'b0;
+      rj_valid_q <= 1'b0;
+      rj_session_q <= 5'd0;
+      rj_seq_q <= 32'd0;
+    end else begin
+      init_q <= or_init_done;
+      fb_valid_q <= msg_valid && msg_first && msg_ready;
+      if (msg_valid && msg_first) begin
+        fb_conn_q <= msg_conn;
+        fb_len_q <= msg_len;
+        fb_tag_q <= msg_tag;
+        fb_spec_q <= msg_spec;
+        fb_group_q <= msg_group;
+        fb_cut_q <= msg_sum_valid;
+        fb_sum_q <= msg_sum;
+      end
+      pw_valid_q <= msg_valid && !msg_first && init_q;
+      pw_data_q <= msg_data;
+      rs_valid_q <= res_valid && init_q;
+      rs_group_q <= res_group;
+      rs_commit_q <= res_commit;
+      rj_valid_q <= gate_rej_valid && gate_rej_tcp && or_gate_enable && init_q;
+      rj_session_q <= gate_rej_session;
+      rj_seq_q <= gate_rej_seq;
+    end
+  end
+
+  // Per-connection state
+  reg [31:0] nxt_q[0:C-1];
+  reg [9:0] tail_q[0:C-1];
+  reg [10:0] count_q[0:C-1];
+  reg [12:0] rtail_q[0:C-1];
+  reg [13:0] rows_q[0:C-1];
+  reg open_q[0:C-1];
+  reg [3:0] ogroup_q[0:C-1];
+  reg [31:0] oseq_q[0:C-1];
+  reg rwp_q[0:C-1];
+  reg [31:0] rwp_seq_q[0:C-1];
+  reg [9:0] rwp_desc_q[0:C-1];
+  reg [3:0] rw_rr_q;
+
+  // Host message state
+  reg hs_busy_q;
+  wire fh_busy;
+  wire fh_copied;
+
+  // Admission, source first then host
+  wire hm_go = !fb_valid_q && or_hmsg_valid && !hs_busy_q && !fh_busy && init_q &&
+      dq_count <= 3'd2;
+  wire a_valid = fb_valid_q || hm_go;
+  wire a_host = !fb_valid_q;
+  wire [3:0] a_conn = fb_valid_q ? fb_conn_q : or_hmsg_conn;
+  wire [10:0] a_len = fb_valid_q ? fb_len_q : or_hmsg_len;
+  wire [15:0] a_tag = fb_valid_q ? fb_tag_q : or_hmsg_tag;
+  wire a_spec = fb_valid_q && fb_spec_q;
+  wire [3:0] a_group = fb_group_q;
+  wire a_cut = fb_valid_q && fb_cut_q;
+  wire [15:0] a_sum = fb_valid_q ? fb_sum_q : 16'd0;
+
+  wire [3:0] a_state = con_state[a_conn*4+:4];
+  wire [10:0] a_limit = con_send_limit[a_conn*11+:11];
+  wire [3:0] a_dlog2 = or_mdesc_log2[a_conn*4+:4];
+  wire [3:0] a_rlog2 = or_txb_log2[a_conn*4+:4];
+  wire [10:0] a_dsize = (a_dlog2 >= 4'd10) ? 11'd1024 : (11'd1 << a_dlog2);
+  wire [13:0] a_rsize = (a_rlog2 >= 4'd13) ? 14'd8192 : (14'd1 << a_rlog2);
+  wire [7:0] a_rows = a_len[10:3] + {7'd0, a_len[2:0] != 3'd0};
+  wire [13:0] a_free = a_rsize - rows_q[a_conn];
+
+  wire bad_state = !(a_state == AMB_OE_ST_ESTABLISHED || a_state == AMB_OE_ST_CLOSE_WAIT);
+  wire bad_length = a_len == 11'd0 || a_len > a_limit;
+  wire spec_busy = open_q[a_conn] && !(a_spec && a_group == ogroup_q[a_conn]);
+  wire no_desc = count_q[a_conn] >= a_dsize;
+  wire no_buffer = a_free < {6'd0, a_rows};
+  wire a_ok = a_valid && !bad_state && !bad_length && !spec_busy && !no_desc && !no_buffer;
+  wire [3:0] a_drop_reason = bad_state ? AMB_OE_RSN_DROP_STATE :
+      bad_length ? AMB_OE_RSN_DROP_LENGTH : spec_busy ? AMB_OE_RSN_DROP_SPEC_BUSY :
+      no_desc ? AMB_OE_RSN_DROP_DESC : AMB_OE_RSN_DROP_BUFFER;
+
+  wire [9:0] a_desc = tail_q[a_conn];
+  wire [12:0] a_row = rtail_q[a_conn];
+  wire [31:0] a_seq = nxt_q[a_conn];
+  wire [12:0] a_rmask = row_mask(a_rlog2);
+
+  // Gate reject match
+  wire gq_hit;
+  wire [3:0] gq_hit_conn;
+  wire [9:0] gq_hit_desc;
+  wire [31:0] gq_hit_seq;
+  wire gq_hit_first;
+  wire lk_gate_live;
+  wire gr_go = rj_valid_q && gq_hit && gq_hit_first && lk_gate_live;
+  wire [3:0] gr_conn = gq_hit_conn;
+
+  // Resolve timeout
+  wire dto_hit;
+  wire [3:0] dto_group;
+
+  // Group and rewind effects per connection
+  wire [C-1:0] adm_on;
+  wire [C-1:0] rs_cov;
+  wire [C-1:0] gr_on;
+  wire [C-1:0] to_cov;
+  wire [C-1:0] ab_on;
+  wire [C-1:0] rw_now;
+  wire [C-1:0] wk_dirty;
+  wire [31:0] nxt_d[0:C-1];
+  wire [9:0] tail_a[0:C-1];
+  wire open_d[0:C-1];
+  wire [3:0] ogroup_a[0:C-1];
+  wire [31:0] oseq_a[0:C-1];
+
+  genvar g;
+  generate
+    for (g = 0; g < C; g = g + 1) begin : g_conn
+      wire [9:0] dmask = desc_mask(or_mdesc_log2[g*4+:4]);
+      wire opens;
+      wire open_a;
+      wire open_r;
+      wire open_g;
+      wire [31:0] nxt_a;
+      wire [31:0] nxt_r;
+      wire [31:0] nxt_g;
+      wire [31:0] nxt_t;
+
+      assign adm_on[g] = a_ok && a_conn == g[3:0];
+      assign opens = adm_on[g] && a_spec && !open_q[g];
+      assign open_a = open_q[g] || (adm_on[g] && a_spec);
+      assign ogroup_a[g] = opens ? a_group : ogroup_q[g];
+      assign oseq_a[g] = opens ? a_seq : oseq_q[g];
+      assign tail_a[g] = adm_on[g] ?
+          ((tail_q[g] & ~dmask) | ((tail_q[g] + 10'd1) & dmask)) : tail_q[g];
+      assign nxt_a = adm_on[g] ? nxt_q[g] + {21'd0, a_len} : nxt_q[g];
+
+      // Resolve
+      assign rs_cov[g] = rs_valid_q && open_a && ogroup_a[g] == rs_group_q;
+      assign open_r = open_a && !rs_cov[g];
+      assign nxt_r = (rs_cov[g] && !rs_commit_q) ? oseq_a[g] : nxt_a;
+
+      // Gate reject
+      assign gr_on[g] = gr_go && gr_conn == g[3:0];
+      assign open_g = open_r && !gr_on[g];
+      assign nxt_g = gr_on[g] ? gq_hit_seq : nxt_r;
+
+      // Timeout
+      assign to_cov[g] = dto_hit && open_g && ogroup_a[g] == dto_group;
+      assign nxt_t = to_cov[g] ? oseq_a[g] : nxt_g;
+
+      // Abort, then OPEN
+      assign ab_on[g] = con_abort_valid && con_abort_conn == g[3:0];
+      assign open_d[g] = open_g && !to_cov[g] && !ab_on[g];
+      assign nxt_d[g] = (con_open_valid && con_open_conn == g[3:0]) ?
+          or_iss[g*32+:32] + 32'd1 : nxt_t;
+
+      assign rw_now[g] = (rs_cov[g] && !rs_commit_q) || gr_on[g] || to_cov[g];
+      assign wk_dirty[g] = rw_now[g] || ab_on[g];
+      assign acc_snd_nxt[g*32+:32] = nxt_q[g];
+      assign acc_conn_idle[g] = count_q[g] == 11'd0;
+    end
+  endgenerate
+
+  // Walker frees
+  wire fr_valid;
+  wire [3:0] fr_conn;
+  wire [9:0] fr_desc;
+  wire [7:0] fr_rows;
+  wire hf_valid;
+  wire [3:0] hf_conn;
+  wire [9:0] hf_desc;
+  wire [7:0] hf_rows;
+
+  // Rewinds wait per connection; one a cycle goes to the connection unit
+  function [4:0] pick;
+    input [15:0] req;
+    input [3:0] from;
+    integer n;
+    reg [3:0] idx;
+    begin
+      pick = 5'd0;
+      for (n = 15; n >= 0; n = n - 1) begin
+        idx = from + n[3:0];
+        if (req[idx]) begin
+          pick = {1'b1, idx};
+        end
+      end
+    end
+  endfunction
+
+  wire [C-1:0] rw_ready;
+  generate
+    for (g = 0; g < C; g = g + 1) begin : g_rw
+      assign rw_ready[g] = rwp_q[g] && !rw_now[g];
+    end
+  endgenerate
+  wire [4:0] rw_pick = pick(rw_ready, rw_rr_q);
+  wire [3:0] rw_c = rw_pick[3:0];
+
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < C; c = c + 1) begin
+        nxt_q[c] <= 32'd0;
+        tail_q[c] <= 10'd0;
+        count_q[c] <= 11'd0;
+        rtail_q[c] <= 13'd0;
+        rows_q[c] <= 14'd0;
+        open_q[c] <= 1'b0;
+        ogroup_q[c] <= 4'd0;
+        oseq_q[c] <= 32'd0;
+        rwp_q[c] <= 1'b0;
+        rwp_seq_q[c] <= 32'd0;
+        rwp_desc_q[c] <= 10'd0;
+      end
+      rw_rr_q <= 4'd0;
+      acc_rewind_valid <= 1'b0;
+      acc_rewind_conn <= 4'd0;
+      acc_rewind_seq <= 32'd0;
+      acc_rewind_desc <= 10'd0;
+    end else begin
+      for (c = 0; c < C; c = c + 1) begin
+        nxt_q[c] <= nxt_d[c];
+        tail_q[c] <= tail_a[c];
+        open_q[c] <= open_d[c];
+        ogroup_q[c] <= ogroup_a[c];
+        oseq_q[c] <= oseq_a[c];
+        count_q[c] <= count_q[c] + {10'd0, adm_on[c]} -
+            {10'd0, fr_valid && fr_conn == c[3:0]} - {10'd0, hf_valid && hf_conn == c[3:0]};
+        rows_q[c] <= rows_q[c] + (adm_on[c] ? {6'd0, a_rows} : 14'd0) -
+            ((fr_valid && fr_conn == c[3:0]) ? {6'd0, fr_rows} : 14'd0) -
+            ((hf_valid && hf_conn == c[3:0]) ? {6'd0, hf_rows} : 14'd0);
+        if (adm_on[c]) begin
+          rtail_q[c] <= (a_row & ~a_rmask) | ((a_row + {5'd0, a_rows}) & a_rmask);
+        end
+
+        // A region written while idle moves the tails to its base
+        if (((tail_q[c] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(or_mdesc_log2[c*4+:4])) != 10'd0)
+        begin
+          tail_q[c] <= or_mdesc_base[c*10+:10];
+        end
+        if (((rtail_q[c] ^ or_txb_base[c*13+:13]) & ~row_mask(or_txb_log2[c*4+:4])) != 13'd0)
+        begin
+          rtail_q[c] <= or_txb_base[c*13+:13];
+        end
+
+        // Merge a new rewind into the waiting one, keeping the earlier sequence number
+        if (rw_now[c]) begin
+          rwp_q[c] <= 1'b1;
+          if (!rwp_q[c] || seq_le(nxt_d[c], rwp_seq_q[c])) begin
+            rwp_seq_q[c]  <= nxt_d[c];
+            rwp_desc_q[c] <= tail_a[c];
+          end
+        end else if (rw_pick[4] && rw_c == c[3:0]) begin
+          rwp_q[c] <= 1'b0;
+        end
+        if (con_open_valid && con_open_conn == c[3:0]) begin
+          rwp_q[c] <= 1'b0;
+        end
+      end
+
+      acc_rewind_valid <= rw_pick[4];
+      if (rw_pick[4]) begin
+        rw_rr_q <= rw_c + 4'd1;
+        acc_rewind_conn <= rw_c;
+        acc_rewind_seq <= rwp_seq_q[rw_c];
+        acc_rewind_desc <= rwp_desc_q[rw_c];
+      end
+    end
+  end
+
+  // Admission outputs, host state and counter pulses
+  wire ddn_valid;
+  wire [9:0] ddn_desc;
+  wire lk_ready_live;
+  wire lk_ready_cut;
+  wire end_data = otx_end_valid &&
+      (otx_end_kind == AMB_OE_KIND_DATA || otx_end_kind == AMB_OE_KIND_RESEND);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_adm_valid <= 1'b0;
+      acc_adm_conn <= 4'd0;
+      acc_adm_desc <= 10'd0;
+      acc_adm_seq <= 32'd0;
+      acc_adm_len <= 11'd0;
+      acc_adm_sum <= 16'd0;
+      acc_adm_row <= 13'd0;
+      acc_adm_ready <= 1'b0;
+      acc_ready_valid <= 1'b0;
+      acc_ready_desc <= 10'd0;
+      acc_hmsg_taken <= 1'b0;
+      hs_busy_q <= 1'b0;
+      acc_ev_drop_state <= 1'b0;
+      acc_ev_drop_length <= 1'b0;
+      acc_ev_drop_spec_busy <= 1'b0;
+      acc_ev_drop_desc <= 1'b0;
+      acc_ev_drop_buffer <= 1'b0;
+      acc_ev_gate_reject <= 1'b0;
+      acc_ev_gate_ignored <= 1'b0;
+      acc_ev_underrun <= 1'b0;
+      acc_ev_sum_mismatch <= 1'b0;
+    end else begin
+      acc_adm_valid <= a_ok;
+      if (a_ok) begin
+        acc_adm_conn <= a_conn;
+        acc_adm_desc <= a_desc;
+        acc_adm_seq <= a_seq;
+        acc_adm_len <= a_len;
+        acc_adm_sum <= a_sum;
+        acc_adm_row <= a_row;
+        acc_adm_ready <= a_cut && !wk_dirty[a_conn];
+      end
+      acc_ready_valid <= ddn_valid && lk_ready_live && !lk_ready_cut;
+      acc_ready_desc <= ddn_desc;
+
+      // A host send is held until the cycle after the taken pulse
+      acc_hmsg_taken <= (hm_go && !a_ok) || fh_copied;
+      if (hm_go) begin
+        hs_busy_q <= 1'b1;
+      end else if (acc_hmsg_taken) begin
+        hs_busy_q <= 1'b0;
+      end
+
+      acc_ev_drop_state <= a_valid && bad_state;
+      acc_ev_drop_length <= a_valid && !bad_state && bad_length;
+      acc_ev_drop_spec_busy <= a_valid && !bad_state && !bad_length && spec_busy;
+      acc_ev_drop_desc <= a_valid && !bad_state && !bad_length && !spec_busy && no_desc;
+      acc_ev_drop_buffer <= a_valid && !bad_state && !bad_length && !spec_busy && !no_desc &&
+          no_buffer;
+      acc_ev_gate_reject <= gr_go;
+      acc_ev_gate_ignored <= rj_valid_q && !gr_go;
+      acc_ev_underrun <= end_data && otx_end_poison == AMB_OE_POISON_UNDERRUN;
+      acc_ev_sum_mismatch <= end_data && otx_end_poison == AMB_OE_POISON_SUM;
+    end
+  end
+
+  // TX buffer
+  wire dlt_valid;
+  wire [9:0] dlt_desc;
+  wire dsb_valid;
+  wire [9:0] dsb_desc;
+  wire sw_valid;
+  wire [9:0] sw_desc;
+  wire [15:0] sw_sum;
+  // Queue levels and overflow flags are for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] pq_count;
+  wire [2:0] pad_count;
+  wire pq_overflow;
+  wire pad_overflow;
+  wire [2:0] store_dq_count;
+  wire [2:0] store_sq_count;
+  wire store_overflow;
+  wire [4:0] gq_count;
+  wire gq_overflow;
+  wire unused_first = otx_end_first;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  amb_oe_accept_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pw_valid(pw_valid_q),
+      .pw_data(pw_data_q),
+      .fs_first(fb_valid_q),
+      .fs_start(a_ok && !a_host),
+      .fs_desc(a_desc),
+      .fs_row(a_row),
+      .fs_mask(a_rmask),
+      .fs_len(a_len),
+      .fs_cut(a_cut),
+      .fs_sum(a_sum),
+      .fh_start(a_ok && a_host),
+      .fh_desc(a_desc),
+      .fh_row(a_row),
+      .fh_mask(a_rmask),
+      .fh_len(a_len),
+      .acc_hmsg_rd_en(acc_hmsg_rd_en),
+      .acc_hmsg_rd_addr(acc_hmsg_rd_addr),
+      .or_hmsg_rdata(or_hmsg_rdata),
+      .fh_busy(fh_busy),
+      .fh_copied(fh_copied),
+      .otx_txb_rd(otx_txb_rd),
+      .otx_txb_row(otx_txb_row),
+      .acc_txb_rvalid(acc_txb_rvalid),
+      .acc_txb_rdata(acc_txb_rdata),
+      .dlt_valid(dlt_valid),
+      .dlt_desc(dlt_desc),
+      .dsb_valid(dsb_valid),
+      .dsb_desc(dsb_desc),
+      .ddn_valid(ddn_valid),
+      .ddn_desc(ddn_desc),
+      .sw_valid(sw_valid),
+      .sw_desc(sw_desc),
+      .sw_sum(sw_sum),
+      .pq_count(pq_count),
+      .pad_count(pad_count),
+      .pq_overflow(pq_overflow),
+      .pad_overflow(pad_overflow)
+  );
+
+  // Descriptor state
+  wire [9:0] lk_walk_desc;
+  wire lk_walk_live;
+  wire [3:0] lk_walk_reason;
+  wire [9:0] lk_sched_desc;
+  wire lk_sched_live;
+  wire lk_sched_ready;
+  wire lk_sched_sent;
+  wire lk_sched_done;
+  wire lk_end_good;
+  wire lk_end_live;
+
+  amb_oe_accept_desc u_desc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dadm_valid(a_ok),
+      .dadm_desc(a_desc),
+      .dadm_spec(a_spec),
+      .dadm_group(a_group),
+      .dadm_cut(a_cut),
+      .drs_valid(rs_valid_q),
+      .drs_group(rs_group_q),
+      .drs_commit(rs_commit_q),
+      .otx_timeout_valid(otx_timeout_valid),
+      .otx_timeout_desc(otx_timeout_desc),
+      .dto_hit(dto_hit),
+      .dto_group(dto_group),
+      .dgr_valid(gr_go),
+      .dgr_desc(gq_hit_desc),
+      .dgr_tail(tail_a[gr_conn]),
+      .dgr_base(or_mdesc_base[gr_conn*10+:10]),
+      .dgr_mask(desc_mask(or_mdesc_log2[gr_conn*4+:4])),
+      .dab_valid(con_abort_valid),
+      .dab_base(or_mdesc_base[con_abort_conn*10+:10]),
+      .dab_mask(desc_mask(or_mdesc_log2[con_abort_conn*4+:4])),
+      .dfr_valid(fr_valid),
+      .dfr_desc(fr_desc),
+      .dhf_valid(hf_valid),
+      .dhf_desc(hf_desc),
+      .dlt_valid(dlt_valid),
+      .dlt_desc(dlt_desc),
+      .dsb_valid(dsb_valid),
+      .dsb_desc(dsb_desc),
+      .ddn_valid(ddn_valid),
+      .ddn_desc(ddn_desc),
+      .otx_end_valid(otx_end_valid),
+      .otx_end_kind(otx_end_kind),
+      .otx_end_desc(otx_end_desc),
+      .otx_end_poison(otx_end_poison),
+      .otx_wire_valid(otx_wire_valid),
+      .otx_wire_desc(otx_wire_desc),
+      .acc_wire_hold(acc_wire_hold),
+      .acc_wire_poison(acc_wire_poison),
+      .lk_gate_desc(gq_hit_desc),
+      .lk_gate_live(lk_gate_live),
+      .lk_end_good(lk_end_good),
+      .lk_end_live(lk_end_live),
+      .lk_walk_desc(lk_walk_desc),
+      .lk_walk_live(lk_walk_live),
+      .lk_walk_reason(lk_walk_reason),
+      .lk_sched_desc(lk_sched_desc),
+      .lk_sched_live(lk_sched_live),
+      .lk_sched_ready(lk_sched_ready),
+      .lk_sched_sent(lk_sched_sent),
+      .lk_sched_done(lk_sched_done),
+      .lk_ready_desc(ddn_desc),
+      .lk_ready_live(lk_ready_live),
+      .lk_ready_cut(lk_ready_cut)
+  );
+
+  // Descriptor RAMs, written in the cycle after admission
+  amb_oe_accept_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .dw_valid(acc_adm_valid),
+      .dw_desc(acc_adm_desc),
+      .dw_seq(acc_adm_seq),
+      .dw_len(acc_adm_len),
+      .dw_row(acc_adm_row),
+      .dw_sum(acc_adm_sum),
+      .sw_valid(sw_valid),
+      .sw_desc(sw_desc),
+      .sw_sum(sw_sum),
+      .sch_desc_rd(sch_desc_rd),
+      .sch_desc_idx(sch_desc_idx),
+      .lk_sched_desc(lk_sched_desc),
+      .lk_sched_live(lk_sched_live),
+      .lk_sched_ready(lk_sched_ready),
+      .lk_sched_sent(lk_sched_sent),
+      .lk_sched_done(lk_sched_done),
+      .acc_desc_valid(acc_desc_valid),
+      .acc_desc_live(acc_desc_live),
+      .acc_desc_seq(acc_desc_seq),
+      .acc_desc_len(acc_desc_len),
+      .acc_desc_sum(acc_desc_sum),
+      .acc_desc_row(acc_desc_row),
+      .acc_desc_ready(acc_desc_ready),
+      .acc_desc_sent(acc_desc_sent),
+      .dq_count(store_dq_count),
+      .sq_count(store_sq_count),
+      .store_overflow(store_overflow)
+  );
+
+  // Gate frame queue
+  amb_oe_gate_queue u_gate_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gq_enable(or_gate_enable && init_q),
+      .gq_window(or_gate_window),
+      .gq_push(end_data),
+      .gq_push_session(or_session[otx_end_conn*5+:5]),
+      .gq_push_conn(otx_end_conn),
+      .gq_push_seq(otx_end_seq),
+      .gq_push_desc(otx_end_desc),
+      .gq_push_first(otx_end_poison == AMB_OE_POISON_NONE && !lk_end_good),
+      .gq_push_live(lk_end_live),
+      .gq_free_a_valid(fr_valid),
+      .gq_free_a_desc(fr_desc),
+      .gq_free_b_valid(hf_valid),
+      .gq_free_b_desc(hf_desc),
+      .gq_rej_valid(rj_valid_q),
+      .gq_rej_session(rj_session_q),
+      .gq_rej_seq(rj_seq_q),
+      .gq_hit(gq_hit),
+      .gq_hit_conn(gq_hit_conn),
+      .gq_hit_desc(gq_hit_desc),
+      .gq_hit_seq(gq_hit_seq),
+      .gq_hit_first(gq_hit_first),
+      .gq_count(gq_count),
+      .gq_overflow(gq_overflow)
+  );
+
+  // Report walker
+  wire [159:0] tail_vec;
+  wire [7:0] hw_rows = acc_adm_len[10:3] + {7'd0, acc_adm_len[2:0] != 3'd0};
+  reg adm_host_q;
+  reg [15:0] adm_tag_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_host_q <= 1'b0;
+      adm_tag_q  <= 16'd0;
+    end else if (a_ok) begin
+      adm_host_q <= a_host;
+      adm_tag_q  <= a_tag;
+    end
+  end
+  generate
+    for (g = 0; g < C; g = g + 1) begin : g_tail
+      assign tail_vec[g*10+:10] = tail_q[g];
+    end
+  endgenerate
+
+  amb_oe_accept_walker u_walker (
+      .clk(clk),
+      .rst_n(rst_n),
+      .or_mdesc_base(or_mdesc_base),
+      .or_mdesc_log2(or_mdesc_log2),
+      .wk_tail(tail_vec),
+      .con_snd_una(con_snd_una),
+      .con_abort_valid(con_abort_valid),
+      .con_abort_conn(con_abort_conn),
+      .wk_dirty(wk_dirty),
+      .ww_valid(acc_adm_valid),
+      .ww_desc(acc_adm_desc),
+      .ww_tag(adm_tag_q),
+      .ww_host(adm_host_q),
+      .ww_end(acc_adm_seq + {21'd0, acc_adm_len}),
+      .ww_rows(hw_rows),
+      .lk_walk_desc(lk_walk_desc),
+      .lk_walk_live(lk_walk_live),
+      .lk_walk_reason(lk_walk_reason),
+      .dq_push(a_valid && !a_ok),
+      .dq_conn(a_conn),
+      .dq_tag(a_tag),
+      .dq_reason(a_drop_reason),
+      .dq_host(a_host),
+      .dq_count(dq_count),
+      .rep_valid(rep_valid),
+      .rep_ready(rep_ready),
+      .rep_conn(rep_conn),
+      .rep_tag(rep_tag),
+      .rep_reason(rep_reason),
+      .acc_hrep_valid(acc_hrep_valid),
+      .acc_hrep_conn(acc_hrep_conn),
+      .acc_hrep_tag(acc_hrep_tag),
+      .acc_hrep_reason(acc_hrep_reason),
+      .acc_ev_cancelled(acc_ev_cancelled),
+      .acc_ev_resolve_timeout(acc_ev_resolve_timeout),
+      .acc_head(acc_head),
+      .fr_valid(fr_valid),
+      .fr_conn(fr_conn),
+      .fr_desc(fr_desc),
+      .fr_rows(fr_rows),
+      .hf_valid(hf_valid),
+      .hf_conn(hf_conn),
+      .hf_desc(hf_desc),
+      .hf_rows(hf_rows)
+  );
+
+endmodule

@@ -1,0 +1,319 @@
+// Report walker and drop report queue of the accept unit.
+// Each connection keeps the descriptor at its walk pointer in a small cache (tag, end,
+// rows), loaded from the walker's own RAM. A cached descriptor is looked at again when its
+// end is acknowledged or when an event touched its connection, and one report a cycle is
+// issued, connections taken round robin. Drop reports go first. A source descriptor is
+// freed when its report is taken, a host descriptor when its report is issued.
+module amb_oe_accept_walker (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [159:0] or_mdesc_base,
+    input wire [63:0] or_mdesc_log2,
+    input wire [159:0] wk_tail,
+    input wire [511:0] con_snd_una,
+    input wire con_abort_valid,
+    input wire [3:0] con_abort_conn,
+    input wire [15:0] wk_dirty,
+
+    // Admission record
+    input wire ww_valid,
+    input wire [9:0] ww_desc,
+    input wire [15:0] ww_tag,
+    input wire ww_host,
+    input wire [31:0] ww_end,
+    input wire [7:0] ww_rows,
+
+    // Descriptor state lookup
+    output wire [9:0] lk_walk_desc,
+    input wire lk_walk_live,
+    input wire [3:0] lk_walk_reason,
+
+    // Drop reports
+    input wire dq_push,
+    input wire [3:0] dq_conn,
+    input wire [15:0] dq_tag,
+    input wire [3:0] dq_reason,
+    input wire dq_host,
+    output wire [2:0] dq_count,
+
+    // Report ports
+    output reg rep_valid,
+    input wire rep_ready,
+    output reg [3:0] rep_conn,
+    output reg [15:0] rep_tag,
+    output reg [3:0] rep_reason,
+    output reg acc_hrep_valid,
+    output reg [3:0] acc_hrep_conn,
+    output reg [15:0] acc_hrep_tag,
+    output reg [3:0] acc_hrep_reason,
+    output reg acc_ev_cancelled,
+    output reg acc_ev_resolve_timeout,
+
+    // Heads and frees
+    output wire [159:0] acc_head,
+    output wire fr_valid,
+    output wire [3:0] fr_conn,
+    output wire [9:0] fr_desc,
+    output wire [7:0] fr_rows,
+    output wire hf_valid,
+    output wire [3:0] hf_conn,
+    output wire [9:0] hf_desc,
+    output wire [7:0] hf_rows
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer C = AMB_OE_CONNS;
+  localparam integer WW = 16 + 1 + 32 + 8;
+  localparam integer DQ_W = 4 + 16 + 4 + 1;
+
+  function [9:0] next_desc;
+    input [9:0] desc;
+    input [9:0] mask;
+    begin
+      next_desc = (desc & ~mask) | ((desc + 10'd1) & mask);
+    end
+  endfunction
+
+  // a at or before b, modulo 2^32
+  function seq_le;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      seq_le = (b - a) < 32'h8000_0000;
+    end
+  endfunction
+
+  // Per-connection walk state
+  reg [9:0] head_q[0:C-1];
+  reg [9:0] wk_q[0:C-1];
+  reg cv_q[0:C-1];
+  reg dirty_q[0:C-1];
+  reg [15:0] ctag_q[0:C-1];
+  reg chost_q[0:C-1];
+  reg [31:0] cend_q[0:C-1];
+  reg [7:0] crows_q[0:C-1];
+  reg [31:0] abort_una_q[0:C-1];
+  reg [3:0] rr_q;
+  reg [3:0] ld_rr_q;
+  reg ld_q;
+  reg [3:0] ld_conn_q;
+  reg [9:0] rep_desc_q;
+  reg [7:0] rep_rows_q;
+  reg rep_drop_q;
+
+  wire [9:0] mask[0:C-1];
+  wire [C-1:0] elig;
+  wire [C-1:0] need;
+  wire [C-1:0] acked;
+
+  genvar g;
+  generate
+    for (g = 0; g < C; g = g + 1) begin : g_conn
+      wire [3:0] log2 = or_mdesc_log2[g*4+:4];
+      assign mask[g] = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
+      assign acked[g] = seq_le(cend_q[g], con_snd_una[g*32+:32]);
+      assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
+          !(rep_valid && rep_conn == g[3:0]);
+      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*10+:10] &&
+          !(ld_q && ld_conn_q == g[3:0]);
+      assign acc_head[g*10+:10] = head_q[g];
+    end
+  endgenerate
+
+  // Round robin from a pointer
+  function [4:0] pick;
+    input [15:0] req;
+    input [3:0] from;
+    integer n;
+    reg [3:0] idx;
+    begin
+      pick = 5'd0;
+      for (n = 15; n >= 0; n = n - 1) begin
+        idx = from + n[3:0];
+        if (req[idx]) begin
+          pick = {1'b1, idx};
+        end
+      end
+    end
+  endfunction
+
+  // Walker RAM: tag, host flag, end and rows of every descriptor
+  wire [4:0] ld_pick = pick(need, ld_rr_q);
+  wire ld_go = !ww_valid && ld_pick[4];
+  wire [3:0] ld_c = ld_pick[3:0];
+  wire [WW-1:0] wram_rdata;
+
+  amb_ram_sp #(
+      .WIDTH(WW),
+      .DEPTH(AMB_OE_MDESC),
+      .AW(AMB_OE_MDESC_AW)
+  ) u_wram (
+      .clk(clk),
+      .ram_en(ww_valid || ld_go),
+      .ram_we(ww_valid),
+      .ram_addr(ww_valid ? ww_desc : wk_q[ld_c]),
+      .ram_wdata({ww_tag, ww_host, ww_end, ww_rows}),
+      .ram_rdata(wram_rdata)
+  );
+
+  // Drop queue
+  wire [DQ_W-1:0] dq_head;
+  wire dq_empty;
+  // The drop queue cannot fill, because msg_ready and the host admission wait for room
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dq_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire rep_free = !rep_valid || rep_ready;
+  wire dq_host_head = dq_head[0];
+  wire dq_go = !dq_empty && (dq_host_head || rep_free);
+
+  amb_fifo #(
+      .WIDTH(DQ_W),
+      .DEPTH(AMB_OE_DROP_REP_DEPTH),
+      .AW(AMB_OE_DROP_REP_AW)
+  ) u_dq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fifo_push(dq_push),
+      .fifo_wdata({dq_conn, dq_tag, dq_reason, dq_host}),
+      .fifo_pop(dq_go),
+      .fifo_rdata(dq_head),
+      .fifo_empty(dq_empty),
+      .fifo_full(dq_full),
+      .fifo_count(dq_count)
+  );
+
+  // Walker choice and decision
+  wire [4:0] wk_pick = pick(elig, rr_q);
+  wire wk_any = dq_empty && rep_free && wk_pick[4];
+  wire [3:0] wk_c = wk_pick[3:0];
+  assign lk_walk_desc = wk_q[wk_c];
+  wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED &&
+      seq_le(cend_q[wk_c], abort_una_q[wk_c]);
+  wire wk_report = wk_any && (!lk_walk_live || acked[wk_c]);
+  wire [3:0] wk_reason = (lk_walk_live || wk_abort_acked) ? AMB_OE_RSN_ACKED : lk_walk_reason;
+  wire wk_host = chost_q[wk_c];
+
+  assign fr_valid = rep_valid && rep_ready && !rep_drop_q;
+  assign fr_conn = rep_conn;
+  assign fr_desc = rep_desc_q;
+  assign fr_rows = rep_rows_q;
+  assign hf_valid = wk_report && wk_host;
+  assign hf_conn = wk_c;
+  assign hf_desc = wk_q[wk_c];
+  assign hf_rows = crows_q[wk_c];
+
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < C; c = c + 1) begin
+        head_q[c] <= 10'd0;
+        wk_q[c] <= 10'd0;
+        cv_q[c] <= 1'b0;
+        dirty_q[c] <= 1'b0;
+        ctag_q[c] <= 16'd0;
+        chost_q[c] <= 1'b0;
+        cend_q[c] <= 32'd0;
+        crows_q[c] <= 8'd0;
+        abort_una_q[c] <= 32'd0;
+      end
+      rr_q <= 4'd0;
+      ld_rr_q <= 4'd0;
+      ld_q <= 1'b0;
+      ld_conn_q <= 4'd0;
+      rep_valid <= 1'b0;
+      rep_conn <= 4'd0;
+      rep_tag <= 16'd0;
+      rep_reason <= 4'd0;
+      rep_desc_q <= 10'd0;
+      rep_rows_q <= 8'd0;
+      rep_drop_q <= 1'b0;
+      acc_hrep_valid <= 1'b0;
+      acc_hrep_conn <= 4'd0;
+      acc_hrep_tag <= 16'd0;
+      acc_hrep_reason <= 4'd0;
+      acc_ev_cancelled <= 1'b0;
+      acc_ev_resolve_timeout <= 1'b0;
+    end else begin
+      // A region written while the connection was idle moves its pointers to the new base
+      for (c = 0; c < C; c = c + 1) begin
+        if (wk_dirty[c]) begin
+          dirty_q[c] <= 1'b1;
+        end
+        if (con_abort_valid && con_abort_conn == c[3:0]) begin
+          abort_una_q[c] <= con_snd_una[c*32+:32];
+        end
+        if (((head_q[c] ^ or_mdesc_base[c*10+:10]) & ~mask[c]) != 10'd0) begin
+          head_q[c] <= or_mdesc_base[c*10+:10];
+          wk_q[c] <= or_mdesc_base[c*10+:10];
+        end
+      end
+
+      // Cache loads
+      ld_q <= ld_go;
+      if (ld_go) begin
+        ld_conn_q <= ld_c;
+        ld_rr_q   <= ld_c + 4'd1;
+      end
+      if (ld_q) begin
+        cv_q[ld_conn_q] <= 1'b1;
+        dirty_q[ld_conn_q] <= 1'b1;
+        {ctag_q[ld_conn_q], chost_q[ld_conn_q], cend_q[ld_conn_q], crows_q[ld_conn_q]} <=
+            wram_rdata;
+      end
+
+      // Frees
+      if (fr_valid) begin
+        head_q[rep_conn] <= next_desc(head_q[rep_conn], mask[rep_conn]);
+      end
+      if (hf_valid) begin
+        head_q[wk_c] <= next_desc(head_q[wk_c], mask[wk_c]);
+      end
+
+      // Reports
+      if (fr_valid) begin
+        rep_valid <= 1'b0;
+      end
+      acc_hrep_valid <= 1'b0;
+      acc_ev_cancelled <= 1'b0;
+      acc_ev_resolve_timeout <= 1'b0;
+      if (dq_go) begin
+        if (dq_host_head) begin
+          acc_hrep_valid <= 1'b1;
+          {acc_hrep_conn, acc_hrep_tag, acc_hrep_reason} <= dq_head[DQ_W-1:1];
+        end else begin
+          rep_valid <= 1'b1;
+          rep_drop_q <= 1'b1;
+          {rep_conn, rep_tag, rep_reason} <= dq_head[DQ_W-1:1];
+        end
+      end else if (wk_any) begin
+        rr_q <= wk_c + 4'd1;
+        dirty_q[wk_c] <= wk_dirty[wk_c];
+        if (wk_report) begin
+          cv_q[wk_c] <= 1'b0;
+          wk_q[wk_c] <= next_desc(wk_q[wk_c], mask[wk_c]);
+          acc_ev_cancelled <= wk_reason == AMB_OE_RSN_CANCELLED;
+          acc_ev_resolve_timeout <= wk_reason == AMB_OE_RSN_RESOLVE_TIMEOUT;
+          if (wk_host) begin
+            acc_hrep_valid <= 1'b1;
+            acc_hrep_conn <= wk_c;
+            acc_hrep_tag <= ctag_q[wk_c];
+            acc_hrep_reason <= wk_reason;
+          end else begin
+            rep_valid <= 1'b1;
+            rep_drop_q <= 1'b0;
+            rep_conn <= wk_c;
+            rep_tag <= ctag_q[wk_c];
+            rep_reason <= wk_reason;
+            rep_desc_q <= wk_q[wk_c];
+            rep_rows_q <= crows_q[wk_c];
+          end
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,178 @@
+// Queue of data frames sent while the gate is enabled, oldest in entry 0.
+// A frame is pushed when its last FCS byte leaves and pops GATE_WINDOW cycles later. A
+// reject is matched to the oldest open entry with its session and sequence number, and the
+// matched entry is used up, so a later reject of the same numbers finds the next frame.
+module amb_oe_gate_queue (
+    input wire clk,
+    input wire rst_n,
+    input wire gq_enable,
+    input wire [7:0] gq_window,
+
+    // Push
+    input wire gq_push,
+    input wire [4:0] gq_push_session,
+    input wire [3:0] gq_push_conn,
+    input wire [31:0] gq_push_seq,
+    input wire [9:0] gq_push_desc,
+    input wire gq_push_first,
+    input wire gq_push_live,
+
+    // Freed descriptors, whose entries are no longer live
+    input wire gq_free_a_valid,
+    input wire [9:0] gq_free_a_desc,
+    input wire gq_free_b_valid,
+    input wire [9:0] gq_free_b_desc,
+
+    // Reject match
+    input wire gq_rej_valid,
+    input wire [4:0] gq_rej_session,
+    input wire [31:0] gq_rej_seq,
+    output wire gq_hit,
+    output wire [3:0] gq_hit_conn,
+    output wire [9:0] gq_hit_desc,
+    output wire [31:0] gq_hit_seq,
+    output wire gq_hit_first,
+
+    output wire [4:0] gq_count,
+    output wire gq_overflow
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer DEPTH = AMB_OE_GATE_QUEUE;
+  localparam integer STAMP_W = 9;
+
+  reg [4:0] count_q;
+  reg [STAMP_W-1:0] now_q;
+  reg valid_q[0:DEPTH-1];
+  reg [4:0] session_q[0:DEPTH-1];
+  reg [3:0] conn_q[0:DEPTH-1];
+  reg [31:0] seq_q[0:DEPTH-1];
+  reg [9:0] desc_q[0:DEPTH-1];
+  reg first_q[0:DEPTH-1];
+  reg live_q[0:DEPTH-1];
+  reg [STAMP_W-1:0] stamp_q[0:DEPTH-1];
+
+  // Open entries and the oldest match
+  wire [STAMP_W-1:0] window = {1'b0, gq_window};
+  reg [DEPTH-1:0] open;
+  reg [DEPTH-1:0] match;
+  reg [4:0] hit_index;
+  reg hit;
+  integer k;
+
+  always @(*) begin
+    hit = 1'b0;
+    hit_index = 5'd0;
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      open[k] = valid_q[k] && (k < count_q) && ((now_q - stamp_q[k]) < window);
+      match[k] = open[k] && session_q[k] == gq_rej_session && seq_q[k] == gq_rej_seq;
+    end
+    for (k = DEPTH - 1; k >= 0; k = k - 1) begin
+      if (match[k]) begin
+        hit = 1'b1;
+        hit_index = k[4:0];
+      end
+    end
+  end
+
+  wire [3:0] hit_slot = hit_index[3:0];
+  assign gq_hit = gq_rej_valid && hit;
+  assign gq_hit_conn = conn_q[hit_slot];
+  assign gq_hit_desc = desc_q[hit_slot];
+  assign gq_hit_seq = seq_q[hit_slot];
+  assign gq_hit_first = first_q[hit_slot] && live_q[hit_slot];
+
+  // The oldest entry leaves once its window has passed or its match used it up
+  wire head_age_out = (now_q - stamp_q[0]) >= window;
+  wire pop = count_q != 5'd0 && (!valid_q[0] || head_age_out);
+  wire full = count_q == DEPTH[4:0];
+  wire push = gq_push && gq_enable && !(full && !pop);
+  wire [3:0] push_at = count_q[3:0] - {3'd0, pop};
+
+  assign gq_count = count_q;
+  assign gq_overflow = gq_push && gq_enable && full && !pop;
+
+  // Entries after a pop, the match used up and freed descriptors cleared
+  reg sh_valid[0:DEPTH-1];
+  reg sh_live[0:DEPTH-1];
+  reg sh_first[0:DEPTH-1];
+  reg [4:0] sh_session[0:DEPTH-1];
+  reg [3:0] sh_conn[0:DEPTH-1];
+  reg [31:0] sh_seq[0:DEPTH-1];
+  reg [9:0] sh_desc[0:DEPTH-1];
+  reg [STAMP_W-1:0] sh_stamp[0:DEPTH-1];
+  always @(*) begin
+    for (k = 0; k < DEPTH; k = k + 1) begin
+      sh_valid[k] = valid_q[k] && !(gq_rej_valid && hit && hit_index == k[4:0]);
+      sh_live[k] = live_q[k] && !(gq_free_a_valid && gq_free_a_desc == desc_q[k]) &&
+          !(gq_free_b_valid && gq_free_b_desc == desc_q[k]);
+      sh_first[k] = first_q[k];
+      sh_session[k] = session_q[k];
+      sh_conn[k] = conn_q[k];
+      sh_seq[k] = seq_q[k];
+      sh_desc[k] = desc_q[k];
+      sh_stamp[k] = stamp_q[k];
+    end
+    if (pop) begin
+      for (k = 0; k < DEPTH - 1; k = k + 1) begin
+        sh_valid[k] = sh_valid[k+1];
+        sh_live[k] = sh_live[k+1];
+        sh_first[k] = sh_first[k+1];
+        sh_session[k] = sh_session[k+1];
+        sh_conn[k] = sh_conn[k+1];
+        sh_seq[k] = sh_seq[k+1];
+        sh_desc[k] = sh_desc[k+1];
+        sh_stamp[k] = sh_stamp[k+1];
+      end
+      sh_valid[DEPTH-1] = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= 5'd0;
+      now_q <= {STAMP_W{1'b0}};
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        valid_q[k] <= 1'b0;
+        live_q[k] <= 1'b0;
+        first_q[k] <= 1'b0;
+        session_q[k] <= 5'd0;
+        conn_q[k] <= 4'd0;
+        seq_q[k] <= 32'd0;
+        desc_q[k] <= 10'd0;
+        stamp_q[k] <= {STAMP_W{1'b0}};
+      end
+    end else begin
+      now_q <= now_q + 1'b1;
+      if (!gq_enable) begin
+        count_q <= 5'd0;
+      end else begin
+        count_q <= count_q - {4'd0, pop} + {4'd0, push};
+      end
+
+      for (k = 0; k < DEPTH; k = k + 1) begin
+        valid_q[k] <= sh_valid[k];
+        live_q[k] <= sh_live[k];
+        first_q[k] <= sh_first[k];
+        session_q[k] <= sh_session[k];
+        conn_q[k] <= sh_conn[k];
+        seq_q[k] <= sh_seq[k];
+        desc_q[k] <= sh_desc[k];
+        stamp_q[k] <= sh_stamp[k];
+      end
+
+      if (push) begin
+        valid_q[push_at] <= 1'b1;
+        live_q[push_at] <= gq_push_live;
+        first_q[push_at] <= gq_push_first;
+        session_q[push_at] <= gq_push_session;
+        conn_q[push_at] <= gq_push_conn;
+        seq_q[push_at] <= gq_push_seq;
+        desc_q[push_at] <= gq_push_desc;
+        stamp_q[push_at] <= now_q;
+      end
+    end
+  end
+
+endmodule
