@@ -253,25 +253,33 @@ Signal                                     Width   Meaning
 Signal                                                   Width      Meaning
 =======================================================  =========  ==============================================
 ``msg_ready``, ``rep_*``                                 -          ports
-``acc_snd_nxt`` [c]                                      32         SND.NXT
-``acc_head`` [c]                                         10         oldest descriptor not yet reported
+``acc_snd_nxt`` [c]                                      32         SND.NXT, moved in the cycle the event applies
+``acc_head`` [c]                                         10         oldest descriptor whose report is not yet taken
 ``acc_conn_idle`` [c]                                    1          no descriptor of the connection outstanding
 ``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,   1,4,10,    an admission, edge n + 1 for a first beat at
-``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,       32,11,16,  edge n. ``ready`` is set for a cut-through
-``acc_adm_row``, ``acc_adm_ready``                       13, 1      message
-``acc_ready_valid``, ``acc_ready_desc``                  1, 10      a message without a supplied sum is now ready
-``acc_rewind_valid``, ``acc_rewind_conn``,               1,4,32,10  SND.NXT moved back, ``desc`` is the ring tail
-``acc_rewind_seq``, ``acc_rewind_desc``
+``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,       32,11,16,  edge n. ``sum`` is the supplied sum. ``ready``
+``acc_adm_row``, ``acc_adm_ready``                       13, 1      is set for a cut-through message that no event
+                                                                    of the same cycle removed
+``acc_ready_valid``, ``acc_ready_desc``                  1, 10      a live message without a supplied sum is now
+                                                                    whole: every row written, sum known
+``acc_rewind_valid``, ``acc_rewind_conn``,               1,4,32,10  SND.NXT moved back, ``seq`` and ``desc`` (the
+``acc_rewind_seq``, ``acc_rewind_desc``                             ring tail) as they stood at the rewind, see
+                                                                    Rewinds
 ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``, 1,1,32,    descriptor read data, exactly 2 cycles after
-``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,    11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum until
-``acc_desc_ready``, ``acc_desc_sent``                    1, 1       the first good frame, then the computed one
+``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,    11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum
+``acc_desc_ready``, ``acc_desc_sent``                    1, 1       until the computed one is known, then the
+                                                                    computed one. ``ready``: whole, or cut-through
+                                                                    and not late. ``sent``: a frame of it has been
+                                                                    on the wire
 ``acc_txb_rvalid``, ``acc_txb_rdata``                    1, 64      TX buffer row, in request order, 2 or 3 cycles
-                                                                    after ``otx_txb_rd`` (at most one a 2 cycles)
-``acc_wire_hold``, ``acc_wire_poison``                   1, 3       for ``otx_wire_desc``: group unresolved, and the
-                                                                    poison reason (0 none) as it stands
-``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                 1, 9       host staging read
-``acc_hmsg_taken``                                       1          the host message has been copied
-``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``, 1,4,16,4   a host message's report
+                                                                    after ``otx_txb_rd`` (at most one a 2 cycles),
+                                                                    payload byte 8r + j in bits 8j+7:8j
+``acc_wire_hold``, ``acc_wire_poison``                   1, 3       for ``otx_wire_desc`` one cycle earlier: group
+                                                                    unresolved, and the poison reason (0 none) as
+                                                                    it stands
+``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                 1, 9       host staging read, from address 0 up
+``acc_hmsg_taken``                                       1          the host message has been copied or dropped
+``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``, 1,4,16,4   a host message's report, or its drop report
 ``acc_hrep_reason``
 ``acc_ev_*``                                             1 each     counter pulses: the five drops, cancelled,
                                                                     resolve timeout, gate reject, gate ignored,
@@ -279,7 +287,36 @@ Signal                                                   Width      Meaning
 =======================================================  =========  ==============================================
 
 Reports of removed messages count ``CANCELLED`` and ``RESOLVE_TIMEOUT`` when the walker issues
-them, so ``acc_ev_cancelled`` is one pulse a cycle at most.
+them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
+pulse when ``otx_end_*`` reports a data frame with that poison reason. A gate reject with
+``gate_rej_tcp`` low, or with the gate disabled, is not counted.
+
+A first beat, a resolve and a gate reject taken at edge n are applied at edge n + 1, together
+with ``con_abort_*``, ``con_open_*`` and ``otx_timeout_*`` that are high in the cycle before
+edge n + 1. A gate reject taken at edge n matches a frame whose ``otx_end_*`` was taken at
+edge e when e <= n < e + ``GATE_WINDOW``.
+
+A message's rows follow each other in its connection's region and wrap at the region's end,
+so a reader steps its row as base + ((row - base + 1) mod 2^``TXB`` log2). The transmitter
+must drop ``otx_wire_valid`` between two frames of one descriptor, because a frame counts as
+started before its message was whole (and can then be poisoned for ``UNDERRUN`` or
+``SUM_MISMATCH``) only when it starts while the last word is still missing. A message ended
+early by the next first beat counts as late, its missing rows are zeroed in write cycles the
+message port leaves free, and it becomes whole when they are written.
+
+An abort reports ``ACKED`` for a message whose end was at or before SND.UNA when the abort
+arrived, and ``ABORTED`` for the other outstanding ones.
+
+Rewinds
+^^^^^^^
+
+A cancel can rewind many connections in one cycle. SND.NXT on ``acc_snd_nxt`` moves at once,
+and each rewound connection keeps one waiting rewind (sequence number and ring tail). A second
+rewind of a connection whose rewind still waits is merged into it, keeping the one with the
+earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
+taken round robin, so a rewind reaches ``amb_oe_conn`` at most 16 cycles after it was applied.
+An OPEN of the connection drops its waiting rewind. ``amb_oe_conn`` must therefore allow
+SND.NXT below SND.PTR for those cycles.
 
 ``amb_oe_conn`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~

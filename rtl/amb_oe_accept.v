@@ -119,17 +119,17 @@ module amb_oe_accept (
     input wire [9:0] otx_timeout_desc,
 
     // Counter pulses
-    output reg acc_ev_drop_state,
-    output reg acc_ev_drop_length,
-    output reg acc_ev_drop_spec_busy,
-    output reg acc_ev_drop_desc,
-    output reg acc_ev_drop_buffer,
+    output reg  acc_ev_drop_state,
+    output reg  acc_ev_drop_length,
+    output reg  acc_ev_drop_spec_busy,
+    output reg  acc_ev_drop_desc,
+    output reg  acc_ev_drop_buffer,
     output wire acc_ev_cancelled,
     output wire acc_ev_resolve_timeout,
-    output reg acc_ev_gate_reject,
-    output reg acc_ev_gate_ignored,
-    output reg acc_ev_underrun,
-    output reg acc_ev_sum_mismatch
+    output reg  acc_ev_gate_reject,
+    output reg  acc_ev_gate_ignored,
+    output reg  acc_ev_underrun,
+    output reg  acc_ev_sum_mismatch
 );
 
   `include "amb_oe_defs.vh"
@@ -204,13 +204,13 @@ module amb_oe_accept (
       init_q <= or_init_done;
       fb_valid_q <= msg_valid && msg_first && msg_ready;
       if (msg_valid && msg_first) begin
-        fb_conn_q <= msg_conn;
-        fb_len_q <= msg_len;
-        fb_tag_q <= msg_tag;
-        fb_spec_q <= msg_spec;
+        fb_conn_q  <= msg_conn;
+        fb_len_q   <= msg_len;
+        fb_tag_q   <= msg_tag;
+        fb_spec_q  <= msg_spec;
         fb_group_q <= msg_group;
-        fb_cut_q <= msg_sum_valid;
-        fb_sum_q <= msg_sum;
+        fb_cut_q   <= msg_sum_valid;
+        fb_sum_q   <= msg_sum;
       end
       pw_valid_q <= msg_valid && !msg_first && init_q;
       pw_data_q <= msg_data;
@@ -243,8 +243,7 @@ module amb_oe_accept (
   wire fh_copied;
 
   // Admission, source first then host
-  wire hm_go = !fb_valid_q && or_hmsg_valid && !hs_busy_q && !fh_busy && init_q &&
-      dq_count <= 3'd2;
+  wire hm_go = !fb_valid_q && or_hmsg_valid && !hs_busy_q && !fh_busy && init_q && dq_count <= 3'd2;
   wire a_valid = fb_valid_q || hm_go;
   wire a_host = !fb_valid_q;
   wire [3:0] a_conn = fb_valid_q ? fb_conn_q : or_hmsg_conn;
@@ -430,12 +429,12 @@ module amb_oe_accept (
         end
 
         // A region written while idle moves the tails to its base
-        if (((tail_q[c] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(or_mdesc_log2[c*4+:4])) != 10'd0)
-        begin
+        if (((tail_q[c] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(
+                or_mdesc_log2[c*4+:4]
+            )) != 10'd0) begin
           tail_q[c] <= or_mdesc_base[c*10+:10];
         end
-        if (((rtail_q[c] ^ or_txb_base[c*13+:13]) & ~row_mask(or_txb_log2[c*4+:4])) != 13'd0)
-        begin
+        if (((rtail_q[c] ^ or_txb_base[c*13+:13]) & ~row_mask(or_txb_log2[c*4+:4])) != 13'd0) begin
           rtail_q[c] <= or_txb_base[c*13+:13];
         end
 
@@ -498,19 +497,19 @@ module amb_oe_accept (
     end else begin
       acc_adm_valid <= a_ok;
       if (a_ok) begin
-        acc_adm_conn <= a_conn;
-        acc_adm_desc <= a_desc;
-        acc_adm_seq <= a_seq;
-        acc_adm_len <= a_len;
-        acc_adm_sum <= a_sum;
-        acc_adm_row <= a_row;
+        acc_adm_conn  <= a_conn;
+        acc_adm_desc  <= a_desc;
+        acc_adm_seq   <= a_seq;
+        acc_adm_len   <= a_len;
+        acc_adm_sum   <= a_sum;
+        acc_adm_row   <= a_row;
         acc_adm_ready <= a_cut && !wk_dirty[a_conn];
       end
       acc_ready_valid <= ddn_valid && lk_ready_live && !lk_ready_cut;
-      acc_ready_desc <= ddn_desc;
+      acc_ready_desc  <= ddn_desc;
 
       // A host send is held until the cycle after the taken pulse
-      acc_hmsg_taken <= (hm_go && !a_ok) || fh_copied;
+      acc_hmsg_taken  <= (hm_go && !a_ok) || fh_copied;
       if (hm_go) begin
         hs_busy_q <= 1'b1;
       end else if (acc_hmsg_taken) begin

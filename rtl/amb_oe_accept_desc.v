@@ -85,145 +85,163 @@ module amb_oe_accept_desc (
   localparam integer N = AMB_OE_MDESC;
 
   // Final reasons as stored, 0 while live
-  localparam [2:0] END_NONE = 3'd0;
   localparam [2:0] END_CANCELLED = 3'd1;
   localparam [2:0] END_TIMEOUT = 3'd2;
   localparam [2:0] END_GATE = 3'd3;
   localparam [2:0] END_BEHIND = 3'd4;
   localparam [2:0] END_ABORTED = 3'd5;
 
-  wire [N-1:0] occ;
-  wire [N-1:0] live;
-  wire [N-1:0] spec;
-  wire [N-1:0] good;
-  wire [N-1:0] late;
-  wire [N-1:0] sumbad;
-  wire [N-1:0] done;
-  wire [N-1:0] sent;
-  wire [N-1:0] cut;
-  wire [2:0] reason[0:N-1];
-  wire [3:0] group[0:N-1];
+  localparam [N-1:0] ONES = {N{1'b1}};
+  localparam [N-1:0] ONE = {{(N - 1) {1'b0}}, 1'b1};
+
+  function [N-1:0] decode;
+    input [9:0] index;
+    input enable;
+    begin
+      decode = enable ? (ONE << index) : {N{1'b0}};
+    end
+  endfunction
+
+  // Descriptors [base, base + mask]
+  function [N-1:0] region;
+    input [9:0] base;
+    input [9:0] mask;
+    reg [10:0] first;
+    reg [10:0] past;
+    begin
+      first  = {1'b0, base & ~mask};
+      past   = first + {1'b0, mask} + 11'd1;
+      region = (ONES << first) & ~(ONES << past);
+    end
+  endfunction
+
+  // One bit per descriptor, the reason and group as bit planes
+  reg [N-1:0] occ_q;
+  reg [N-1:0] spec_q;
+  reg [N-1:0] good_q;
+  reg [N-1:0] late_q;
+  reg [N-1:0] sumbad_q;
+  reg [N-1:0] done_q;
+  reg [N-1:0] sent_q;
+  reg [N-1:0] cut_q;
+  reg [N-1:0] reason_q[0:2];
+  reg [N-1:0] group_q[0:3];
+
+  wire [N-1:0] live = occ_q & ~(reason_q[0] | reason_q[1] | reason_q[2]);
+  wire [N-1:0] occ = occ_q;
+  wire [N-1:0] spec = spec_q;
+  wire [N-1:0] good = good_q;
+  wire [N-1:0] late = late_q;
+  wire [N-1:0] sumbad = sumbad_q;
+  wire [N-1:0] done = done_q;
+  wire [N-1:0] sent = sent_q;
+  wire [N-1:0] cut = cut_q;
+
+  function [2:0] reason_at;
+    input [9:0] index;
+    begin
+      reason_at = {reason_q[2][index], reason_q[1][index], reason_q[0][index]};
+    end
+  endfunction
 
   // Timeout: a live unresolved message whose group is not resolved in this cycle
-  wire [3:0] to_group = group[otx_timeout_desc];
+  wire [3:0] to_group = {
+    group_q[3][otx_timeout_desc],
+    group_q[2][otx_timeout_desc],
+    group_q[1][otx_timeout_desc],
+    group_q[0][otx_timeout_desc]
+  };
   assign dto_hit = otx_timeout_valid && live[otx_timeout_desc] && spec[otx_timeout_desc] &&
       !(drs_valid && drs_group == to_group);
   assign dto_group = to_group;
 
-  wire gr_wrap = (dgr_desc >= dgr_tail);
   wire end_data = otx_end_valid &&
       (otx_end_kind == AMB_OE_KIND_DATA || otx_end_kind == AMB_OE_KIND_RESEND);
 
-  genvar i;
-  generate
-    for (i = 0; i < N; i = i + 1) begin : g_desc
-      localparam [9:0] IDX = i;
+  // Admission first
+  wire [N-1:0] adm = decode(dadm_desc, dadm_valid);
+  wire [N-1:0] occ_a = occ_q | adm;
+  wire [N-1:0] reason_a[0:2];
+  wire [N-1:0] group_a[0:3];
+  assign reason_a[0] = reason_q[0] & ~adm;
+  assign reason_a[1] = reason_q[1] & ~adm;
+  assign reason_a[2] = reason_q[2] & ~adm;
+  assign group_a[0]  = (group_q[0] & ~adm) | (adm & {N{dadm_group[0]}});
+  assign group_a[1]  = (group_q[1] & ~adm) | (adm & {N{dadm_group[1]}});
+  assign group_a[2]  = (group_q[2] & ~adm) | (adm & {N{dadm_group[2]}});
+  assign group_a[3]  = (group_q[3] & ~adm) | (adm & {N{dadm_group[3]}});
+  wire [N-1:0] spec_a = (spec_q & ~adm) | (adm & {N{dadm_spec}});
+  wire [N-1:0] live_a = occ_a & ~(reason_a[0] | reason_a[1] | reason_a[2]);
 
-      reg occ_q;
-      reg [2:0] reason_q;
-      reg spec_q;
-      reg [3:0] group_q;
-      reg good_q;
-      reg late_q;
-      reg sumbad_q;
-      reg done_q;
-      reg sent_q;
-      reg cut_q;
-
-      // Admission first
-      wire adm = dadm_valid && dadm_desc == IDX;
-      wire occ_a = occ_q || adm;
-      wire [2:0] reason_a = adm ? END_NONE : reason_q;
-      wire spec_a = adm ? dadm_spec : spec_q;
-      wire [3:0] group_a = adm ? dadm_group : group_q;
-      wire live_a = occ_a && reason_a == END_NONE;
-
-      // Resolve
-      wire rs_hit = drs_valid && live_a && spec_a && group_a == drs_group;
-      wire rs_cancel = rs_hit && !drs_commit;
-      wire live_r = live_a && !rs_cancel;
-      wire spec_r = spec_a && !rs_hit;
-
-      // Gate rewind
-      // The first and last descriptors make one of these constant
-      /* verilator lint_off CMPCONST */
-      wire ge_desc = IDX >= dgr_desc;
-      wire lt_tail = IDX < dgr_tail;
-      /* verilator lint_on CMPCONST */
-      wire gr_region = ((IDX ^ dgr_base) & ~dgr_mask) == 10'd0;
-      wire gr_range = gr_region && (gr_wrap ? (ge_desc || lt_tail) : (ge_desc && lt_tail));
-      wire gr_hit = dgr_valid && live_r && gr_range;
-      wire live_g = live_r && !gr_hit;
-
-      // Timeout
-      wire to_hit = dto_hit && live_g && spec_r && group_a == dto_group;
-      wire live_t = live_g && !to_hit;
-
-      // Abort
-      wire ab_hit = dab_valid && live_t && ((IDX ^ dab_base) & ~dab_mask) == 10'd0;
-
-      wire [2:0] reason_d = rs_cancel ? END_CANCELLED :
-          gr_hit ? ((IDX == dgr_desc) ? END_GATE : END_BEHIND) :
-          to_hit ? END_TIMEOUT : ab_hit ? END_ABORTED : reason_a;
-      wire freed = (dfr_valid && dfr_desc == IDX) || (dhf_valid && dhf_desc == IDX);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          occ_q <= 1'b0;
-          reason_q <= END_NONE;
-          spec_q <= 1'b0;
-          group_q <= 4'd0;
-          good_q <= 1'b0;
-          late_q <= 1'b0;
-          sumbad_q <= 1'b0;
-          done_q <= 1'b0;
-          sent_q <= 1'b0;
-          cut_q <= 1'b0;
-        end else begin
-          occ_q <= occ_a && !freed;
-          reason_q <= reason_d;
-          spec_q <= spec_r && !gr_hit && !to_hit && !ab_hit;
-          group_q <= group_a;
-          if (adm) begin
-            good_q <= 1'b0;
-            late_q <= 1'b0;
-            sumbad_q <= 1'b0;
-            done_q <= 1'b0;
-            sent_q <= 1'b0;
-            cut_q <= dadm_cut;
-          end else begin
-            if (end_data && otx_end_desc == IDX && otx_end_poison == AMB_OE_POISON_NONE) begin
-              good_q <= 1'b1;
-            end
-            if (dlt_valid && dlt_desc == IDX) begin
-              late_q <= 1'b1;
-            end
-            if (dsb_valid && dsb_desc == IDX) begin
-              sumbad_q <= 1'b1;
-            end
-            if (ddn_valid && ddn_desc == IDX) begin
-              done_q <= 1'b1;
-            end
-            if (otx_wire_valid && otx_wire_desc == IDX) begin
-              sent_q <= 1'b1;
-            end
-          end
-        end
-      end
-
-      assign occ[i] = occ_q;
-      assign live[i] = occ_q && reason_q == END_NONE;
-      assign spec[i] = spec_q;
-      assign good[i] = good_q;
-      assign late[i] = late_q;
-      assign sumbad[i] = sumbad_q;
-      assign done[i] = done_q;
-      assign sent[i] = sent_q;
-      assign cut[i] = cut_q;
-      assign reason[i] = reason_q;
-      assign group[i] = group_q;
+  function [N-1:0] in_group;
+    input [3:0] group;
+    begin
+      in_group = ~(group_a[0] ^ {N{group[0]}}) & ~(group_a[1] ^ {N{group[1]}}) &
+          ~(group_a[2] ^ {N{group[2]}}) & ~(group_a[3] ^ {N{group[3]}});
     end
-  endgenerate
+  endfunction
+
+  // Resolve
+  wire [N-1:0] rs_hit = {N{drs_valid}} & live_a & spec_a & in_group(drs_group);
+  wire [N-1:0] rs_cancel = rs_hit & {N{!drs_commit}};
+  wire [N-1:0] live_r = live_a & ~rs_cancel;
+  wire [N-1:0] spec_r = spec_a & ~rs_hit;
+
+  // Gate rewind of the ring from the rejected descriptor to the tail
+  wire [N-1:0] ge_desc = ONES << dgr_desc;
+  wire [N-1:0] lt_tail = ~(ONES << dgr_tail);
+  wire gr_wrap = dgr_desc >= dgr_tail;
+  wire [N-1:0] gr_range = region(
+      dgr_base, dgr_mask
+  ) & (gr_wrap ? (ge_desc | lt_tail) : (ge_desc & lt_tail));
+  wire [N-1:0] gr_hit = {N{dgr_valid}} & live_r & gr_range;
+  wire [N-1:0] gr_first = decode(dgr_desc, 1'b1);
+  wire [N-1:0] live_g = live_r & ~gr_hit;
+
+  // Timeout, then abort
+  wire [N-1:0] to_hit = {N{dto_hit}} & live_g & spec_r & in_group(dto_group);
+  wire [N-1:0] live_t = live_g & ~to_hit;
+  wire [N-1:0] ab_hit = {N{dab_valid}} & live_t & region(dab_base, dab_mask);
+
+  wire [N-1:0] freed = decode(dfr_desc, dfr_valid) | decode(dhf_desc, dhf_valid);
+  wire [N-1:0] good_set = decode(otx_end_desc, end_data && otx_end_poison == AMB_OE_POISON_NONE);
+
+  // Every hit needs the descriptor live after the events before it, so at most one is set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_q <= {N{1'b0}};
+      spec_q <= {N{1'b0}};
+      good_q <= {N{1'b0}};
+      late_q <= {N{1'b0}};
+      sumbad_q <= {N{1'b0}};
+      done_q <= {N{1'b0}};
+      sent_q <= {N{1'b0}};
+      cut_q <= {N{1'b0}};
+      reason_q[0] <= {N{1'b0}};
+      reason_q[1] <= {N{1'b0}};
+      reason_q[2] <= {N{1'b0}};
+      group_q[0] <= {N{1'b0}};
+      group_q[1] <= {N{1'b0}};
+      group_q[2] <= {N{1'b0}};
+      group_q[3] <= {N{1'b0}};
+    end else begin
+      occ_q <= occ_a & ~freed;
+      reason_q[0] <= reason_a[0] | rs_cancel | (gr_hit & gr_first) | ab_hit;
+      reason_q[1] <= reason_a[1] | to_hit | (gr_hit & gr_first);
+      reason_q[2] <= reason_a[2] | (gr_hit & ~gr_first) | ab_hit;
+      spec_q <= spec_r & ~gr_hit & ~to_hit & ~ab_hit;
+      group_q[0] <= group_a[0];
+      group_q[1] <= group_a[1];
+      group_q[2] <= group_a[2];
+      group_q[3] <= group_a[3];
+      good_q <= (good_q | good_set) & ~adm;
+      late_q <= (late_q | decode(dlt_desc, dlt_valid)) & ~adm;
+      sumbad_q <= (sumbad_q | decode(dsb_desc, dsb_valid)) & ~adm;
+      done_q <= (done_q | decode(ddn_desc, ddn_valid)) & ~adm;
+      sent_q <= (sent_q | decode(otx_wire_desc, otx_wire_valid)) & ~adm;
+      cut_q <= (cut_q & ~adm) | (adm & {N{dadm_cut}});
+    end
+  end
 
   // Lookups
   function [3:0] port_reason;
@@ -244,12 +262,13 @@ module amb_oe_accept_desc (
   assign lk_end_good = good[otx_end_desc];
   assign lk_end_live = live[otx_end_desc];
   assign lk_walk_live = live[lk_walk_desc];
-  assign lk_walk_reason = port_reason(reason[lk_walk_desc]);
+  assign lk_walk_reason = port_reason(reason_at(lk_walk_desc));
   assign lk_sched_live = live[lk_sched_desc];
   assign lk_sched_ready = done[lk_sched_desc] || (cut[lk_sched_desc] && !late[lk_sched_desc]);
   assign lk_sched_sent = sent[lk_sched_desc];
   assign lk_sched_done = done[lk_sched_desc];
   assign lk_ready_live = live[lk_ready_desc];
+  assign lk_ready_cut = cut[lk_ready_desc];
   assign lk_ready_cut = cut[lk_ready_desc];
 
   // Wire status. A frame that started before its message was whole can be poisoned for a
@@ -259,7 +278,7 @@ module amb_oe_accept_desc (
   reg wire_early_q;
   wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
   wire wire_early = wire_new ? !done[otx_wire_desc] : wire_early_q;
-  wire [2:0] wire_reason = reason[otx_wire_desc];
+  wire [2:0] wire_reason = reason_at(otx_wire_desc);
 
   reg [2:0] wire_poison_d;
   always @(*) begin

@@ -158,7 +158,7 @@ module amb_oe_accept_fill (
       (sc_word ? sc_lag_q > LATE_LAG : sc_lag_q >= LATE_LAG);
 
   assign dlt_valid = sc_deadline || sc_early;
-  assign dlt_desc = sc_desc_q;
+  assign dlt_desc  = sc_desc_q;
 
   // Sum stage after the last word or an early end
   reg fin_valid_q;
@@ -307,8 +307,8 @@ module amb_oe_accept_fill (
       ram_addr = pq_row_q[0];
       ram_wdata = pq_data_q[0];
     end else if (pd_write) begin
-      ram_en = 1'b1;
-      ram_we = 1'b1;
+      ram_en   = 1'b1;
+      ram_we   = 1'b1;
       ram_addr = pd_row_q;
     end else if (hp_write) begin
       ram_en = 1'b1;
@@ -423,19 +423,19 @@ module amb_oe_accept_fill (
 
       // Next message
       if (fs_start) begin
-        sc_act_q <= 1'b1;
-        sc_desc_q <= fs_desc;
-        sc_row_q <= fs_row;
-        sc_mask_q <= fs_mask;
-        sc_left_q <= fs_len[10:2] + {8'd0, fs_len[1:0] != 2'd0};
-        sc_rows_q <= fs_len[10:3] + {7'd0, fs_len[2:0] != 3'd0};
+        sc_act_q   <= 1'b1;
+        sc_desc_q  <= fs_desc;
+        sc_row_q   <= fs_row;
+        sc_mask_q  <= fs_mask;
+        sc_left_q  <= fs_len[10:2] + {8'd0, fs_len[1:0] != 2'd0};
+        sc_rows_q  <= fs_len[10:3] + {7'd0, fs_len[2:0] != 3'd0};
         sc_bytes_q <= fs_len[1:0];
-        sc_half_q <= 1'b0;
-        sc_acc_q <= 26'd0;
-        sc_cut_q <= fs_cut;
-        sc_sum_q <= fs_sum;
-        sc_lag_q <= 5'd1;
-        sc_late_q <= 1'b0;
+        sc_half_q  <= 1'b0;
+        sc_acc_q   <= 26'd0;
+        sc_cut_q   <= fs_cut;
+        sc_sum_q   <= fs_sum;
+        sc_lag_q   <= 5'd1;
+        sc_late_q  <= 1'b0;
       end
 
       // Row queue

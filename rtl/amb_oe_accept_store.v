@@ -68,7 +68,7 @@ module amb_oe_accept_store (
   assign store_overflow = dq_over || sq_over;
 
   wire [DW-1:0] dram_rdata;
-  wire [15:0] sram_rdata;
+  wire [  15:0] sram_rdata;
 
   amb_ram_sp #(
       .WIDTH(DW),
@@ -136,7 +136,7 @@ module amb_oe_accept_store (
 
   assign lk_sched_desc = rd_desc_q;
   wire [DW-1:0] d_data = d_hit_q ? d_snap_q : dram_rdata;
-  wire [15:0] s_data = s_hit_q ? s_snap_q : sram_rdata;
+  wire [  15:0] s_data = s_hit_q ? s_snap_q : sram_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,10 +189,10 @@ module amb_oe_accept_store (
       rd_q <= sch_desc_rd;
       if (sch_desc_rd) begin
         rd_desc_q <= sch_desc_idx;
-        d_hit_q <= d_hit;
-        d_snap_q <= d_snap;
-        s_hit_q <= s_hit;
-        s_snap_q <= s_snap;
+        d_hit_q   <= d_hit;
+        d_snap_q  <= d_snap;
+        s_hit_q   <= s_hit;
+        s_snap_q  <= s_snap;
       end
       acc_desc_valid <= rd_q;
       if (rd_q) begin

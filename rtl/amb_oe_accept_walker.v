@@ -114,10 +114,8 @@ module amb_oe_accept_walker (
       wire [3:0] log2 = or_mdesc_log2[g*4+:4];
       assign mask[g] = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
       assign acked[g] = seq_le(cend_q[g], con_snd_una[g*32+:32]);
-      assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
-          !(rep_valid && rep_conn == g[3:0]);
-      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*10+:10] &&
-          !(ld_q && ld_conn_q == g[3:0]);
+      assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) && !(rep_valid && rep_conn == g[3:0]);
+      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*10+:10] && !(ld_q && ld_conn_q == g[3:0]);
       assign acc_head[g*10+:10] = head_q[g];
     end
   endgenerate
@@ -191,20 +189,21 @@ module amb_oe_accept_walker (
   wire wk_any = dq_empty && rep_free && wk_pick[4];
   wire [3:0] wk_c = wk_pick[3:0];
   assign lk_walk_desc = wk_q[wk_c];
-  wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED &&
-      seq_le(cend_q[wk_c], abort_una_q[wk_c]);
+  wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED && seq_le(
+      cend_q[wk_c], abort_una_q[wk_c]
+  );
   wire wk_report = wk_any && (!lk_walk_live || acked[wk_c]);
   wire [3:0] wk_reason = (lk_walk_live || wk_abort_acked) ? AMB_OE_RSN_ACKED : lk_walk_reason;
   wire wk_host = chost_q[wk_c];
 
   assign fr_valid = rep_valid && rep_ready && !rep_drop_q;
-  assign fr_conn = rep_conn;
-  assign fr_desc = rep_desc_q;
-  assign fr_rows = rep_rows_q;
+  assign fr_conn  = rep_conn;
+  assign fr_desc  = rep_desc_q;
+  assign fr_rows  = rep_rows_q;
   assign hf_valid = wk_report && wk_host;
-  assign hf_conn = wk_c;
-  assign hf_desc = wk_q[wk_c];
-  assign hf_rows = crows_q[wk_c];
+  assign hf_conn  = wk_c;
+  assign hf_desc  = wk_q[wk_c];
+  assign hf_rows  = crows_q[wk_c];
 
   integer c;
   always @(posedge clk or negedge rst_n) begin
@@ -248,7 +247,7 @@ module amb_oe_accept_walker (
         end
         if (((head_q[c] ^ or_mdesc_base[c*10+:10]) & ~mask[c]) != 10'd0) begin
           head_q[c] <= or_mdesc_base[c*10+:10];
-          wk_q[c] <= or_mdesc_base[c*10+:10];
+          wk_q[c]   <= or_mdesc_base[c*10+:10];
         end
       end
 
@@ -274,7 +273,7 @@ module amb_oe_accept_walker (
       end
 
       // Reports
-      if (fr_valid) begin
+      if (rep_valid && rep_ready) begin
         rep_valid <= 1'b0;
       end
       acc_hrep_valid <= 1'b0;

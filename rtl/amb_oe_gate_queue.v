@@ -65,7 +65,7 @@ module amb_oe_gate_queue (
     hit = 1'b0;
     hit_index = 5'd0;
     for (k = 0; k < DEPTH; k = k + 1) begin
-      open[k] = valid_q[k] && (k < count_q) && ((now_q - stamp_q[k]) < window);
+      open[k]  = valid_q[k] && (k < count_q) && ((now_q - stamp_q[k]) <= window);
       match[k] = open[k] && session_q[k] == gq_rej_session && seq_q[k] == gq_rej_seq;
     end
     for (k = DEPTH - 1; k >= 0; k = k - 1) begin
@@ -132,7 +132,7 @@ module amb_oe_gate_queue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= 5'd0;
-      now_q <= {STAMP_W{1'b0}};
+      now_q   <= {STAMP_W{1'b0}};
       for (k = 0; k < DEPTH; k = k + 1) begin
         valid_q[k] <= 1'b0;
         live_q[k] <= 1'b0;

@@ -1,0 +1,967 @@
+"""Cocotb tests of amb_oe_accept against a model of the accept rules of the specification."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+PERIOD_PS = 3200
+CONNS = 16
+MASK32 = 0xFFFF_FFFF
+SLACK = 8
+
+ESTABLISHED, CLOSE_WAIT, CLOSED, SYN_SENT = 2, 7, 0, 1
+ACKED, CANCELLED, RESOLVE_TIMEOUT, GATE_REJECTED, BEHIND_REJECT, ABORTED = range(6)
+DROP_STATE, DROP_LENGTH, DROP_BUFFER, DROP_DESC, DROP_SPEC_BUSY = 8, 9, 10, 11, 12
+KIND_DATA, KIND_RESEND, KIND_ACK = 1, 2, 3
+POISON_NONE, POISON_CANCEL, POISON_TIMEOUT, POISON_UNDERRUN = 0, 1, 2, 3
+POISON_SUM, POISON_REMOVED, POISON_ABORT = 4, 5, 6
+
+EVENTS = ["drop_state", "drop_length", "drop_spec_busy", "drop_desc", "drop_buffer",
+          "cancelled", "resolve_timeout", "gate_reject", "gate_ignored", "underrun",
+          "sum_mismatch"]
+
+
+def seq_le(a, b):
+    return ((b - a) & MASK32) < (1 << 31)
+
+
+def ones_sum(data):
+    """16-bit ones'-complement sum of big-endian words, odd byte padded with zero."""
+    total = 0
+    padded = bytes(data) + (b"\0" if len(data) % 2 else b"")
+    for i in range(0, len(padded), 2):
+        total += (padded[i] << 8) | padded[i + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def words(payload):
+    padded = bytes(payload) + b"\0" * (-len(payload) % 4)
+    return [int.from_bytes(padded[i:i + 4], "little") for i in range(0, len(padded), 4)]
+
+
+class Msg:
+    def __init__(self, conn, length, tag, spec=0, group=0, cut=0, host=False, payload=None):
+        self.conn, self.len, self.tag = conn, length, tag
+        self.spec, self.group, self.cut, self.host = spec, group, cut, host
+        self.payload = payload if payload is not None else bytes(length)
+        self.sum = ones_sum(self.payload)
+        self.seq = self.desc = self.row = None
+        self.live = True
+        self.unresolved = bool(spec)
+        self.reason = None
+        self.good = False
+        self.received = None
+        self.supplied_sum = self.sum
+        self.first_edge = None
+        self.drops_before = 0
+        self.late = False
+
+    @property
+    def rows(self):
+        return (self.len + 7) // 8
+
+    @property
+    def end(self):
+        return (self.seq + self.len) & MASK32
+
+
+class Conn:
+    def __init__(self, c):
+        self.state = ESTABLISHED
+        self.limit = 1460
+        self.nxt = 0
+        self.dbase, self.dlog2 = c * 64, 6
+        self.rbase, self.rlog2 = c * 512, 9
+        self.tail, self.rtail = self.dbase, self.rbase
+        self.count = self.rows = 0
+        self.open = None
+        self.ring = []
+        self.una = 0
+        self.abort_una = None
+        self.session = (c * 7 + 3) % 32
+        self.iss = 0x1000_0000 * (c % 8) + 0x55 * c
+
+
+class Model:
+    """The accept unit's rules, applied per edge in the order of the specification."""
+
+    def __init__(self, window=64, gate=True):
+        self.conns = [Conn(c) for c in range(CONNS)]
+        self.drops = []
+        self.window = window
+        self.gate = gate
+        self.gq = []
+        self.events = {name: 0 for name in EVENTS}
+        self.rewinds = {c: [] for c in range(CONNS)}
+        self.admitted = []
+        self.by_tag = {}
+
+    def mark_acked(self, c):
+        con = self.conns[c]
+        for m in con.ring:
+            if m.live and m.reason is None and seq_le(m.end, con.una):
+                m.reason = ACKED
+
+    def admit(self, m):
+        con = self.conns[m.conn]
+        dsize, rsize = 1 << con.dlog2, 1 << con.rlog2
+        if con.state not in (ESTABLISHED, CLOSE_WAIT):
+            reason = DROP_STATE
+        elif m.len == 0 or m.len > con.limit:
+            reason = DROP_LENGTH
+        elif con.open is not None and not (m.spec and m.group == con.open[0]):
+            reason = DROP_SPEC_BUSY
+        elif con.count >= dsize:
+            reason = DROP_DESC
+        elif rsize - con.rows < m.rows:
+            reason = DROP_BUFFER
+        else:
+            reason = None
+        if reason is not None:
+            self.drops.append((m.conn, m.tag, reason, m.host))
+            self.events[["drop_state", "drop_length", "drop_buffer", "drop_desc",
+                         "drop_spec_busy"][reason - 8]] += 1
+            m.reason = reason
+            m.live = False
+            return False
+        m.seq, m.desc, m.row = con.nxt, con.tail, con.rtail
+        m.drops_before = len(self.drops)
+        con.nxt = (con.nxt + m.len) & MASK32
+        con.tail = con.dbase + ((con.tail - con.dbase + 1) % dsize)
+        con.rtail = con.rbase + ((con.rtail - con.rbase + m.rows) % rsize)
+        con.count += 1
+        con.rows += m.rows
+        con.ring.append(m)
+        if m.spec and con.open is None:
+            con.open = (m.group, m.seq)
+        self.admitted.append(m)
+        self.by_tag[m.tag] = m
+        return True
+
+    def rewind(self, c, seq):
+        con = self.conns[c]
+        con.nxt = seq
+        self.rewinds[c].append((seq, con.tail))
+
+    def resolve(self, group, commit):
+        for c, con in enumerate(self.conns):
+            if con.open is None or con.open[0] != group:
+                continue
+            for m in con.ring:
+                if m.live and m.reason is None and m.unresolved and m.group == group:
+                    m.unresolved = False
+                    if not commit:
+                        m.reason, m.live = CANCELLED, False
+            if not commit:
+                self.rewind(c, con.open[1])
+            con.open = None
+
+    def timeout(self, m):
+        if not (m.live and m.reason is None and m.unresolved):
+            return
+        group = m.group
+        for c, con in enumerate(self.conns):
+            if con.open is None or con.open[0] != group:
+                continue
+            for x in con.ring:
+                if x.live and x.reason is None and x.unresolved and x.group == group:
+                    x.unresolved = False
+                    x.reason, x.live = RESOLVE_TIMEOUT, False
+            self.rewind(c, con.open[1])
+            con.open = None
+
+    def reject(self, edge, session, seq):
+        for e in self.gq:
+            if e["used"] or not (e["edge"] <= edge < e["edge"] + self.window):
+                continue
+            if e["session"] == session and e["seq"] == seq:
+                e["used"] = True
+                m = e["msg"]
+                if e["first"] and e["live"] and m.live and m.reason is None:
+                    con = self.conns[m.conn]
+                    idx = con.ring.index(m)
+                    for x in con.ring[idx:]:
+                        if x.live and x.reason is None:
+                            x.reason = GATE_REJECTED if x is m else BEHIND_REJECT
+                            x.live = False
+                            x.unresolved = False
+                    self.rewind(m.conn, m.seq)
+                    con.open = None
+                    self.events["gate_reject"] += 1
+                    return True
+                break
+        self.events["gate_ignored"] += 1
+        return False
+
+    def abort(self, c):
+        con = self.conns[c]
+        con.abort_una = con.una
+        for m in con.ring:
+            if m.live and m.reason is None:
+                m.reason, m.live = ABORTED, False
+                m.unresolved = False
+        con.open = None
+
+    def frame_end(self, edge, m, poison):
+        if poison == POISON_UNDERRUN:
+            self.events["underrun"] += 1
+        if poison == POISON_SUM:
+            self.events["sum_mismatch"] += 1
+        first = poison == POISON_NONE and not m.good
+        if poison == POISON_NONE:
+            m.good = True
+        if self.gate:
+            self.gq.append(dict(edge=edge, session=self.conns[m.conn].session, seq=m.seq,
+                                msg=m, first=first, live=m.live and m.reason is None,
+                                used=False))
+
+    def free(self, m):
+        con = self.conns[m.conn]
+        assert con.ring and con.ring[0] is m, f"freed out of order: tag {m.tag:#x}"
+        con.ring.pop(0)
+        con.count -= 1
+        con.rows -= m.rows
+        for e in self.gq:
+            if e["msg"] is m:
+                e["live"] = False
+
+
+class Env:
+    """Drives the unit cycle by cycle and checks every output against the model."""
+
+    def __init__(self, dut, seed=1, window=64, gate=True, rep_ready_rate=1.0):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = Model(window=window, gate=gate)
+        self.window = window
+        self.gate = gate
+        self.rep_ready_rate = rep_ready_rate
+        self.beats = []
+        self.edge = 0
+        self.pending = None
+        self.reports = []
+        self.hreports = []
+        self.report_order = {c: [] for c in range(CONNS)}
+        self.drop_seen = 0
+        self.events = {name: 0 for name in EVENTS}
+        self.adm_expect = []
+        self.ready_seen = set()
+        self.dut_rewinds = []
+        self.direct = {}
+        self.next_tag = 1
+        self.errors = []
+        self.staging = None
+        self.nxt_expect = []
+        self.host_next = None
+
+    # Setup
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, PERIOD_PS, unit="ps").start())
+        for name in ["msg_valid", "msg_first", "msg_data", "msg_conn", "msg_len", "msg_tag",
+                     "msg_spec", "msg_group", "msg_sum_valid", "msg_sum", "res_valid",
+                     "res_group", "res_commit", "gate_rej_valid", "gate_rej_session",
+                     "gate_rej_tcp", "gate_rej_seq", "or_init_done", "or_hmsg_valid",
+                     "or_hmsg_conn", "or_hmsg_len", "or_hmsg_tag", "or_hmsg_rdata",
+                     "con_open_valid", "con_open_conn", "con_abort_valid", "con_abort_conn",
+                     "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
+                     "otx_wire_valid", "otx_wire_desc", "otx_end_valid", "otx_end_conn",
+                     "otx_end_kind", "otx_end_desc", "otx_end_seq", "otx_end_poison",
+                     "otx_end_first", "otx_timeout_valid", "otx_timeout_desc"]:
+            getattr(dut, name).value = 0
+        dut.rep_ready.value = 1
+        dut.or_gate_enable.value = int(self.gate)
+        dut.or_gate_window.value = self.window
+        self.drive_config()
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.or_init_done.value = 1
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+
+    def drive_config(self):
+        cons = self.model.conns
+        pack = lambda vals, w: sum((v & ((1 << w) - 1)) << (i * w) for i, v in enumerate(vals))
+        self.dut.or_session.value = pack([c.session for c in cons], 5)
+        self.dut.or_iss.value = pack([c.iss for c in cons], 32)
+        self.dut.or_txb_base.value = pack([c.rbase for c in cons], 13)
+        self.dut.or_txb_log2.value = pack([c.rlog2 for c in cons], 4)
+        self.dut.or_mdesc_base.value = pack([c.dbase for c in cons], 10)
+        self.dut.or_mdesc_log2.value = pack([c.dlog2 for c in cons], 4)
+        self.dut.con_state.value = pack([c.state for c in cons], 4)
+        self.dut.con_send_limit.value = pack([c.limit for c in cons], 11)
+        self.dut.con_snd_una.value = pack([c.una for c in cons], 32)
+
+    def check(self, cond, text):
+        if not cond:
+            self.errors.append(f"edge {self.edge}: {text}")
+            self.dut._log.error(f"edge {self.edge}: {text}")
+
+    # Stimulus
+
+    def tag(self):
+        self.next_tag += 1
+        return self.next_tag
+
+    def send(self, conn, length, spec=0, group=0, cut=1, payload=None, gaps=None, cut_at=None,
+             bad_sum=False):
+        """Queue a message: first beat and payload words, with idle gaps before some words."""
+        payload = payload if payload is not None else bytes(
+            self.rng.randrange(256) for _ in range(length))
+        m = Msg(conn, length, self.tag(), spec, group, cut, payload=payload)
+        supplied = m.sum ^ (0x0101 if bad_sum else 0)
+        m.supplied_sum = supplied
+        self.beats.append(("first", m, supplied))
+        ws = words(payload)
+        if cut_at is not None:
+            ws = ws[:cut_at]
+        for k, w in enumerate(ws):
+            for _ in range((gaps or {}).get(k, 0)):
+                self.beats.append(("idle",))
+            self.beats.append(("word", m, w, k))
+        return m
+
+    def idle(self, n=1):
+        for _ in range(n):
+            self.beats.append(("idle",))
+
+    def at_next(self, **signals):
+        """Drive direct inputs for exactly the next cycle."""
+        self.direct.update(signals)
+
+    # One cycle
+
+    async def cycle(self, res=None, rej=None):
+        dut = self.dut
+        taken_first = None
+        dut.msg_valid.value = 0
+        dut.msg_first.value = 0
+        if self.beats:
+            beat = self.beats[0]
+            if beat[0] == "first":
+                _, m, supplied = beat
+                dut.msg_valid.value = 1
+                dut.msg_first.value = 1
+                dut.msg_conn.value = m.conn
+                dut.msg_len.value = m.len
+                dut.msg_tag.value = m.tag
+                dut.msg_spec.value = m.spec
+                dut.msg_group.value = m.group
+                dut.msg_sum_valid.value = m.cut
+                dut.msg_sum.value = supplied
+                if int(dut.msg_ready.value):
+                    taken_first = m
+                    m.first_edge = self.edge + 1
+                    m.received = bytearray(m.len)
+                    self.beats.pop(0)
+            else:
+                self.beats.pop(0)
+                if beat[0] == "word":
+                    _, m, w, k = beat
+                    dut.msg_valid.value = 1
+                    dut.msg_data.value = w
+                    if m.received is not None:
+                        chunk = w.to_bytes(4, "little")[: max(0, min(4, m.len - 4 * k))]
+                        m.received[4 * k:4 * k + len(chunk)] = chunk
+                        if self.edge + 1 > m.first_edge + 1 + k + SLACK:
+                            m.late = True
+        dut.res_valid.value = int(res is not None)
+        if res is not None:
+            dut.res_group.value, dut.res_commit.value = res
+        dut.gate_rej_valid.value = int(rej is not None)
+        if rej is not None:
+            session, seq = rej
+            dut.gate_rej_session.value = session
+            dut.gate_rej_seq.value = seq
+            dut.gate_rej_tcp.value = 1
+
+        # Direct inputs of this cycle
+        direct = self.direct
+        self.direct = {}
+        for name in ["con_abort_valid", "con_open_valid", "otx_timeout_valid", "otx_end_valid",
+                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd"]:
+            getattr(dut, name).value = 0
+        for name, value in direct.items():
+            if not name.startswith("_"):
+                getattr(dut, name).value = value
+
+        ready = 1 if self.rng.random() < self.rep_ready_rate else 0
+        dut.rep_ready.value = ready
+        rep_taken = None
+        if int(dut.rep_valid.value) and ready:
+            rep_taken = (int(dut.rep_conn.value), int(dut.rep_tag.value),
+                         int(dut.rep_reason.value))
+
+        await RisingEdge(dut.clk)
+        self.edge += 1
+
+        # Model: frees of the previous edge, registered events of the previous edge, then
+        # the direct inputs of this edge
+        model = self.model
+        prev = self.pending
+        self.pending = dict(first=taken_first, res=res, rej=rej, take=rep_taken)
+        if prev is not None:
+            if prev["take"] is not None:
+                self.on_report(prev["take"], port="rep")
+            if prev["first"] is not None:
+                m = prev["first"]
+                ok = model.admit(m)
+                if ok:
+                    self.adm_expect.append(m)
+            if prev["res"] is not None:
+                model.resolve(*prev["res"])
+            if prev["rej"] is not None:
+                model.reject(self.edge - 1, *prev["rej"])
+        # A host send is admitted in a cycle without a first beat in the input stage
+        host = self.host_next
+        if host is not None and (prev is None or prev["first"] is None):
+            self.host_next = None
+            if model.admit(host):
+                self.adm_expect.append(host)
+        if direct.get("otx_timeout_valid"):
+            model.timeout(direct["_timeout_msg"])
+        if direct.get("con_abort_valid"):
+            model.abort(direct["con_abort_conn"])
+        if direct.get("otx_end_valid") and direct.get("_end_msg") is not None:
+            model.frame_end(self.edge, direct["_end_msg"], direct["otx_end_poison"])
+        self.nxt_expect.append([c.nxt for c in model.conns])
+
+        await FallingEdge(dut.clk)
+        self.sample()
+
+    def sample(self):
+        dut = self.dut
+        for name in EVENTS:
+            self.events[name] += int(getattr(dut, f"acc_ev_{name}").value)
+        if self.staging is not None and int(dut.acc_hmsg_rd_en.value):
+            dut.or_hmsg_rdata.value = self.staging.get(int(dut.acc_hmsg_rd_addr.value), 0)
+        if int(dut.acc_adm_valid.value):
+            conn = int(dut.acc_adm_conn.value)
+            match = [m for m in self.adm_expect if m.conn == conn]
+            self.check(match, "admission without a model admission")
+            if match:
+                m = match[0]
+                self.adm_expect.remove(m)
+                got = (int(dut.acc_adm_conn.value), int(dut.acc_adm_desc.value),
+                       int(dut.acc_adm_seq.value), int(dut.acc_adm_len.value),
+                       int(dut.acc_adm_row.value))
+                self.check(got == (m.conn, m.desc, m.seq, m.len, m.row),
+                           f"admission {got} expected {(m.conn, m.desc, m.seq, m.len, m.row)}")
+                if m.cut and int(dut.acc_adm_ready.value):
+                    self.check(int(dut.acc_adm_sum.value) == m.supplied_sum,
+                               "admission sum is not the supplied sum")
+        if int(dut.acc_ready_valid.value):
+            self.ready_seen.add(int(dut.acc_ready_desc.value))
+        if int(dut.acc_rewind_valid.value):
+            self.dut_rewinds.append((int(dut.acc_rewind_conn.value),
+                                     int(dut.acc_rewind_seq.value),
+                                     int(dut.acc_rewind_desc.value)))
+        if int(dut.acc_hrep_valid.value):
+            self.on_report((int(dut.acc_hrep_conn.value), int(dut.acc_hrep_tag.value),
+                            int(dut.acc_hrep_reason.value)), port="hrep")
+        # SND.NXT after the edge the model step stands for
+        if self.nxt_expect:
+            expect = self.nxt_expect.pop()
+            self.nxt_expect.clear()
+            got = int(dut.acc_snd_nxt.value)
+            for c in range(CONNS):
+                value = (got >> (32 * c)) & MASK32
+                self.check(value == expect[c],
+                           f"SND.NXT of {c} is {value:#x}, expected {expect[c]:#x}")
+
+    def on_report(self, report, port):
+        conn, tag, reason = report
+        model = self.model
+        self.reports.append((port, conn, tag, reason))
+        if reason >= 8:
+            self.check(self.drop_seen < len(model.drops), f"drop report {report} not expected")
+            if self.drop_seen < len(model.drops):
+                expect = model.drops[self.drop_seen]
+                self.check((expect[0], expect[1], expect[2]) == (conn, tag, reason),
+                           f"drop report {report}, expected {expect}")
+                self.check((port == "hrep") == expect[3], "drop report on the wrong port")
+            self.drop_seen += 1
+            return
+        con = model.conns[conn]
+        self.check(bool(con.ring), f"report {report} with nothing outstanding")
+        if not con.ring:
+            return
+        m = con.ring[0]
+        self.check(m.tag == tag, f"report tag {tag:#x} on {conn}, expected {m.tag:#x}")
+        self.check(m.drops_before <= self.drop_seen, "a drop report came after a later report")
+        expect = m.reason
+        if expect == ABORTED and con.abort_una is not None and seq_le(m.end, con.abort_una):
+            expect = ACKED
+        if expect is None and seq_le(m.end, con.una):
+            expect = ACKED
+        self.check(reason == expect, f"report of {tag:#x}: reason {reason}, expected {expect}")
+        self.check((port == "hrep") == m.host, "report on the wrong port")
+        if reason == CANCELLED:
+            model.events["cancelled"] += 1
+        if reason == RESOLVE_TIMEOUT:
+            model.events["resolve_timeout"] += 1
+        m.reported = True
+        model.free(m)
+
+    async def run(self, cycles=0, until_idle=True, limit=20000):
+        for _ in range(cycles):
+            await self.cycle()
+        n = 0
+        while until_idle and self.beats:
+            await self.cycle()
+            n += 1
+            assert n < limit, "stimulus did not drain"
+
+    async def drain(self, limit=4000):
+        """Run until every ended message has been reported."""
+        for _ in range(limit):
+            await self.cycle()
+            waiting = any(m.reason is not None or seq_le(m.end, self.model.conns[m.conn].una)
+                          for con in self.model.conns for m in con.ring)
+            if not self.beats and not waiting and self.drop_seen == len(self.model.drops):
+                for _ in range(8):
+                    await self.cycle()
+                return
+        raise AssertionError("reports did not drain")
+
+    def set_una(self, conn, value):
+        con = self.model.conns[conn]
+        con.una = value & MASK32
+        self.model.mark_acked(conn)
+        self.drive_config()
+
+    def ack_all(self, conn):
+        self.set_una(conn, self.model.conns[conn].nxt)
+
+    def finish(self):
+        model = self.model
+        for name in EVENTS:
+            self.check(self.events[name] == model.events[name],
+                       f"counter pulses {name}: {self.events[name]}, model {model.events[name]}")
+        assert not self.errors, f"{len(self.errors)} mismatches, first: {self.errors[:5]}"
+
+    # Transmitter side
+
+    async def frame_end(self, m, poison=POISON_NONE, kind=KIND_DATA):
+        self.at_next(otx_end_valid=1, otx_end_conn=m.conn, otx_end_kind=kind,
+                     otx_end_desc=m.desc, otx_end_seq=m.seq, otx_end_poison=poison,
+                     otx_end_first=int(kind == KIND_DATA), _end_msg=m)
+        await self.cycle()
+
+    async def read_desc(self, m):
+        self.at_next(sch_desc_rd=1, sch_desc_idx=m.desc)
+        await self.cycle()
+        await self.cycle()
+        dut = self.dut
+        self.check(int(dut.acc_desc_valid.value) == 1, "descriptor read without valid")
+        return dict(live=int(dut.acc_desc_live.value), seq=int(dut.acc_desc_seq.value),
+                    len=int(dut.acc_desc_len.value), sum=int(dut.acc_desc_sum.value),
+                    row=int(dut.acc_desc_row.value), ready=int(dut.acc_desc_ready.value),
+                    sent=int(dut.acc_desc_sent.value))
+
+    async def read_rows(self, m):
+        """The message's rows through the transmitter's read port, one every 2 cycles."""
+        con = self.model.conns[m.conn]
+        size = 1 << con.rlog2
+        out = bytearray()
+        for r in range(m.rows):
+            row = con.rbase + ((m.row - con.rbase + r) % size)
+            self.at_next(otx_txb_rd=1, otx_txb_row=row)
+            await self.cycle()
+            data = None
+            for _ in range(4):
+                await self.cycle()
+                if int(self.dut.acc_txb_rvalid.value):
+                    data = int(self.dut.acc_txb_rdata.value)
+                    break
+            self.check(data is not None, "no TX buffer read data")
+            out += (data or 0).to_bytes(8, "little")
+        return bytes(out[:m.len]), bytes(out[m.len:])
+
+    async def wire(self, m, cycles):
+        """Hold the descriptor on the wire and return the registered status seen."""
+        seen = []
+        for _ in range(cycles):
+            self.at_next(otx_wire_valid=1, otx_wire_desc=m.desc)
+            await self.cycle()
+            seen.append((int(self.dut.acc_wire_hold.value), int(self.dut.acc_wire_poison.value)))
+        await self.cycle()
+        return seen
+
+
+# Tests
+
+async def setup(dut, **kwargs):
+    env = Env(dut, **kwargs)
+    await env.start()
+    return env
+
+
+@cocotb.test()
+async def admission_drops(dut):
+    """Each drop reason in the specified order, and msg_ready with the report port held."""
+    env = await setup(dut, seed=11)
+    cons = env.model.conns
+    cons[1].state = CLOSED
+    cons[2].limit = 100
+    cons[3].dlog2 = 1
+    cons[4].rlog2 = 2
+    cons[4].state = CLOSE_WAIT
+    env.drive_config()
+    env.send(1, 8)
+    env.send(0, 0, cut=0, payload=b"")
+    env.send(2, 101)
+    env.send(2, 100)
+    env.send(5, 16, spec=1, group=3)
+    env.send(5, 16)
+    env.send(5, 16, spec=1, group=4)
+    env.send(5, 16, spec=1, group=3)
+    for _ in range(3):
+        env.send(3, 8)
+    env.send(4, 24)
+    env.send(4, 16)
+    await env.run()
+    await env.cycle(res=(3, 1))
+    env.ack_all(2)
+    env.ack_all(3)
+    env.ack_all(4)
+    env.ack_all(5)
+    await env.drain()
+
+    # Held report port: drops fill the queue, msg_ready falls and comes back
+    env.rep_ready_rate = 0.0
+    cons[6].state = CLOSED
+    env.drive_config()
+    for _ in range(6):
+        env.send(6, 4)
+    low = 0
+    for _ in range(40):
+        await env.cycle()
+        low += 1 - int(dut.msg_ready.value)
+    env.check(low > 0, "msg_ready never went low with the drop queue full")
+    env.check(int(dut.msg_ready.value) == 0, "msg_ready high with the drop queue full")
+    env.rep_ready_rate = 1.0
+    await env.run()
+    await env.drain()
+    env.check(len([r for r in env.reports if r[3] >= 8]) == len(env.model.drops),
+              "drop reports missing")
+    env.finish()
+
+
+@cocotb.test()
+async def payload_buffer(dut):
+    """Rows, computed sums, ready pulses and descriptor reads of many messages."""
+    env = await setup(dut, seed=21)
+    msgs = []
+    for n in range(40):
+        conn = env.rng.randrange(4)
+        length = env.rng.choice([1, 3, 4, 5, 7, 8, 9, 15, 16, 17, 60, 255, 1460])
+        msgs.append(env.send(conn, length, cut=env.rng.randrange(2)))
+        if env.rng.random() < 0.3:
+            env.idle(env.rng.randrange(3))
+    await env.run()
+    await env.run(20)
+    for m in msgs:
+        if m.reason is not None:
+            continue
+        data, tail = await env.read_rows(m)
+        env.check(data == bytes(m.payload), f"TX rows of {m.tag:#x} differ")
+        env.check(tail == bytes(len(tail)), f"bytes past the length of {m.tag:#x} not zero")
+        d = await env.read_desc(m)
+        env.check((d["seq"], d["len"], d["row"]) == (m.seq, m.len, m.row),
+                  f"descriptor fields of {m.tag:#x}: {d}")
+        env.check(d["sum"] == m.sum, f"sum of {m.tag:#x}: {d['sum']:#x}, expected {m.sum:#x}")
+        env.check(d["live"] == 1 and d["ready"] == 1, f"descriptor state of {m.tag:#x}: {d}")
+        if not m.cut:
+            env.check(m.desc in env.ready_seen, f"no ready pulse for {m.tag:#x}")
+    for c in range(4):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def deadline_and_early_end(dut):
+    """Late words poison with UNDERRUN, a wrong sum with SUM, early ends pad with zeros."""
+    env = await setup(dut, seed=31)
+    on_time = env.send(0, 40, gaps={3: SLACK})
+    late = env.send(0, 40, gaps={3: SLACK + 1})
+    await env.run()
+    await env.run(4)
+    env.check(on_time.sum == (await env.read_desc(on_time))["sum"], "on-time sum")
+    seen = await env.wire(late, 3)
+    env.check(seen[-1][1] == POISON_NONE, "a frame started after the message was whole")
+
+    # A frame on the wire while the payload is late
+    slow = env.send(1, 64, gaps={2: 12})
+    await env.run(3, until_idle=False)
+    poisons = []
+    for _ in range(20):
+        env.at_next(otx_wire_valid=1, otx_wire_desc=slow.desc)
+        await env.cycle()
+        poisons.append(int(dut.acc_wire_poison.value))
+    env.check(POISON_UNDERRUN in poisons, f"no UNDERRUN poison for a late word: {poisons}")
+    await env.run()
+
+    # A wrong supplied sum while on the wire
+    bad = env.send(2, 24, bad_sum=True)
+    await env.run(3, until_idle=False)
+    poisons = []
+    for _ in range(12):
+        env.at_next(otx_wire_valid=1, otx_wire_desc=bad.desc)
+        await env.cycle()
+        poisons.append(int(dut.acc_wire_poison.value))
+    env.check(POISON_SUM in poisons, f"no SUM poison for a wrong sum: {poisons}")
+    d = await env.read_desc(bad)
+    env.check(d["sum"] == bad.sum, "the computed sum replaces a wrong supplied one")
+    await env.frame_end(bad, poison=POISON_SUM)
+
+    # Early ends, with and without a partial row, then the padded rows read back
+    short = [env.send(3, 100, cut_at=5), env.send(3, 60, cut_at=0), env.send(3, 20, cut=0,
+                                                                               cut_at=2)]
+    env.send(3, 8)
+    await env.run()
+    await env.run(200)
+    for m in short:
+        data, _ = await env.read_rows(m)
+        expect = bytes(m.received)
+        env.check(data == expect, f"early-ended rows of {m.tag:#x} are not zero-filled")
+        d = await env.read_desc(m)
+        env.check(d["sum"] == ones_sum(expect), f"early-ended sum of {m.tag:#x}")
+        env.check(d["ready"] == 1, f"early-ended {m.tag:#x} not ready after padding")
+    env.check(short[2].desc in env.ready_seen, "no ready pulse after padding")
+    for c in range(4):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def resolve_groups(dut):
+    """Commits, cancels, a resolve in the cycle of a first beat and group reuse."""
+    env = await setup(dut, seed=41)
+    a = env.send(0, 16, spec=1, group=5)
+    env.send(0, 8, spec=1, group=5)
+    env.send(1, 24, spec=1, group=5)
+    env.send(2, 8, spec=1, group=6)
+    await env.run()
+    await env.cycle(res=(5, 0))
+    await env.run(4)
+    env.check(env.model.conns[0].nxt == a.seq, "model rewind")
+
+    # Resolve in the cycle of a first beat: the resolve covers it
+    env.send(0, 12, spec=1, group=5)
+    await env.cycle()
+    await env.cycle(res=(5, 1))
+    env.send(0, 12, spec=1, group=5)
+    await env.run()
+    await env.cycle()
+    await env.cycle(res=(5, 0))
+    await env.cycle(res=(6, 1))
+    await env.run(6)
+
+    # Two connections cancelled in one cycle reach the connection unit one a cycle
+    for c in range(3, 9):
+        env.send(c, 8, spec=1, group=9)
+    await env.run()
+    await env.cycle(res=(9, 0))
+    await env.run(30)
+    for c in range(CONNS):
+        model_rw = env.model.rewinds[c]
+        dut_rw = [(s, d) for cc, s, d in env.dut_rewinds if cc == c]
+        if model_rw:
+            env.check(dut_rw and all(r in model_rw for r in dut_rw),
+                      f"rewinds of {c}: {dut_rw}, model {model_rw}")
+        else:
+            env.check(not dut_rw, f"rewind of {c} not expected")
+    for c in range(CONNS):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def gate_rejects(dut):
+    """Rewinds for a first good frame only, stale rejects absorbed by their own entry."""
+    env = await setup(dut, seed=51, window=40)
+    c = 2
+    session = env.model.conns[c].session
+    m1, m2, m3 = env.send(c, 8), env.send(c, 8), env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    for m in (m1, m2, m3):
+        await env.frame_end(m)
+    await env.run(5)
+    await env.cycle(rej=(session, m1.seq))
+    await env.run(3)
+    env.check(all(m.reason is not None for m in (m1, m2, m3)), "model rewind")
+    m4 = env.send(c, 16)
+    m5 = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await env.frame_end(m4)
+    await env.cycle(rej=(session, m2.seq))
+    await env.cycle(rej=(session, m3.seq))
+    await env.run(3)
+
+    # A resend of a message whose first frame was poisoned by the engine
+    m6 = env.send(c, 8)
+    await env.run()
+    await env.run(2)
+    await env.frame_end(m6, poison=POISON_SUM)
+    await env.frame_end(m6, kind=KIND_RESEND)
+    await env.frame_end(m6, kind=KIND_RESEND)
+    await env.cycle(rej=(session, m6.seq))
+    await env.run(2)
+    await env.cycle(rej=(session, m6.seq))
+    await env.run(2)
+
+    # A reject after the window and one with no entry
+    m7 = env.send(c, 8)
+    await env.run()
+    await env.run(2)
+    await env.frame_end(m7)
+    await env.run(45)
+    await env.cycle(rej=(session, m7.seq))
+    await env.cycle(rej=(session ^ 1, 0x1234))
+    await env.run(4)
+    env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def abort_and_acks(dut):
+    """One acknowledgement ends many messages with the report port held, then an abort."""
+    env = await setup(dut, seed=61, rep_ready_rate=0.0)
+    msgs = [env.send(7, 8) for _ in range(64)]
+    env.send(7, 8)
+    await env.run()
+    await env.run(10)
+    env.set_una(7, msgs[40].end)
+    await env.run(50)
+    env.rep_ready_rate = 0.5
+    await env.run(60)
+    env.rep_ready_rate = 0.0
+    env.at_next(con_abort_valid=1, con_abort_conn=7)
+    await env.cycle()
+    env.model.conns[7].state = CLOSED
+    env.drive_config()
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.check(len([r for r in env.reports if r[3] == ACKED]) == 41, "ACKED reports")
+    env.check(int(dut.acc_conn_idle.value) == 0xFFFF, "connections not idle after reports")
+    env.finish()
+
+
+@cocotb.test()
+async def resolve_timeout(dut):
+    """A frame reaching MAX_FRAME cancels its group on every connection."""
+    env = await setup(dut, seed=71)
+    a = env.send(0, 8, spec=1, group=2)
+    env.send(1, 8, spec=1, group=2)
+    env.send(1, 8, spec=1, group=2)
+    env.send(2, 8, spec=1, group=3)
+    await env.run()
+    await env.run(3)
+    env.at_next(otx_timeout_valid=1, otx_timeout_desc=a.desc, _timeout_msg=a)
+    await env.cycle()
+    await env.run(3)
+    seen = await env.wire(a, 2)
+    env.check(seen[-1] == (0, POISON_TIMEOUT), f"wire status after a timeout: {seen}")
+    await env.cycle(res=(3, 1))
+    for c in range(3):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def host_messages(dut):
+    """Host messages are copied from the staging buffer and report on the host queue."""
+    env = await setup(dut, seed=81)
+    staging = {}
+    env.staging = staging
+    done = []
+    for n, (conn, length) in enumerate([(3, 37), (3, 8), (4, 1460), (1, 5)]):
+        payload = bytes(env.rng.randrange(256) for _ in range(length))
+        staging.clear()
+        staging.update(enumerate(words(payload)))
+        m = Msg(conn, length, env.tag(), host=True, payload=payload)
+        if conn == 1:
+            env.model.conns[1].state = SYN_SENT
+            env.drive_config()
+        dut.or_hmsg_valid.value = 1
+        dut.or_hmsg_conn.value = conn
+        dut.or_hmsg_len.value = length
+        dut.or_hmsg_tag.value = m.tag
+        # Source traffic meanwhile has priority on the buffer
+        env.send(5, 60)
+        taken = False
+        env.host_next = m
+        for _ in range(3000):
+            await env.cycle()
+            if int(dut.acc_hmsg_taken.value):
+                taken = True
+                dut.or_hmsg_valid.value = 0
+                await env.cycle()
+                break
+        env.check(taken, f"host message {n} never taken")
+        if m.reason is None:
+            data, _ = await env.read_rows(m)
+            env.check(data == payload, f"host rows of message {n}")
+            d = await env.read_desc(m)
+            env.check(d["sum"] == m.sum and d["ready"], f"host descriptor {n}: {d}")
+            env.check(m.desc in env.ready_seen, f"no ready pulse for host message {n}")
+            done.append(m)
+    for c in range(CONNS):
+        env.ack_all(c)
+    await env.drain()
+    env.check(len([r for r in env.reports if r[0] == "hrep"]) == 4, "host reports")
+    env.finish()
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random traffic, resolves, acknowledgements and a held report port."""
+    env = await setup(dut, seed=91, rep_ready_rate=0.7)
+    rng = env.rng
+    for c in range(8):
+        env.model.conns[c].dlog2 = 3
+    env.drive_config()
+    for step in range(300):
+        if rng.random() < 0.6:
+            c = rng.randrange(8)
+            con = env.model.conns[c]
+            spec = rng.random() < 0.3
+            group = con.open[0] if con.open and rng.random() < 0.8 else rng.randrange(4)
+            env.send(c, rng.randrange(1, 200), spec=int(spec), group=group,
+                     cut=rng.randrange(2))
+        res = None
+        if rng.random() < 0.1:
+            res = (rng.randrange(4), rng.randrange(2))
+        await env.cycle(res=res)
+        if rng.random() < 0.05:
+            c = rng.randrange(8)
+            live = [m for m in env.model.conns[c].ring if m.reason is None and not m.unresolved]
+            if live:
+                env.set_una(c, live[rng.randrange(len(live))].end)
+    await env.run()
+    for g in range(4):
+        await env.cycle(res=(g, 1))
+    await env.run(4)
+    for c in range(8):
+        env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.finish()
