@@ -53,6 +53,7 @@ class Msg:
         self.live = True
         self.unresolved = bool(spec)
         self.reason = None
+        self.reported = False
         self.good = False
         self.received = None
         self.supplied_sum = self.sum
@@ -545,6 +546,9 @@ class Env:
 
     def finish(self):
         model = self.model
+        for m in model.admitted:
+            open_end = m.reason is None and not seq_le(m.end, model.conns[m.conn].una)
+            self.check(m.reported or open_end, f"message {m.tag:#x} ended but not reported")
         for name in EVENTS:
             self.check(self.events[name] == model.events[name],
                        f"counter pulses {name}: {self.events[name]}, model {model.events[name]}")
@@ -835,6 +839,17 @@ async def gate_rejects(dut):
     await env.cycle(rej=(session, m7.seq))
     await env.cycle(rej=(session ^ 1, 0x1234))
     await env.run(4)
+
+    # A good resend after the first good frame's window: its reject changes nothing
+    m8 = env.send(c, 8)
+    await env.run()
+    await env.run(2)
+    await env.frame_end(m8)
+    await env.run(45)
+    await env.frame_end(m8, kind=KIND_RESEND)
+    await env.cycle(rej=(session, m8.seq))
+    await env.run(4)
+    env.check(m8.reason is None, "model: a resend's reject must not rewind")
     env.ack_all(c)
     await env.drain()
     env.finish()
@@ -867,7 +882,7 @@ async def abort_and_acks(dut):
 @cocotb.test()
 async def resolve_timeout(dut):
     """A frame reaching MAX_FRAME cancels its group on every connection."""
-    env = await setup(dut, seed=71)
+    env = await setup(dut, seed=71, rep_ready_rate=0.0)
     a = env.send(0, 8, spec=1, group=2)
     env.send(1, 8, spec=1, group=2)
     env.send(1, 8, spec=1, group=2)
@@ -879,6 +894,7 @@ async def resolve_timeout(dut):
     await env.run(3)
     seen = await env.wire(a, 2)
     env.check(seen[-1] == (0, POISON_TIMEOUT), f"wire status after a timeout: {seen}")
+    env.rep_ready_rate = 1.0
     await env.cycle(res=(3, 1))
     for c in range(3):
         env.ack_all(c)
