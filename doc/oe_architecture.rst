@@ -289,7 +289,9 @@ Signal                                                   Width      Meaning
 Reports of removed messages count ``CANCELLED`` and ``RESOLVE_TIMEOUT`` when the walker issues
 them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
 pulse when ``otx_end_*`` reports a data frame with that poison reason. A gate reject with
-``gate_rej_tcp`` low, or with the gate disabled, is not counted.
+``gate_rej_tcp`` low, or with the gate disabled, is not counted. A reject that matches the first
+good frame of a message whose first sequence number is before SND.UNA is stale, because the
+peer has taken the message, and counts in ``GATE_IGNORED``.
 
 A first beat, a resolve and a gate reject taken at edge n are applied at edge n + 1, together
 with ``con_abort_*``, ``con_open_*`` and ``otx_timeout_*`` that are high in the cycle before

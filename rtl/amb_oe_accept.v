@@ -285,7 +285,9 @@ module amb_oe_accept (
   wire [31:0] gq_hit_seq;
   wire gq_hit_first;
   wire lk_gate_live;
-  wire gr_go = rj_valid_q && gq_hit && gq_hit_first && lk_gate_live;
+  // A reject of a message the peer has already acknowledged is stale
+  wire gr_unacked = seq_le(con_snd_una[gq_hit_conn*32+:32], gq_hit_seq);
+  wire gr_go = rj_valid_q && gq_hit && gq_hit_first && lk_gate_live && gr_unacked;
   wire [3:0] gr_conn = gq_hit_conn;
 
   // Resolve timeout

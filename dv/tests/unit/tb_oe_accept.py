@@ -182,8 +182,9 @@ class Model:
             if e["session"] == session and e["seq"] == seq:
                 e["used"] = True
                 m = e["msg"]
-                if e["first"] and e["live"] and m.live and m.reason is None:
-                    con = self.conns[m.conn]
+                con = self.conns[m.conn]
+                if e["first"] and e["live"] and m.live and m.reason is None and \
+                        seq_le(con.una, m.seq):
                     idx = con.ring.index(m)
                     for x in con.ring[idx:]:
                         if x.live and x.reason is None:
@@ -205,6 +206,11 @@ class Model:
             if m.live and m.reason is None:
                 m.reason, m.live = ABORTED, False
                 m.unresolved = False
+        con.open = None
+
+    def open(self, c):
+        con = self.conns[c]
+        con.nxt = (con.iss + 1) & MASK32
         con.open = None
 
     def frame_end(self, edge, m, poison):
@@ -433,6 +439,8 @@ class Env:
             model.timeout(direct["_timeout_msg"])
         if direct.get("con_abort_valid"):
             model.abort(direct["con_abort_conn"])
+        if direct.get("con_open_valid"):
+            model.open(direct["con_open_conn"])
         if direct.get("otx_end_valid") and direct.get("_end_msg") is not None:
             model.frame_end(self.edge, direct["_end_msg"], direct["otx_end_poison"])
         self.nxt_expect.append([c.nxt for c in model.conns])
@@ -980,4 +988,118 @@ async def random_mix(dut):
         env.ack_all(c)
     env.rep_ready_rate = 1.0
     await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def open_and_bypass(dut):
+    """OPEN sets SND.NXT, and reads of a descriptor or row not yet in its RAM."""
+    env = await setup(dut, seed=101)
+    env.at_next(con_open_valid=1, con_open_conn=9)
+    await env.cycle()
+    env.set_una(9, env.model.conns[9].iss + 1)
+    m = env.send(9, 16)
+    while m.desc is None:
+        await env.cycle()
+    d = await env.read_desc(m)
+    env.check((d["seq"], d["len"], d["row"]) == (m.seq, m.len, m.row),
+              f"descriptor read at admission: {d}")
+    env.check(m.seq == (env.model.conns[9].iss + 1) & MASK32, "model OPEN")
+    await env.run()
+
+    # A row still filling is read from the flops
+    slow = env.send(10, 64, gaps={3: 20})
+    for _ in range(7):
+        await env.cycle()
+    con = env.model.conns[10]
+    for r, expect in ((0, slow.payload[0:8]), (1, slow.payload[8:12] + bytes(4))):
+        env.at_next(otx_txb_rd=1, otx_txb_row=slow.row + r)
+        await env.cycle()
+        data = None
+        for _ in range(4):
+            await env.cycle()
+            if int(dut.acc_txb_rvalid.value):
+                data = int(dut.acc_txb_rdata.value).to_bytes(8, "little")
+                break
+        env.check(data == expect, f"row {r} while filling: {data}, expected {expect}")
+    del con
+    await env.run()
+    await env.run(4)
+    data, _ = await env.read_rows(slow)
+    env.check(data == slow.payload, "rows after the gap")
+    env.ack_all(9)
+    env.ack_all(10)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def random_events(dut):
+    """Random traffic with frame ends, gate rejects, aborts, reopens and a held report port."""
+    env = await setup(dut, seed=111, window=60, rep_ready_rate=0.6)
+    rng = env.rng
+    model = env.model
+    for c in range(6):
+        model.conns[c].dlog2 = 4
+    env.drive_config()
+    for step in range(1500):
+        if rng.random() < 0.5 and len(env.beats) < 40:
+            c = rng.randrange(6)
+            con = model.conns[c]
+            spec = rng.random() < 0.25
+            group = con.open[0] if con.open and rng.random() < 0.8 else rng.randrange(4)
+            env.send(c, rng.randrange(1, 48), spec=int(spec), group=group,
+                     cut=rng.randrange(2))
+        res = (rng.randrange(4), rng.randrange(2)) if rng.random() < 0.06 else None
+        rej = None
+        roll = rng.random()
+        if roll < 0.05:
+            sent = [m for con in model.conns for m in con.ring
+                    if m.reason is None and not m.unresolved]
+            if sent:
+                m = rng.choice(sent)
+                poison = POISON_SUM if rng.random() < 0.2 else POISON_NONE
+                kind = KIND_RESEND if m.good else KIND_DATA
+                env.at_next(otx_end_valid=1, otx_end_conn=m.conn, otx_end_kind=kind,
+                            otx_end_desc=m.desc, otx_end_seq=m.seq, otx_end_poison=poison,
+                            otx_end_first=int(kind == KIND_DATA), _end_msg=m)
+        elif roll < 0.08:
+            if model.gq and rng.random() < 0.8:
+                e = rng.choice(model.gq[-8:])
+                rej = (e["session"], e["seq"])
+            else:
+                rej = (rng.randrange(32), rng.randrange(1 << 32))
+        elif roll < 0.085:
+            c = rng.randrange(6)
+            if model.conns[c].state == ESTABLISHED:
+                model.conns[c].state = CLOSED
+                env.drive_config()
+                env.at_next(con_abort_valid=1, con_abort_conn=c)
+        elif roll < 0.095:
+            closed = [c for c in range(6) if model.conns[c].state == CLOSED]
+            if closed:
+                c = rng.choice(closed)
+                model.conns[c].state = ESTABLISHED
+                model.conns[c].una = (model.conns[c].iss + 1) & MASK32
+                env.drive_config()
+                env.at_next(con_open_valid=1, con_open_conn=c)
+        elif roll < 0.13:
+            c = rng.randrange(6)
+            live = [m for m in model.conns[c].ring if m.reason is None and not m.unresolved]
+            if live and model.conns[c].state == ESTABLISHED:
+                env.set_una(c, live[rng.randrange(len(live))].end)
+        await env.cycle(res=res, rej=rej)
+    await env.run()
+    for g in range(4):
+        await env.cycle(res=(g, 1))
+    await env.run(4)
+    for c in range(6):
+        if model.conns[c].state == ESTABLISHED:
+            env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    reasons = [m.reason for m in model.admitted]
+    dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
+                  f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
+    env.check(len(model.admitted) > 60 and len(set(reasons)) >= 5, "too little variety")
     env.finish()
