@@ -269,7 +269,6 @@ module amb_oe_accept_desc (
   assign lk_sched_done = done[lk_sched_desc];
   assign lk_ready_live = live[lk_ready_desc];
   assign lk_ready_cut = cut[lk_ready_desc];
-  assign lk_ready_cut = cut[lk_ready_desc];
 
   // Wire status. A frame that started before its message was whole can be poisoned for a
   // late word or a wrong supplied sum; a frame started later reads only whole rows.

@@ -706,13 +706,29 @@ async def payload_buffer(dut):
 async def deadline_and_early_end(dut):
     """Late words poison with UNDERRUN, a wrong sum with SUM, early ends pad with zeros."""
     env = await setup(dut, seed=31)
-    on_time = env.send(0, 40, gaps={3: SLACK})
-    late = env.send(0, 40, gaps={3: SLACK + 1})
-    await env.run()
-    await env.run(4)
-    env.check(on_time.sum == (await env.read_desc(on_time))["sum"], "on-time sum")
-    seen = await env.wire(late, 3)
-    env.check(seen[-1][1] == POISON_NONE, "a frame started after the message was whole")
+
+    # The frame starts right after admission and stays on the wire while words arrive
+    for gap, conn in ((SLACK, 0), (SLACK + 1, 4)):
+        m = env.send(conn, 40, gaps={3: gap})
+        while m.desc is None:
+            await env.cycle()
+        poisons = []
+        while env.beats:
+            env.at_next(otx_wire_valid=1, otx_wire_desc=m.desc)
+            await env.cycle()
+            poisons.append(int(dut.acc_wire_poison.value))
+        for _ in range(4):
+            env.at_next(otx_wire_valid=1, otx_wire_desc=m.desc)
+            await env.cycle()
+            poisons.append(int(dut.acc_wire_poison.value))
+        await env.cycle()
+        if gap == SLACK:
+            env.check(set(poisons) == {POISON_NONE}, f"word on its deadline poisoned: {poisons}")
+            env.check(m.sum == (await env.read_desc(m))["sum"], "on-time sum")
+        else:
+            env.check(POISON_UNDERRUN in poisons, f"word after its deadline: {poisons}")
+            seen = await env.wire(m, 3)
+            env.check(seen[-1][1] == POISON_NONE, "a frame started after the message was whole")
 
     # A frame on the wire while the payload is late
     slow = env.send(1, 64, gaps={2: 12})
