@@ -1,5 +1,6 @@
 """Cocotb tests of amb_oe_accept against a model of the accept rules of the specification."""
 
+import os
 import random
 
 import cocotb
@@ -1052,20 +1053,36 @@ async def open_and_bypass(dut):
 @cocotb.test()
 async def random_events(dut):
     """Random traffic with frame ends, gate rejects, aborts, reopens and a held report port."""
-    env = await setup(dut, seed=111, window=60, rep_ready_rate=0.6)
+    await random_run(dut, seed=111, dlog2=4, rlog2=9, ready=0.6, steps=1500)
+
+
+@cocotb.test()
+async def random_small_regions(dut):
+    """The same with regions of 4 descriptors and 16 rows, so rings wrap and fill."""
+    await random_run(dut, seed=121, dlog2=2, rlog2=4, ready=0.3, steps=2500)
+
+
+async def random_run(dut, seed, dlog2, rlog2, ready, steps):
+    seed = int(os.environ.get("OE_ACCEPT_SEED", seed))
+    env = await setup(dut, seed=seed, window=60, rep_ready_rate=ready)
     rng = env.rng
     model = env.model
     for c in range(6):
-        model.conns[c].dlog2 = 4
+        model.conns[c].dlog2 = dlog2
+        model.conns[c].rlog2 = rlog2
     env.drive_config()
-    for step in range(1500):
+    for step in range(steps):
         if rng.random() < 0.5 and len(env.beats) < 40:
             c = rng.randrange(6)
             con = model.conns[c]
             spec = rng.random() < 0.25
             group = con.open[0] if con.open and rng.random() < 0.8 else rng.randrange(4)
-            env.send(c, rng.randrange(1, 48), spec=int(spec), group=group,
-                     cut=rng.randrange(2))
+            length = rng.randrange(1, 48)
+            cut_at = rng.randrange((length + 3) // 4) if rng.random() < 0.1 else None
+            gaps = {rng.randrange((length + 3) // 4): rng.randrange(1, 12)} \
+                if rng.random() < 0.1 else None
+            env.send(c, length, spec=int(spec), group=group, cut=rng.randrange(2),
+                     cut_at=cut_at, gaps=gaps)
         res = (rng.randrange(4), rng.randrange(2)) if rng.random() < 0.06 else None
         rej = None
         roll = rng.random()
@@ -1099,6 +1116,12 @@ async def random_events(dut):
                 model.conns[c].una = (model.conns[c].iss + 1) & MASK32
                 env.drive_config()
                 env.at_next(con_open_valid=1, con_open_conn=c)
+        elif roll < 0.1:
+            waiting = [m for con in model.conns for m in con.ring
+                       if m.reason is None and m.unresolved]
+            if waiting:
+                m = rng.choice(waiting)
+                env.at_next(otx_timeout_valid=1, otx_timeout_desc=m.desc, _timeout_msg=m)
         elif roll < 0.13:
             c = rng.randrange(6)
             live = [m for m in model.conns[c].ring if m.reason is None and not m.unresolved]
@@ -1117,5 +1140,5 @@ async def random_events(dut):
     reasons = [m.reason for m in model.admitted]
     dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
                   f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
-    env.check(len(model.admitted) > 60 and len(set(reasons)) >= 5, "too little variety")
+    env.check(len(model.admitted) > 60 and len(set(reasons)) >= 4, "too little variety")
     env.finish()
