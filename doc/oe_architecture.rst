@@ -286,8 +286,9 @@ Signal                                                   Width      Meaning
                                                                     underrun, sum mismatch
 =======================================================  =========  ==============================================
 
-Reports of removed messages count ``CANCELLED`` and ``RESOLVE_TIMEOUT`` when the walker issues
-them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
+The report walker issues one report a cycle, connections taken round robin, and one every 2
+cycles from a single connection. Reports of removed messages count ``CANCELLED`` and
+``RESOLVE_TIMEOUT`` when the walker issues them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
 pulse when ``otx_end_*`` reports a data frame with that poison reason. A gate reject with
 ``gate_rej_tcp`` low, or with the gate disabled, is not counted. A reject that matches the first
 good frame of a message whose first sequence number is before SND.UNA is stale, because the

@@ -114,7 +114,9 @@ module amb_oe_accept_walker (
       wire [3:0] log2 = or_mdesc_log2[g*4+:4];
       assign mask[g] = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
       assign acked[g] = seq_le(cend_q[g], con_snd_una[g*32+:32]);
-      assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) && !(rep_valid && rep_conn == g[3:0]);
+      // A source report may follow its connection's report that is taken in this cycle
+      assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
+          !(rep_valid && rep_conn == g[3:0] && !(rep_ready && !chost_q[g]));
       assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*10+:10] && !(ld_q && ld_conn_q == g[3:0]);
       assign acc_head[g*10+:10] = head_q[g];
     end
@@ -137,25 +139,6 @@ module amb_oe_accept_walker (
     end
   endfunction
 
-  // Walker RAM: tag, host flag, end and rows of every descriptor
-  wire [4:0] ld_pick = pick(need, ld_rr_q);
-  wire ld_go = !ww_valid && ld_pick[4];
-  wire [3:0] ld_c = ld_pick[3:0];
-  wire [WW-1:0] wram_rdata;
-
-  amb_ram_sp #(
-      .WIDTH(WW),
-      .DEPTH(AMB_OE_MDESC),
-      .AW(AMB_OE_MDESC_AW)
-  ) u_wram (
-      .clk(clk),
-      .ram_en(ww_valid || ld_go),
-      .ram_we(ww_valid),
-      .ram_addr(ww_valid ? ww_desc : wk_q[ld_c]),
-      .ram_wdata({ww_tag, ww_host, ww_end, ww_rows}),
-      .ram_rdata(wram_rdata)
-  );
-
   // Drop queue
   wire [DQ_W-1:0] dq_head;
   wire dq_empty;
@@ -167,6 +150,33 @@ module amb_oe_accept_walker (
   wire rep_free = !rep_valid || rep_ready;
   wire dq_host_head = dq_head[0];
   wire dq_go = !dq_empty && (dq_host_head || rep_free);
+
+  // Walker choice
+  wire [4:0] wk_pick = pick(elig, rr_q);
+  wire wk_any = dq_empty && rep_free && wk_pick[4];
+  wire [3:0] wk_c = wk_pick[3:0];
+  wire [9:0] wk_next = next_desc(wk_q[wk_c], mask[wk_c]);
+
+  // Walker RAM: tag, host flag, end and rows of every descriptor. The next descriptor of
+  // the connection being looked at is read at once, and kept only if a report was issued.
+  wire pf_go = wk_any && !ww_valid && wk_next != wk_tail[wk_c*10+:10];
+  wire [4:0] ld_pick = pick(need, ld_rr_q);
+  wire ld_go = !ww_valid && !pf_go && ld_pick[4];
+  wire [3:0] ld_c = ld_pick[3:0];
+  wire [WW-1:0] wram_rdata;
+
+  amb_ram_sp #(
+      .WIDTH(WW),
+      .DEPTH(AMB_OE_MDESC),
+      .AW(AMB_OE_MDESC_AW)
+  ) u_wram (
+      .clk(clk),
+      .ram_en(ww_valid || pf_go || ld_go),
+      .ram_we(ww_valid),
+      .ram_addr(ww_valid ? ww_desc : pf_go ? wk_next : wk_q[ld_c]),
+      .ram_wdata({ww_tag, ww_host, ww_end, ww_rows}),
+      .ram_rdata(wram_rdata)
+  );
 
   amb_fifo #(
       .WIDTH(DQ_W),
@@ -184,10 +194,7 @@ module amb_oe_accept_walker (
       .fifo_count(dq_count)
   );
 
-  // Walker choice and decision
-  wire [4:0] wk_pick = pick(elig, rr_q);
-  wire wk_any = dq_empty && rep_free && wk_pick[4];
-  wire [3:0] wk_c = wk_pick[3:0];
+  // Decision
   assign lk_walk_desc = wk_q[wk_c];
   wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED && seq_le(
       cend_q[wk_c], abort_una_q[wk_c]
@@ -252,12 +259,14 @@ module amb_oe_accept_walker (
       end
 
       // Cache loads
-      ld_q <= ld_go;
-      if (ld_go) begin
+      ld_q <= ld_go || pf_go;
+      if (pf_go) begin
+        ld_conn_q <= wk_c;
+      end else if (ld_go) begin
         ld_conn_q <= ld_c;
         ld_rr_q   <= ld_c + 4'd1;
       end
-      if (ld_q) begin
+      if (ld_q && !cv_q[ld_conn_q]) begin
         cv_q[ld_conn_q] <= 1'b1;
         dirty_q[ld_conn_q] <= 1'b1;
         {ctag_q[ld_conn_q], chost_q[ld_conn_q], cend_q[ld_conn_q], crows_q[ld_conn_q]} <=

@@ -265,6 +265,7 @@ class Env:
         self.staging = None
         self.nxt_expect = []
         self.host_next = None
+        self.report_edges = []
 
     # Setup
 
@@ -493,6 +494,7 @@ class Env:
         conn, tag, reason = report
         model = self.model
         self.reports.append((port, conn, tag, reason))
+        self.report_edges.append(self.edge)
         if reason >= 8:
             self.check(self.drop_seen < len(model.drops), f"drop report {report} not expected")
             if self.drop_seen < len(model.drops):
@@ -1141,4 +1143,30 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps):
     dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
                   f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
     env.check(len(model.admitted) > 60 and len(set(reasons)) >= 4, "too little variety")
+    env.finish()
+
+
+@cocotb.test()
+async def report_rate(dut):
+    """One report every 2 cycles on one connection, and one a cycle over two."""
+    env = await setup(dut, seed=131, rep_ready_rate=0.0)
+    for conns in ((0,), (1, 2)):
+        for _ in range(24):
+            for c in conns:
+                env.send(c, 4)
+        await env.run()
+        await env.run(4)
+        for c in conns:
+            env.ack_all(c)
+        await env.run(40)
+        start = len(env.report_edges)
+        env.rep_ready_rate = 1.0
+        await env.run(120)
+        env.rep_ready_rate = 0.0
+        edges = env.report_edges[start:]
+        env.check(len(edges) == 24 * len(conns), f"{len(edges)} reports")
+        span = edges[-1] - edges[0] + 1
+        limit = 2 * 24 + 2 if len(conns) == 1 else 24 * len(conns) + 4
+        env.check(span <= limit, f"{len(edges)} reports over {len(conns)} connections took "
+                  f"{span} cycles")
     env.finish()
