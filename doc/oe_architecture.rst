@@ -300,7 +300,8 @@ edge n + 1. A gate reject taken at edge n matches a frame whose ``otx_end_*`` wa
 edge e when e <= n < e + ``GATE_WINDOW``.
 
 A message's rows follow each other in its connection's region and wrap at the region's end,
-so a reader steps its row as base + ((row - base + 1) mod 2^``TXB`` log2). The transmitter
+so a reader steps from row r to base + ((r - base + 1) mod size), with the base and size of
+the connection's ``TXB`` region. The transmitter
 must drop ``otx_wire_valid`` between two frames of one descriptor, because a frame counts as
 started before its message was whole (and can then be poisoned for ``UNDERRUN`` or
 ``SUM_MISMATCH``) only when it starts while the last word is still missing. A message ended
@@ -317,7 +318,8 @@ A cancel can rewind many connections in one cycle. SND.NXT on ``acc_snd_nxt`` mo
 and each rewound connection keeps one waiting rewind (sequence number and ring tail). A second
 rewind of a connection whose rewind still waits is merged into it, keeping the one with the
 earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
-taken round robin, so a rewind reaches ``amb_oe_conn`` at most 16 cycles after it was applied.
+taken round robin, so a rewind reaches ``amb_oe_conn`` at most 16 cycles after the last
+rewind merged into it.
 An OPEN of the connection drops its waiting rewind. ``amb_oe_conn`` must therefore allow
 SND.NXT below SND.PTR for those cycles.
 

@@ -30,6 +30,11 @@ module amb_oe_accept_chk (
     input wire acc_hrep_valid,
     input wire [3:0] acc_hrep_reason,
     input wire acc_adm_valid,
+    input wire [3:0] acc_adm_conn,
+    input wire [9:0] acc_adm_desc,
+    input wire [12:0] acc_adm_row,
+    input wire [159:0] or_mdesc_base,
+    input wire [207:0] or_txb_base,
     input wire [10:0] acc_adm_len,
     input wire acc_adm_ready,
     input wire acc_rewind_valid,
@@ -51,6 +56,14 @@ module amb_oe_accept_chk (
     input wire acc_ev_cancelled,
     input wire acc_ev_resolve_timeout
 );
+
+  // Index inside the region of base and log2 size
+  function automatic bit acc_adm_log2_ok(input logic [15:0] index, input logic [15:0] base,
+                                         input logic [3:0] log2, input int width);
+    logic [15:0] mask;
+    mask = (log2 >= width) ? 16'hFFFF : ((16'd1 << log2) - 16'd1);
+    return ((index ^ base) & ~mask & ((16'd1 << width) - 16'd1)) == 16'd0;
+  endfunction
 
   // Message port
   ap_ready_needs_init :
@@ -108,6 +121,13 @@ module amb_oe_accept_chk (
   ap_adm_len :
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_adm_valid |-> acc_adm_len != 11'd0 && acc_adm_len <= 11'd1460);
+  ap_adm_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_adm_valid |->
+      (acc_adm_log2_ok(acc_adm_desc, or_mdesc_base[acc_adm_conn*10+:10],
+                       or_mdesc_log2[acc_adm_conn*4+:4], 10) &&
+       acc_adm_log2_ok({3'd0, acc_adm_row}, {3'd0, or_txb_base[acc_adm_conn*13+:13]},
+                       or_txb_log2[acc_adm_conn*4+:4], 13)));
   ap_rewind_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(acc_rewind_valid));
   ap_adm_ready_known :
