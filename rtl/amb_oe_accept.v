@@ -367,7 +367,7 @@ module amb_oe_accept (
   wire [9:0] hf_desc;
   wire [7:0] hf_rows;
 
-  // Rewinds wait per connection; one a cycle goes to the connection unit
+  // Rewinds wait per connection, and one a cycle goes to the connection unit
   function [4:0] pick;
     input [15:0] req;
     input [3:0] from;

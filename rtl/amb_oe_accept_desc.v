@@ -270,8 +270,8 @@ module amb_oe_accept_desc (
   assign lk_ready_live = live[lk_ready_desc];
   assign lk_ready_cut = cut[lk_ready_desc];
 
-  // Wire status. A frame that started before its message was whole can be poisoned for a
-  // late word or a wrong supplied sum; a frame started later reads only whole rows.
+  // Wire status. Only a frame that started before its message was whole is poisoned for a
+  // late word or a wrong supplied sum, because a frame started later reads whole rows.
   reg wire_valid_q;
   reg [9:0] wire_desc_q;
   reg wire_early_q;

@@ -1,6 +1,6 @@
 // TX buffer writer and reader of the accept unit.
 // Payload words of the message port fill a row in flops, and whole rows are written in the
-// write cycles of the phase flop; the read cycles serve the transmitter, which gets a row
+// write cycles of the phase flop. The read cycles serve the transmitter, which gets a row
 // still in flops from the flops. The payload sum and the deadline are kept as words arrive.
 // A message ended early by the next first beat has its remaining rows zeroed by a pad
 // engine, and host messages are copied from the staging buffer, both in write cycles that
