@@ -790,16 +790,26 @@ async def resolve_groups(dut):
     await env.run(4)
     env.check(env.model.conns[0].nxt == a.seq, "model rewind")
 
-    # Resolve in the cycle of a first beat: the resolve covers it
-    env.send(0, 12, spec=1, group=5)
-    await env.cycle()
+    # A resolve in the cycle of a first beat covers it, a commit and then a cancel
+    await env.run(4)
+    first = env.send(0, 12, spec=1, group=5)
     await env.cycle(res=(5, 1))
-    env.send(0, 12, spec=1, group=5)
+    env.check(first.first_edge == env.edge, "first beat and resolve in one cycle")
     await env.run()
-    await env.cycle()
+    second = env.send(0, 12, spec=1, group=5)
     await env.cycle(res=(5, 0))
+    env.check(second.first_edge == env.edge, "first beat and resolve in one cycle")
+    await env.run()
+    await env.run(2)
+    env.check(first.reason is None and not first.unresolved, "model: commit in the same cycle")
+    env.check(second.reason == CANCELLED, "model: cancel in the same cycle")
+    # The group number is reused at once after its resolve
+    third = env.send(0, 8, spec=1, group=5)
+    await env.run()
+    await env.cycle(res=(5, 1))
     await env.cycle(res=(6, 1))
     await env.run(6)
+    env.check(third.reason is None and not third.unresolved, "model: reused group committed")
 
     # Two connections cancelled in one cycle reach the connection unit one a cycle
     for c in range(3, 9):
@@ -866,6 +876,17 @@ async def gate_rejects(dut):
     await env.cycle(rej=(session, m7.seq))
     await env.cycle(rej=(session ^ 1, 0x1234))
     await env.run(4)
+
+    # A reject in the cycle of an admission on its connection removes the new message too
+    m9 = env.send(c, 8)
+    await env.run()
+    await env.run(2)
+    await env.frame_end(m9)
+    m10 = env.send(c, 8)
+    await env.cycle(rej=(session, m9.seq))
+    env.check(m10.first_edge == env.edge, "first beat and reject in one cycle")
+    await env.run(4)
+    env.check(m10.reason == BEHIND_REJECT, "model: admission and reject in one cycle")
 
     # A good resend after the first good frame's window: its reject changes nothing
     m8 = env.send(c, 8)
