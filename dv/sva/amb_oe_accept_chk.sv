@@ -76,7 +76,9 @@ module amb_oe_accept_chk (
   assert property (@(posedge clk) disable iff (!rst_n) a_valid && !a_ok |-> dq_count < 3'd4);
   ap_first_len_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-      msg_valid && msg_first && msg_ready |-> !$isunknown(msg_len));
+      msg_valid && msg_first && msg_ready |-> !$isunknown(
+      msg_len
+  ));
 
   // Internal queues
   ap_row_queue :
@@ -107,8 +109,13 @@ module amb_oe_accept_chk (
   // Report port holds until taken
   ap_rep_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rep_valid && !rep_ready |=> rep_valid && $stable(rep_conn) && $stable(rep_tag) &&
-      $stable(rep_reason));
+      rep_valid && !rep_ready |=> rep_valid && $stable(
+      rep_conn
+  ) && $stable(
+      rep_tag
+  ) && $stable(
+      rep_reason
+  ));
   ap_rep_reason :
   assert property (@(posedge clk) disable iff (!rst_n)
       rep_valid |-> rep_reason <= 4'd5 || (rep_reason >= 4'd8 && rep_reason <= 4'd12));
@@ -122,17 +129,20 @@ module amb_oe_accept_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_adm_valid |-> acc_adm_len != 11'd0 && acc_adm_len <= 11'd1460);
   ap_adm_in_region :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_adm_valid |->
-      (acc_adm_log2_ok(acc_adm_desc, or_mdesc_base[acc_adm_conn*10+:10],
-                       or_mdesc_log2[acc_adm_conn*4+:4], 10) &&
-       acc_adm_log2_ok({3'd0, acc_adm_row}, {3'd0, or_txb_base[acc_adm_conn*13+:13]},
-                       or_txb_log2[acc_adm_conn*4+:4], 13)));
+  assert property (@(posedge clk) disable iff (!rst_n) acc_adm_valid |-> (acc_adm_log2_ok(
+      acc_adm_desc, or_mdesc_base[acc_adm_conn*10+:10], or_mdesc_log2[acc_adm_conn*4+:4], 10
+  ) && acc_adm_log2_ok(
+      {3'd0, acc_adm_row},
+      {3'd0, or_txb_base[acc_adm_conn*13+:13]},
+      or_txb_log2[acc_adm_conn*4+:4],
+      13
+  )));
   ap_rewind_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(acc_rewind_valid));
   ap_adm_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_adm_valid |-> !$isunknown(acc_adm_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) acc_adm_valid |-> !$isunknown(
+      acc_adm_ready
+  ));
 
   // Read ports
   ap_desc_two_cycles :
@@ -140,11 +150,15 @@ module amb_oe_accept_chk (
   ap_txb_one_in_two :
   assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |=> !otx_txb_rd);
   ap_txb_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_txb_rvalid |-> $past(otx_txb_rd, 2) || $past(otx_txb_rd, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) acc_txb_rvalid |-> $past(
+      otx_txb_rd, 2
+  ) || $past(
+      otx_txb_rd, 3
+  ));
   ap_txb_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      otx_txb_rd |-> ##3 (acc_txb_rvalid || $past(acc_txb_rvalid)));
+  assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |-> ##3 (acc_txb_rvalid || $past(
+      acc_txb_rvalid
+  )));
 
   // Host messages
   ap_taken_pulse :
@@ -154,14 +168,20 @@ module amb_oe_accept_chk (
   ap_staging_read_busy :
   assert property (@(posedge clk) disable iff (!rst_n) acc_hmsg_rd_en |-> hs_busy_q);
   ap_host_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hs_busy_q && !acc_hmsg_taken && !$past(acc_hmsg_taken) |-> or_hmsg_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) hs_busy_q && !acc_hmsg_taken && !$past(
+      acc_hmsg_taken
+  ) |-> or_hmsg_valid);
 
   // Counter pulses
   ap_one_drop :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {acc_ev_drop_state, acc_ev_drop_length, acc_ev_drop_spec_busy, acc_ev_drop_desc,
-       acc_ev_drop_buffer}
+      {
+        acc_ev_drop_state,
+        acc_ev_drop_length,
+        acc_ev_drop_spec_busy,
+        acc_ev_drop_desc,
+        acc_ev_drop_buffer
+      }
   ));
   ap_gate_one :
   assert property (@(posedge clk) disable iff (!rst_n)
