@@ -297,7 +297,7 @@ peer has taken the message, and counts in ``GATE_IGNORED``.
 A first beat, a resolve and a gate reject taken at edge n are applied at edge n + 1, together
 with ``con_abort_*``, ``con_open_*`` and ``otx_timeout_*`` that are high in the cycle before
 edge n + 1. A gate reject taken at edge n matches a frame whose ``otx_end_*`` was taken at
-edge e when e <= n < e + ``GATE_WINDOW``.
+edge e when e <= n < e + ``GATE_WINDOW``, with ``GATE_WINDOW`` as it stood at edge e.
 
 A message's rows follow each other in its connection's region and wrap at the region's end,
 so a reader steps from row r to base + ((r - base + 1) mod size), with the base and size of
@@ -318,8 +318,8 @@ A cancel can rewind many connections in one cycle. SND.NXT on ``acc_snd_nxt`` mo
 and each rewound connection keeps one waiting rewind (sequence number and ring tail). A second
 rewind of a connection whose rewind still waits is merged into it, keeping the one with the
 earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
-taken round robin, so a rewind reaches ``amb_oe_conn`` at most 16 cycles after the last
-rewind merged into it.
+taken round robin. A rewind is merged in the cycle after it was applied, so it reaches
+``amb_oe_conn`` at most 17 cycles after the last rewind merged into it.
 An OPEN of the connection drops its waiting rewind. ``amb_oe_conn`` must therefore allow
 SND.NXT below SND.PTR for those cycles.
 

@@ -232,6 +232,9 @@ module amb_oe_accept (
   reg open_q[0:C-1];
   reg [3:0] ogroup_q[0:C-1];
   reg [31:0] oseq_q[0:C-1];
+  reg rwn_q[0:C-1];
+  reg [31:0] rwn_seq_q[0:C-1];
+  reg [9:0] rwn_desc_q[0:C-1];
   reg rwp_q[0:C-1];
   reg [31:0] rwp_seq_q[0:C-1];
   reg [9:0] rwp_desc_q[0:C-1];
@@ -387,7 +390,7 @@ module amb_oe_accept (
   wire [C-1:0] rw_ready;
   generate
     for (g = 0; g < C; g = g + 1) begin : g_rw
-      assign rw_ready[g] = rwp_q[g] && !rw_now[g];
+      assign rw_ready[g] = rwp_q[g] && !rwn_q[g];
     end
   endgenerate
   wire [4:0] rw_pick = pick(rw_ready, rw_rr_q);
@@ -405,6 +408,9 @@ module amb_oe_accept (
         open_q[c] <= 1'b0;
         ogroup_q[c] <= 4'd0;
         oseq_q[c] <= 32'd0;
+        rwn_q[c] <= 1'b0;
+        rwn_seq_q[c] <= 32'd0;
+        rwn_desc_q[c] <= 10'd0;
         rwp_q[c] <= 1'b0;
         rwp_seq_q[c] <= 32'd0;
         rwp_desc_q[c] <= 10'd0;
@@ -440,17 +446,24 @@ module amb_oe_accept (
           rtail_q[c] <= or_txb_base[c*13+:13];
         end
 
-        // Merge a new rewind into the waiting one, keeping the earlier sequence number
+        // A new rewind is merged into the waiting one in the next cycle, keeping the
+        // earlier sequence number
+        rwn_q[c] <= rw_now[c];
         if (rw_now[c]) begin
+          rwn_seq_q[c]  <= nxt_d[c];
+          rwn_desc_q[c] <= tail_a[c];
+        end
+        if (rwn_q[c]) begin
           rwp_q[c] <= 1'b1;
-          if (!rwp_q[c] || seq_le(nxt_d[c], rwp_seq_q[c])) begin
-            rwp_seq_q[c]  <= nxt_d[c];
-            rwp_desc_q[c] <= tail_a[c];
+          if (!rwp_q[c] || seq_le(rwn_seq_q[c], rwp_seq_q[c])) begin
+            rwp_seq_q[c]  <= rwn_seq_q[c];
+            rwp_desc_q[c] <= rwn_desc_q[c];
           end
         end else if (rw_pick[4] && rw_c == c[3:0]) begin
           rwp_q[c] <= 1'b0;
         end
         if (con_open_valid && con_open_conn == c[3:0]) begin
+          rwn_q[c] <= 1'b0;
           rwp_q[c] <= 1'b0;
         end
       end

@@ -40,10 +40,7 @@ module amb_oe_gate_queue (
   `include "amb_oe_defs.vh"
 
   localparam integer DEPTH = AMB_OE_GATE_QUEUE;
-  localparam integer STAMP_W = 9;
-
   reg [4:0] count_q;
-  reg [STAMP_W-1:0] now_q;
   reg valid_q[0:DEPTH-1];
   reg [4:0] session_q[0:DEPTH-1];
   reg [3:0] conn_q[0:DEPTH-1];
@@ -51,10 +48,10 @@ module amb_oe_gate_queue (
   reg [9:0] desc_q[0:DEPTH-1];
   reg first_q[0:DEPTH-1];
   reg live_q[0:DEPTH-1];
-  reg [STAMP_W-1:0] stamp_q[0:DEPTH-1];
+  reg [7:0] left_q[0:DEPTH-1];
 
-  // Open entries and the oldest match
-  wire [STAMP_W-1:0] window = {1'b0, gq_window};
+  // Open entries and the oldest match. An entry counts down the cycles left in its window.
+
   reg [DEPTH-1:0] open;
   reg [DEPTH-1:0] match;
   reg [4:0] hit_index;
@@ -65,7 +62,7 @@ module amb_oe_gate_queue (
     hit = 1'b0;
     hit_index = 5'd0;
     for (k = 0; k < DEPTH; k = k + 1) begin
-      open[k]  = valid_q[k] && (k < count_q) && ((now_q - stamp_q[k]) <= window);
+      open[k]  = valid_q[k] && (k < count_q) && left_q[k] != 8'd0;
       match[k] = open[k] && session_q[k] == gq_rej_session && seq_q[k] == gq_rej_seq;
     end
     for (k = DEPTH - 1; k >= 0; k = k - 1) begin
@@ -84,8 +81,8 @@ module amb_oe_gate_queue (
   assign gq_hit_first = first_q[hit_slot] && live_q[hit_slot];
 
   // The oldest entry leaves once its window has passed or its match used it up
-  wire head_age_out = (now_q - stamp_q[0]) >= window;
-  wire pop = count_q != 5'd0 && (!valid_q[0] || head_age_out);
+
+  wire pop = count_q != 5'd0 && (!valid_q[0] || left_q[0] == 8'd0);
   wire full = count_q == DEPTH[4:0];
   wire push = gq_push && gq_enable && !(full && !pop);
   wire [3:0] push_at = count_q[3:0] - {3'd0, pop};
@@ -101,7 +98,7 @@ module amb_oe_gate_queue (
   reg [3:0] sh_conn[0:DEPTH-1];
   reg [31:0] sh_seq[0:DEPTH-1];
   reg [9:0] sh_desc[0:DEPTH-1];
-  reg [STAMP_W-1:0] sh_stamp[0:DEPTH-1];
+  reg [7:0] sh_left[0:DEPTH-1];
   always @(*) begin
     for (k = 0; k < DEPTH; k = k + 1) begin
       sh_valid[k] = valid_q[k] && !(gq_rej_valid && hit && hit_index == k[4:0]);
@@ -112,7 +109,7 @@ module amb_oe_gate_queue (
       sh_conn[k] = conn_q[k];
       sh_seq[k] = seq_q[k];
       sh_desc[k] = desc_q[k];
-      sh_stamp[k] = stamp_q[k];
+      sh_left[k] = left_q[k] - {7'd0, left_q[k] != 8'd0};
     end
     if (pop) begin
       for (k = 0; k < DEPTH - 1; k = k + 1) begin
@@ -123,7 +120,7 @@ module amb_oe_gate_queue (
         sh_conn[k] = sh_conn[k+1];
         sh_seq[k] = sh_seq[k+1];
         sh_desc[k] = sh_desc[k+1];
-        sh_stamp[k] = sh_stamp[k+1];
+        sh_left[k] = sh_left[k+1];
       end
       sh_valid[DEPTH-1] = 1'b0;
     end
@@ -132,7 +129,7 @@ module amb_oe_gate_queue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= 5'd0;
-      now_q   <= {STAMP_W{1'b0}};
+
       for (k = 0; k < DEPTH; k = k + 1) begin
         valid_q[k] <= 1'b0;
         live_q[k] <= 1'b0;
@@ -141,10 +138,10 @@ module amb_oe_gate_queue (
         conn_q[k] <= 4'd0;
         seq_q[k] <= 32'd0;
         desc_q[k] <= 10'd0;
-        stamp_q[k] <= {STAMP_W{1'b0}};
+        left_q[k] <= 8'd0;
       end
     end else begin
-      now_q <= now_q + 1'b1;
+
       if (!gq_enable) begin
         count_q <= 5'd0;
       end else begin
@@ -159,7 +156,7 @@ module amb_oe_gate_queue (
         conn_q[k] <= sh_conn[k];
         seq_q[k] <= sh_seq[k];
         desc_q[k] <= sh_desc[k];
-        stamp_q[k] <= sh_stamp[k];
+        left_q[k] <= sh_left[k];
       end
 
       if (push) begin
@@ -170,7 +167,7 @@ module amb_oe_gate_queue (
         conn_q[push_at] <= gq_push_conn;
         seq_q[push_at] <= gq_push_seq;
         desc_q[push_at] <= gq_push_desc;
-        stamp_q[push_at] <= now_q;
+        left_q[push_at] <= gq_window;
       end
     end
   end
