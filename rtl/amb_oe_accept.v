@@ -349,7 +349,8 @@ module amb_oe_accept (
 
       // Abort, then OPEN
       assign ab_on[g] = con_abort_valid && con_abort_conn == g[3:0];
-      assign open_d[g] = open_g && !to_cov[g] && !ab_on[g];
+      assign open_d[g] = open_g && !to_cov[g] && !ab_on[g] &&
+          !(con_open_valid && con_open_conn == g[3:0]);
       assign nxt_d[g] = (con_open_valid && con_open_conn == g[3:0]) ?
           or_iss[g*32+:32] + 32'd1 : nxt_t;
 

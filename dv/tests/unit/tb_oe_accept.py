@@ -1134,11 +1134,17 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps):
         elif roll < 0.095:
             closed = [c for c in range(6) if model.conns[c].state == CLOSED]
             if closed:
+                # OPEN of a CLOSED connection, which takes messages some cycles later
                 c = rng.choice(closed)
-                model.conns[c].state = ESTABLISHED
+                model.conns[c].state = SYN_SENT
                 model.conns[c].una = (model.conns[c].iss + 1) & MASK32
                 env.drive_config()
                 env.at_next(con_open_valid=1, con_open_conn=c)
+        elif roll < 0.097:
+            opening = [c for c in range(6) if model.conns[c].state == SYN_SENT]
+            if opening:
+                model.conns[rng.choice(opening)].state = ESTABLISHED
+                env.drive_config()
         elif roll < 0.1:
             waiting = [m for con in model.conns for m in con.ring
                        if m.reason is None and m.unresolved]
