@@ -293,19 +293,44 @@ Signal                                           Width   Meaning
 ``con_snd_wnd`` [c]                              16      peer's window
 ``con_ptr_desc`` [c]                             10      ``PTR.DESC``
 ``con_rcv_nxt`` [c], ``con_irs`` [c]             32
+``con_peer_mss`` [c]                             16      peer MSS, 536 until the SYN-ACK, for the live state
 ``con_send_limit`` [c]                           11      min(1,460, peer MSS)
-``con_fin_seq`` [c]                              32      sequence number of our FIN
+``con_fin_seq`` [c]                              32      sequence number of our FIN, once sent
 ``con_due_syn``, ``con_due_fin``, ``con_due_rst``,  1 [c] owed segments without data, cleared by the
 ``con_due_ack``, ``con_due_dupack``,                      transmit event that sends them
 ``con_due_wupd``, ``con_due_probe``
 ``con_open_valid``, ``con_open_conn``            1, 4    OPEN applied, SND.NXT = ISS + 1
-``con_abort_valid``, ``con_abort_conn``          1, 4    abort applied
+``con_abort_valid``, ``con_abort_conn``          1, 4    abort applied, one a cycle
 ``con_timer`` [c], ``con_retries`` [c]           16, 4   for the live state words
 ``con_rto`` [c]                                  16      current timeout
-``con_ev_*``                                     1 each  counter pulses: RTO, fast retransmit, aborts,
-                                                         RST drop, SYN drop, ACK unsent, dup acks
+``con_ev_rto``, ``con_ev_fast_retransmit``,      1 each  counter pulses
+``con_ev_aborts``, ``con_ev_rst_drop``,
+``con_ev_syn_drop``, ``con_ev_ack_unsent``,
+``con_ev_dup_acks``
 ``con_irq_state``                                1       a connection changed state
 ===============================================  ======  ================================================
+
+Every output is a flop. An event applied at edge n shows in the state vectors after edge n,
+and ``con_open_valid``, the counter pulses and ``con_irq_state`` are high for the cycle after
+edge n. Aborts of different connections can meet in one cycle, so they wait in a vector of
+pending flags and leave lowest connection first, one a cycle. The connection is CLOSED at
+once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was applied.
+
+After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
+``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
+only when its descriptor is still ``PTR.DESC``, so an event of a message removed in the same
+cycle changes nothing. The retransmission timer runs while SND.UNA is before SND.MAX, and the
+persist timer while nothing is in flight and SND.PTR is before SND.NXT in a state that
+sends data. A timer expires on the first tick after its count has reached zero, and the
+scanner takes the expiry within 16 cycles. The retry limit is checked at the timeout: a
+timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends happen
+first. Every segment clears an owed acknowledgement and window update, and only an ACK
+frame clears an owed duplicate acknowledgement. A flag raised in the cycle that a transmit
+event arrives is kept, because the frame's header was formed before it.
+
+The connection unit takes these inputs beside those named in the tables of other units:
+``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
+and every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -324,6 +349,27 @@ Signal                                                     Width       Meaning
 ``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,           32,11,10,1  or a skip of ``PTR.DESC``
 ``sch_ev_skip``
 =========================================================  ==========  ============================================
+
+``sch_frm_valid`` is high for one cycle, and a frame is chosen only in a cycle where
+``otx_idle`` is high and ``sch_frm_valid`` is low, so ``amb_oe_tx`` must drop ``otx_idle`` in the
+cycle after it took a frame. A raw frame has ``sch_frm_len`` set to ``or_raw_len`` and
+connection 0, and is chosen once for each rise of ``or_raw_pending``. A SYN has
+acknowledgement number 0.
+
+``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
+``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for
+control segments), and ``sch_ev_desc`` is the data frame's descriptor. A skip has
+``sch_ev_skip`` set, ``sch_ev_kind`` NONE and the skipped descriptor in ``sch_ev_desc``, and
+never meets a frame event.
+
+At most one descriptor read is in flight, and the unit expects ``acc_desc_valid`` exactly two
+cycles after ``sch_desc_rd``. A connection's state is not used in the cycle that a transmit
+event of ours or an ``acc_rewind_valid`` on it is pending, because ``amb_oe_conn`` has not yet
+applied it. A rewind also takes the connection's entries out of the admission queue, so
+they go to the backlog class and are read again before they are sent.
+
+The scheduler takes ``acc_group_open`` [c] (1 bit, a group is open on the connection, from
+``amb_oe_accept`` flops) to hold a FIN back, beside the inputs named in the other tables.
 
 ``amb_oe_tx`` outputs
 ~~~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,915 @@
+// TCP state of every connection.
+// Each cycle we take at most one rewind, one segment event, one transmit event, one frame
+// end, one timer expiry and one host command, each possibly on a different connection,
+// and apply those that meet on one connection in that order, each reading what the one
+// before left. Timers count down on the tick in parallel, and a scanner takes the expiry
+// of one connection a cycle. Aborts queue so that one leaves a cycle.
+module amb_oe_conn (
+    clk,
+    rst_n,
+    or_tick,
+    or_rto_init,
+    or_rto_max,
+    or_retry_limit,
+    or_persist_time,
+    or_time_wait,
+    or_iss,
+    or_mdesc_log2,
+    or_cmd_valid,
+    or_cmd,
+    or_cmd_conn,
+    acc_snd_nxt,
+    acc_head,
+    acc_rewind_valid,
+    acc_rewind_conn,
+    acc_rewind_seq,
+    acc_rewind_desc,
+    rcv_ev_valid,
+    rcv_ev_conn,
+    rcv_ev_seq,
+    rcv_ev_ack,
+    rcv_ev_flags,
+    rcv_ev_wnd,
+    rcv_ev_mss_valid,
+    rcv_ev_mss,
+    rcv_ev_len,
+    rcv_ev_taken,
+    rcv_ev_data,
+    rcv_ev_fin,
+    rcv_ev_drop,
+    rcv_wnd_open,
+    rcv_wnd_open_conn,
+    sch_ev_valid,
+    sch_ev_conn,
+    sch_ev_kind,
+    sch_ev_seq,
+    sch_ev_len,
+    sch_ev_desc,
+    sch_ev_skip,
+    otx_end_valid,
+    otx_end_conn,
+    otx_end_kind,
+    otx_end_desc,
+    otx_end_seq,
+    otx_end_poison,
+    con_state,
+    con_snd_una,
+    con_snd_ptr,
+    con_snd_max,
+    con_snd_wnd,
+    con_ptr_desc,
+    con_rcv_nxt,
+    con_irs,
+    con_peer_mss,
+    con_send_limit,
+    con_fin_seq,
+    con_due_syn,
+    con_due_fin,
+    con_due_rst,
+    con_due_ack,
+    con_due_dupack,
+    con_due_wupd,
+    con_due_probe,
+    con_open_valid,
+    con_open_conn,
+    con_abort_valid,
+    con_abort_conn,
+    con_timer,
+    con_retries,
+    con_rto,
+    con_ev_rto,
+    con_ev_fast_retransmit,
+    con_ev_aborts,
+    con_ev_rst_drop,
+    con_ev_syn_drop,
+    con_ev_ack_unsent,
+    con_ev_dup_acks,
+    con_irq_state
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer CONNS = AMB_OE_CONNS;
+  localparam integer CW = AMB_OE_CONN_W;
+  localparam integer SW = AMB_OE_SEQ_W;
+  localparam integer WW = AMB_OE_WND_W;
+  localparam integer DW = AMB_OE_MDESC_AW;
+  localparam integer TW = AMB_OE_TIMER_W;
+  localparam integer RW = AMB_OE_RETRY_W;
+  localparam integer STW = AMB_OE_STATE_W;
+  localparam integer LW = AMB_OE_LEN_W;
+  localparam integer MSS_W = 16;
+  localparam [MSS_W-1:0] MSS_DEFAULT = 16'd536;
+  localparam [LW-1:0] SEND_LIMIT_MAX = AMB_OE_MSS_MAX[LW-1:0];
+
+  // Timer kinds
+  localparam [1:0] TK_NONE = 2'd0;
+  localparam [1:0] TK_RETX = 2'd1;
+  localparam [1:0] TK_PERSIST = 2'd2;
+  localparam [1:0] TK_TIME_WAIT = 2'd3;
+
+  // Segment data classes from the receive unit
+  localparam [1:0] DATA_IN_ORDER = 2'd1;
+  localparam [1:0] DATA_OUT_OF_ORDER = 2'd2;
+  localparam [1:0] DATA_OLD = 2'd3;
+
+  localparam [1:0] DUP_TRIGGER = 2'd2;
+  localparam [1:0] DUP_DONE = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire or_tick;
+  input wire [TW-1:0] or_rto_init;
+  input wire [TW-1:0] or_rto_max;
+  input wire [RW-1:0] or_retry_limit;
+  input wire [TW-1:0] or_persist_time;
+  input wire [TW-1:0] or_time_wait;
+  input wire [CONNS*SW-1:0] or_iss;
+  input wire [CONNS*AMB_OE_LOG2_W-1:0] or_mdesc_log2;
+  input wire or_cmd_valid;
+  input wire [AMB_OE_CMD_W-1:0] or_cmd;
+  input wire [CW-1:0] or_cmd_conn;
+
+  input wire [CONNS*SW-1:0] acc_snd_nxt;
+  input wire [CONNS*DW-1:0] acc_head;
+  input wire acc_rewind_valid;
+  input wire [CW-1:0] acc_rewind_conn;
+  input wire [SW-1:0] acc_rewind_seq;
+  input wire [DW-1:0] acc_rewind_desc;
+
+  input wire rcv_ev_valid;
+  input wire [CW-1:0] rcv_ev_conn;
+  input wire [SW-1:0] rcv_ev_seq;
+  input wire [SW-1:0] rcv_ev_ack;
+  input wire [AMB_OE_FLAGS_W-1:0] rcv_ev_flags;
+  input wire [WW-1:0] rcv_ev_wnd;
+  input wire rcv_ev_mss_valid;
+  input wire [MSS_W-1:0] rcv_ev_mss;
+  input wire [LW-1:0] rcv_ev_len;
+  input wire [LW-1:0] rcv_ev_taken;
+  input wire [1:0] rcv_ev_data;
+  input wire rcv_ev_fin;
+  input wire rcv_ev_drop;
+  input wire rcv_wnd_open;
+  input wire [CW-1:0] rcv_wnd_open_conn;
+
+  input wire sch_ev_valid;
+  input wire [CW-1:0] sch_ev_conn;
+  input wire [AMB_OE_KIND_W-1:0] sch_ev_kind;
+  input wire [SW-1:0] sch_ev_seq;
+  input wire [LW-1:0] sch_ev_len;
+  input wire [DW-1:0] sch_ev_desc;
+  input wire sch_ev_skip;
+
+  input wire otx_end_valid;
+  input wire [CW-1:0] otx_end_conn;
+  input wire [AMB_OE_KIND_W-1:0] otx_end_kind;
+  input wire [DW-1:0] otx_end_desc;
+  input wire [SW-1:0] otx_end_seq;
+  input wire [AMB_OE_POISON_W-1:0] otx_end_poison;
+
+  output reg [CONNS*STW-1:0] con_state;
+  output reg [CONNS*SW-1:0] con_snd_una;
+  output reg [CONNS*SW-1:0] con_snd_ptr;
+  output reg [CONNS*SW-1:0] con_snd_max;
+  output reg [CONNS*WW-1:0] con_snd_wnd;
+  output reg [CONNS*DW-1:0] con_ptr_desc;
+  output reg [CONNS*SW-1:0] con_rcv_nxt;
+  output reg [CONNS*SW-1:0] con_irs;
+  output reg [CONNS*MSS_W-1:0] con_peer_mss;
+  output reg [CONNS*LW-1:0] con_send_limit;
+  output reg [CONNS*SW-1:0] con_fin_seq;
+  output reg [CONNS-1:0] con_due_syn;
+  output reg [CONNS-1:0] con_due_fin;
+  output reg [CONNS-1:0] con_due_rst;
+  output reg [CONNS-1:0] con_due_ack;
+  output reg [CONNS-1:0] con_due_dupack;
+  output reg [CONNS-1:0] con_due_wupd;
+  output reg [CONNS-1:0] con_due_probe;
+  output reg con_open_valid;
+  output reg [CW-1:0] con_open_conn;
+  output reg con_abort_valid;
+  output reg [CW-1:0] con_abort_conn;
+  output reg [CONNS*TW-1:0] con_timer;
+  output reg [CONNS*RW-1:0] con_retries;
+  output reg [CONNS*TW-1:0] con_rto;
+  output reg con_ev_rto;
+  output reg con_ev_fast_retransmit;
+  output reg con_ev_aborts;
+  output reg con_ev_rst_drop;
+  output reg con_ev_syn_drop;
+  output reg con_ev_ack_unsent;
+  output reg con_ev_dup_acks;
+  output reg con_irq_state;
+
+  // Sequence order modulo 2^32
+  function seq_lt;
+    input [SW-1:0] a;
+    input [SW-1:0] b;
+    reg [SW-1:0] diff;
+    begin
+      diff   = b - a;
+      seq_lt = (diff != {SW{1'b0}}) && !diff[SW-1];
+    end
+  endfunction
+
+  // Next descriptor in an aligned ring of 2^log2 entries
+  function [DW-1:0] ring_next;
+    input [DW-1:0] desc;
+    input [AMB_OE_LOG2_W-1:0] log2;
+    reg [DW-1:0] mask;
+    begin
+      mask = ~({DW{1'b1}} << log2);
+      ring_next = (desc & ~mask) | ((desc + 1'b1) & mask);
+    end
+  endfunction
+
+  function data_state;
+    input [STW-1:0] state;
+    begin
+      data_state = (state == AMB_OE_ST_ESTABLISHED) || (state == AMB_OE_ST_FIN_WAIT_1) ||
+          (state == AMB_OE_ST_CLOSING) || (state == AMB_OE_ST_CLOSE_WAIT) ||
+          (state == AMB_OE_ST_LAST_ACK);
+    end
+  endfunction
+
+  function fin_state;
+    input [STW-1:0] state;
+    begin
+      fin_state = (state == AMB_OE_ST_FIN_WAIT_1) || (state == AMB_OE_ST_CLOSING) ||
+          (state == AMB_OE_ST_LAST_ACK);
+    end
+  endfunction
+
+  // The timer a connection's state asks for
+  function [1:0] timer_want;
+    input [STW-1:0] state;
+    input [SW-1:0] una;
+    input [SW-1:0] ptr;
+    input [SW-1:0] max;
+    input [SW-1:0] nxt;
+    begin
+      if (state == AMB_OE_ST_TIME_WAIT) begin
+        timer_want = TK_TIME_WAIT;
+      end else if (state == AMB_OE_ST_CLOSED) begin
+        timer_want = TK_NONE;
+      end else if (seq_lt(una, max)) begin
+        timer_want = TK_RETX;
+      end else if (data_state(state) && seq_lt(ptr, nxt)) begin
+        timer_want = TK_PERSIST;
+      end else begin
+        timer_want = TK_NONE;
+      end
+    end
+  endfunction
+
+  // Per-connection flops not seen by other units
+  reg [CONNS*SW-1:0] cn_wl1;
+  reg [CONNS*SW-1:0] cn_wl2;
+  reg [CONNS*2-1:0] cn_dup;
+  reg [CONNS-1:0] cn_fin_sent;
+  reg [CONNS*2-1:0] cn_tmr_kind;
+  reg [CONNS-1:0] cn_tmr_expired;
+  reg [CONNS-1:0] cn_abort_pend;
+  reg [CW-1:0] cn_scan;
+
+  // Next values
+  reg [CONNS*STW-1:0] state_d;
+  reg [CONNS*SW-1:0] una_d;
+  reg [CONNS*SW-1:0] ptr_d;
+  reg [CONNS*SW-1:0] max_d;
+  reg [CONNS*WW-1:0] wnd_d;
+  reg [CONNS*SW-1:0] wl1_d;
+  reg [CONNS*SW-1:0] wl2_d;
+  reg [CONNS*DW-1:0] pdesc_d;
+  reg [CONNS*SW-1:0] rnxt_d;
+  reg [CONNS*SW-1:0] irs_d;
+  reg [CONNS*MSS_W-1:0] mss_d;
+  reg [CONNS*SW-1:0] fseq_d;
+  reg [CONNS-1:0] fsent_d;
+  reg [CONNS*2-1:0] dup_d;
+  reg [CONNS*TW-1:0] rto_d;
+  reg [CONNS*RW-1:0] retries_d;
+  reg [CONNS-1:0] syn_d;
+  reg [CONNS-1:0] fin_d;
+  reg [CONNS-1:0] rst_d;
+  reg [CONNS-1:0] ack_d;
+  reg [CONNS-1:0] dupack_d;
+  reg [CONNS-1:0] wupd_d;
+  reg [CONNS-1:0] probe_d;
+  reg [CONNS*2-1:0] tkind_d;
+  reg [CONNS*TW-1:0] tcount_d;
+  reg [CONNS-1:0] texp_d;
+  reg [CONNS-1:0] abort_new;
+  reg [CONNS-1:0] state_changed;
+  reg ev_rto;
+  reg ev_fast;
+  reg ev_rst_drop;
+  reg ev_syn_drop;
+  reg ev_ack_unsent;
+  reg ev_dup_acks;
+  reg open_fire;
+
+  // Working copy of one connection
+  reg [STW-1:0] st;
+  reg [SW-1:0] una;
+  reg [SW-1:0] ptr;
+  reg [SW-1:0] max;
+  reg [WW-1:0] wnd;
+  reg [SW-1:0] wl1;
+  reg [SW-1:0] wl2;
+  reg [DW-1:0] pdesc;
+  reg [SW-1:0] rnxt;
+  reg [SW-1:0] irs;
+  reg [MSS_W-1:0] mss;
+  reg [SW-1:0] fseq;
+  reg fsent;
+  reg [1:0] dup;
+  reg [TW-1:0] rto;
+  reg [RW-1:0] retries;
+  reg [SW-1:0] nxt;
+  reg [SW-1:0] iss;
+  reg [DW-1:0] head;
+  reg [AMB_OE_LOG2_W-1:0] ring_log2;
+  reg rearm;
+  reg aborted;
+
+  // Owed flags: held ones may be cleared by a transmit event, and ones raised this cycle
+  // are kept apart so that a frame formed before them never clears them
+  reg own_syn;
+  reg own_fin;
+  reg own_rst;
+  reg own_ack;
+  reg own_dupack;
+  reg own_wupd;
+  reg own_probe;
+  reg set_syn;
+  reg set_fin;
+  reg set_rst;
+  reg set_ack;
+  reg set_dupack;
+  reg set_wupd;
+  reg set_probe;
+
+  reg [SW-1:0] seg_end;
+  reg [SW-1:0] una_before;
+  reg new_ack;
+  reg [TW-1:0] rto_double;
+  reg [1:0] want;
+  reg [TW-1:0] tcount;
+  reg [TW-1:0] tload;
+
+  wire [AMB_OE_FLAGS_W-1:0] seg_flags = rcv_ev_flags;
+  wire seg_rst = seg_flags[AMB_OE_FLAG_RST];
+  wire seg_syn = seg_flags[AMB_OE_FLAG_SYN];
+  wire seg_ack = seg_flags[AMB_OE_FLAG_ACK];
+  wire seg_fin = seg_flags[AMB_OE_FLAG_FIN];
+  wire tx_data = (sch_ev_kind == AMB_OE_KIND_DATA) || (sch_ev_kind == AMB_OE_KIND_RESEND);
+  wire end_data = (otx_end_kind == AMB_OE_KIND_DATA) || (otx_end_kind == AMB_OE_KIND_RESEND);
+  wire end_resend = otx_end_valid && end_data &&
+      ((otx_end_poison == AMB_OE_POISON_UNDERRUN) || (otx_end_poison == AMB_OE_POISON_SUM));
+
+  integer c;
+
+  always @* begin
+    state_d = con_state;
+    una_d = con_snd_una;
+    ptr_d = con_snd_ptr;
+    max_d = con_snd_max;
+    wnd_d = con_snd_wnd;
+    wl1_d = cn_wl1;
+    wl2_d = cn_wl2;
+    pdesc_d = con_ptr_desc;
+    rnxt_d = con_rcv_nxt;
+    irs_d = con_irs;
+    mss_d = con_peer_mss;
+    fseq_d = con_fin_seq;
+    fsent_d = cn_fin_sent;
+    dup_d = cn_dup;
+    rto_d = con_rto;
+    retries_d = con_retries;
+    syn_d = con_due_syn;
+    fin_d = con_due_fin;
+    rst_d = con_due_rst;
+    ack_d = con_due_ack;
+    dupack_d = con_due_dupack;
+    wupd_d = con_due_wupd;
+    probe_d = con_due_probe;
+    tkind_d = cn_tmr_kind;
+    tcount_d = con_timer;
+    texp_d = cn_tmr_expired;
+    abort_new = {CONNS{1'b0}};
+    state_changed = {CONNS{1'b0}};
+    ev_rto = 1'b0;
+    ev_fast = 1'b0;
+    ev_rst_drop = 1'b0;
+    ev_syn_drop = 1'b0;
+    ev_ack_unsent = 1'b0;
+    ev_dup_acks = 1'b0;
+    open_fire = 1'b0;
+
+    for (c = 0; c < CONNS; c = c + 1) begin
+      st = con_state[c*STW+:STW];
+      una = con_snd_una[c*SW+:SW];
+      ptr = con_snd_ptr[c*SW+:SW];
+      max = con_snd_max[c*SW+:SW];
+      wnd = con_snd_wnd[c*WW+:WW];
+      wl1 = cn_wl1[c*SW+:SW];
+      wl2 = cn_wl2[c*SW+:SW];
+      pdesc = con_ptr_desc[c*DW+:DW];
+      rnxt = con_rcv_nxt[c*SW+:SW];
+      irs = con_irs[c*SW+:SW];
+      mss = con_peer_mss[c*MSS_W+:MSS_W];
+      fseq = con_fin_seq[c*SW+:SW];
+      fsent = cn_fin_sent[c];
+      dup = cn_dup[c*2+:2];
+      rto = con_rto[c*TW+:TW];
+      retries = con_retries[c*RW+:RW];
+      nxt = acc_snd_nxt[c*SW+:SW];
+      iss = or_iss[c*SW+:SW];
+      head = acc_head[c*DW+:DW];
+      ring_log2 = or_mdesc_log2[c*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+      own_syn = con_due_syn[c];
+      own_fin = con_due_fin[c];
+      own_rst = con_due_rst[c];
+      own_ack = con_due_ack[c];
+      own_dupack = con_due_dupack[c];
+      own_wupd = con_due_wupd[c];
+      own_probe = con_due_probe[c];
+      set_syn = 1'b0;
+      set_fin = 1'b0;
+      set_rst = 1'b0;
+      set_ack = 1'b0;
+      set_dupack = 1'b0;
+      set_wupd = 1'b0;
+      set_probe = 1'b0;
+      rearm = 1'b0;
+      aborted = 1'b0;
+      new_ack = 1'b0;
+      una_before = una;
+      seg_end = {SW{1'b0}};
+      rto_double = {TW{1'b0}};
+
+      // Rewind
+      if (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) begin
+        if (!seq_lt(ptr, acc_rewind_seq)) begin
+          ptr   = acc_rewind_seq;
+          pdesc = acc_rewind_desc;
+        end
+        if (seq_lt(acc_rewind_seq, max)) begin
+          max = acc_rewind_seq;
+        end
+      end
+
+      // Segment
+      if (rcv_ev_valid && rcv_ev_conn == c[CW-1:0]) begin
+        if (st == AMB_OE_ST_SYN_SENT) begin
+          if (seg_rst) begin
+            ev_rst_drop = 1'b1;
+          end else if (seg_syn && seg_ack && rcv_ev_ack == una + 1'b1) begin
+            st   = AMB_OE_ST_ESTABLISHED;
+            irs  = rcv_ev_seq;
+            rnxt = rcv_ev_seq + 1'b1;
+            una  = rcv_ev_ack;
+            if (seq_lt(ptr, una)) begin
+              ptr = una;
+            end
+            wnd = rcv_ev_wnd;
+            wl1 = rcv_ev_seq;
+            wl2 = rcv_ev_ack;
+            mss = rcv_ev_mss_valid ? rcv_ev_mss : MSS_DEFAULT;
+            rto = or_rto_init;
+            retries = {RW{1'b0}};
+            dup = 2'd0;
+            own_syn = 1'b0;
+            set_ack = 1'b1;
+            rearm = 1'b1;
+          end else if (seg_syn) begin
+            ev_syn_drop = 1'b1;
+          end
+        end else if (st != AMB_OE_ST_CLOSED) begin
+          if (seg_rst) begin
+            if (rcv_ev_seq == rnxt) begin
+              aborted = 1'b1;
+            end else begin
+              ev_rst_drop = 1'b1;
+            end
+          end else if (seg_syn) begin
+            ev_syn_drop = 1'b1;
+          end else if (rcv_ev_drop) begin
+            ev_ack_unsent = 1'b1;
+            set_dupack = 1'b1;
+          end else begin
+            // Acknowledgement
+            if (seg_ack) begin
+              if (seq_lt(una, rcv_ev_ack)) begin
+                una = rcv_ev_ack;
+                new_ack = 1'b1;
+                rto = or_rto_init;
+                retries = {RW{1'b0}};
+                dup = 2'd0;
+                rearm = 1'b1;
+                if (seq_lt(ptr, una)) begin
+                  ptr = una;
+                end
+              end else if (rcv_ev_ack == una && rcv_ev_len == {LW{1'b0}} && !seg_fin &&
+                           rcv_ev_wnd == wnd && seq_lt(
+                      una, max
+                  )) begin
+                ev_dup_acks = 1'b1;
+                if (dup == DUP_TRIGGER) begin
+                  ev_fast = 1'b1;
+                  ptr = una;
+                  pdesc = head;
+                  if (fin_state(st) && fsent) begin
+                    set_fin = 1'b1;
+                  end
+                end
+                if (dup != DUP_DONE) begin
+                  dup = dup + 1'b1;
+                end
+              end else if (rcv_ev_ack == una) begin
+                dup = 2'd0;
+              end
+              if (!seq_lt(
+                      rcv_ev_ack, una_before
+                  ) && (seq_lt(
+                      wl1, rcv_ev_seq
+                  ) || (wl1 == rcv_ev_seq && !seq_lt(
+                      rcv_ev_ack, wl2
+                  )))) begin
+                wnd = rcv_ev_wnd;
+                wl1 = rcv_ev_seq;
+                wl2 = rcv_ev_ack;
+              end
+
+              // Our FIN acknowledged
+              if (new_ack && fsent && seq_lt(fseq, una)) begin
+                own_fin = 1'b0;
+                if (st == AMB_OE_ST_FIN_WAIT_1) begin
+                  st = AMB_OE_ST_FIN_WAIT_2;
+                end else if (st == AMB_OE_ST_CLOSING) begin
+                  st = AMB_OE_ST_TIME_WAIT;
+                end else if (st == AMB_OE_ST_LAST_ACK) begin
+                  st = AMB_OE_ST_CLOSED;
+                end
+              end
+            end
+
+            // Data
+            rnxt = rnxt + {{(SW - LW) {1'b0}}, rcv_ev_taken};
+            if (rcv_ev_data == DATA_IN_ORDER || rcv_ev_data == DATA_OLD) begin
+              set_ack = 1'b1;
+            end
+            if (rcv_ev_data == DATA_OUT_OF_ORDER) begin
+              set_dupack = 1'b1;
+            end
+
+            // Peer FIN
+            if (rcv_ev_fin && st != AMB_OE_ST_CLOSED) begin
+              rnxt = rnxt + 1'b1;
+              set_ack = 1'b1;
+              if (st == AMB_OE_ST_ESTABLISHED) begin
+                st = AMB_OE_ST_CLOSE_WAIT;
+              end else if (st == AMB_OE_ST_FIN_WAIT_1) begin
+                st = AMB_OE_ST_CLOSING;
+              end else if (st == AMB_OE_ST_FIN_WAIT_2) begin
+                st = AMB_OE_ST_TIME_WAIT;
+              end
+            end else if (seg_fin) begin
+              set_ack = 1'b1;
+            end
+          end
+        end
+      end
+      if (rcv_wnd_open && rcv_wnd_open_conn == c[CW-1:0] && data_state(st)) begin
+        set_wupd = 1'b1;
+      end
+
+      // Transmit event
+      if (sch_ev_valid && sch_ev_conn == c[CW-1:0] && !aborted) begin
+        seg_end = sch_ev_seq + {{(SW - LW) {1'b0}}, sch_ev_len};
+        if (sch_ev_skip) begin
+          if (pdesc == sch_ev_desc) begin
+            pdesc = ring_next(pdesc, ring_log2);
+          end
+        end else if (tx_data) begin
+          if (pdesc == sch_ev_desc && data_state(st)) begin
+            ptr   = seg_end;
+            pdesc = ring_next(pdesc, ring_log2);
+            if (seq_lt(max, seg_end)) begin
+              max = seg_end;
+            end
+          end
+          own_ack  = 1'b0;
+          own_wupd = 1'b0;
+        end else if (sch_ev_kind == AMB_OE_KIND_SYN) begin
+          own_syn = 1'b0;
+          if (st == AMB_OE_ST_SYN_SENT) begin
+            ptr = sch_ev_seq + 1'b1;
+            if (seq_lt(max, ptr)) begin
+              max = ptr;
+            end
+          end
+        end else if (sch_ev_kind == AMB_OE_KIND_FIN) begin
+          own_fin  = 1'b0;
+          own_ack  = 1'b0;
+          own_wupd = 1'b0;
+          if (fin_state(st)) begin
+            fseq  = sch_ev_seq;
+            fsent = 1'b1;
+            ptr   = sch_ev_seq + 1'b1;
+            if (seq_lt(max, ptr)) begin
+              max = ptr;
+            end
+          end
+        end else if (sch_ev_kind == AMB_OE_KIND_RST) begin
+          own_rst = 1'b0;
+        end else if (sch_ev_kind == AMB_OE_KIND_PROBE) begin
+          own_probe = 1'b0;
+          own_ack   = 1'b0;
+          own_wupd  = 1'b0;
+        end else if (sch_ev_kind == AMB_OE_KIND_ACK) begin
+          own_ack = 1'b0;
+          own_dupack = 1'b0;
+          own_wupd = 1'b0;
+        end
+      end
+
+      // Frame end poisoned by the engine itself
+      if (end_resend && otx_end_conn == c[CW-1:0] && !aborted && data_state(
+              st
+          ) && !seq_lt(
+              otx_end_seq, una
+          ) && seq_lt(
+              otx_end_seq, nxt
+          ) && seq_lt(
+              otx_end_seq, ptr
+          )) begin
+        ptr   = otx_end_seq;
+        pdesc = otx_end_desc;
+      end
+
+      // Timer expiry, skipped when an earlier event restarted or changed the timer
+      if (cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !rearm && !aborted && timer_want(
+              st, una, ptr, max, nxt
+          ) == cn_tmr_kind[c*2+:2]) begin
+        case (cn_tmr_kind[c*2+:2])
+          TK_RETX: begin
+            if (retries >= or_retry_limit) begin
+              aborted = 1'b1;
+              set_rst = 1'b1;
+            end else begin
+              ev_rto = 1'b1;
+              ptr = una;
+              pdesc = head;
+              if (st == AMB_OE_ST_SYN_SENT) begin
+                set_syn = 1'b1;
+              end
+              if (fin_state(st) && fsent) begin
+                set_fin = 1'b1;
+              end
+              rto_double = {rto[TW-2:0], 1'b0};
+              if (rto[TW-1] || rto_double > or_rto_max) begin
+                rto = or_rto_max;
+              end else begin
+                rto = rto_double;
+              end
+              retries = retries + 1'b1;
+              rearm   = 1'b1;
+            end
+          end
+          TK_PERSIST: begin
+            set_probe = 1'b1;
+            rearm = 1'b1;
+          end
+          TK_TIME_WAIT: begin
+            st = AMB_OE_ST_CLOSED;
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      // Host command
+      if (or_cmd_valid && or_cmd_conn == c[CW-1:0] && !aborted) begin
+        if (or_cmd == AMB_OE_CMD_OPEN && st == AMB_OE_ST_CLOSED) begin
+          st = AMB_OE_ST_SYN_SENT;
+          una = iss;
+          ptr = iss + 1'b1;
+          max = iss;
+          wnd = {WW{1'b0}};
+          wl1 = {SW{1'b0}};
+          wl2 = {SW{1'b0}};
+          pdesc = head;
+          rnxt = {SW{1'b0}};
+          irs = {SW{1'b0}};
+          mss = MSS_DEFAULT;
+          fseq = {SW{1'b0}};
+          fsent = 1'b0;
+          dup = 2'd0;
+          rto = or_rto_init;
+          retries = {RW{1'b0}};
+          {own_syn, own_fin, own_rst, own_ack, own_dupack, own_wupd, own_probe} = 7'd0;
+          {set_fin, set_rst, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
+          set_syn = 1'b1;
+          rearm = 1'b1;
+          open_fire = 1'b1;
+        end else if (or_cmd == AMB_OE_CMD_CLOSE && st == AMB_OE_ST_ESTABLISHED) begin
+          st = AMB_OE_ST_FIN_WAIT_1;
+          set_fin = 1'b1;
+        end else if (or_cmd == AMB_OE_CMD_CLOSE && st == AMB_OE_ST_CLOSE_WAIT) begin
+          st = AMB_OE_ST_LAST_ACK;
+          set_fin = 1'b1;
+        end else if (or_cmd == AMB_OE_CMD_ABORT && st != AMB_OE_ST_CLOSED) begin
+          aborted = 1'b1;
+          set_rst = 1'b1;
+        end
+      end
+
+      // Abort
+      if (aborted) begin
+        st = AMB_OE_ST_CLOSED;
+        {own_syn, own_fin, own_rst, own_ack, own_dupack, own_wupd, own_probe} = 7'd0;
+        {set_syn, set_fin, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
+        abort_new[c] = 1'b1;
+      end
+
+      // Timer
+      want   = timer_want(st, una, ptr, max, nxt);
+      tcount = con_timer[c*TW+:TW];
+      case (want)
+        TK_RETX: tload = rto;
+        TK_PERSIST: tload = or_persist_time;
+        TK_TIME_WAIT: tload = or_time_wait;
+        default: tload = {TW{1'b0}};
+      endcase
+      if (rearm || want != cn_tmr_kind[c*2+:2]) begin
+        tkind_d[c*2+:2] = want;
+        tcount_d[c*TW+:TW] = tload;
+        texp_d[c] = 1'b0;
+      end else if (or_tick && want != TK_NONE) begin
+        if (tcount == {TW{1'b0}}) begin
+          texp_d[c] = 1'b1;
+        end else begin
+          tcount_d[c*TW+:TW] = tcount - 1'b1;
+        end
+      end
+
+      state_changed[c] = (st != con_state[c*STW+:STW]);
+      state_d[c*STW+:STW] = st;
+      una_d[c*SW+:SW] = una;
+      ptr_d[c*SW+:SW] = ptr;
+      max_d[c*SW+:SW] = max;
+      wnd_d[c*WW+:WW] = wnd;
+      wl1_d[c*SW+:SW] = wl1;
+      wl2_d[c*SW+:SW] = wl2;
+      pdesc_d[c*DW+:DW] = pdesc;
+      rnxt_d[c*SW+:SW] = rnxt;
+      irs_d[c*SW+:SW] = irs;
+      mss_d[c*MSS_W+:MSS_W] = mss;
+      fseq_d[c*SW+:SW] = fseq;
+      fsent_d[c] = fsent;
+      dup_d[c*2+:2] = dup;
+      rto_d[c*TW+:TW] = rto;
+      retries_d[c*RW+:RW] = retries;
+      syn_d[c] = own_syn || set_syn;
+      fin_d[c] = own_fin || set_fin;
+      rst_d[c] = own_rst || set_rst;
+      ack_d[c] = own_ack || set_ack;
+      dupack_d[c] = own_dupack || set_dupack;
+      wupd_d[c] = own_wupd || set_wupd;
+      probe_d[c] = own_probe || set_probe;
+    end
+  end
+
+  // Abort queue, lowest connection first
+  wire [CONNS-1:0] abort_all = cn_abort_pend | abort_new;
+  reg [CONNS-1:0] abort_pick;
+  reg [CW-1:0] abort_pick_conn;
+  integer a;
+
+  always @* begin
+    abort_pick = {CONNS{1'b0}};
+    abort_pick_conn = {CW{1'b0}};
+    for (a = CONNS - 1; a >= 0; a = a - 1) begin
+      if (abort_all[a]) begin
+        abort_pick = {CONNS{1'b0}};
+        abort_pick[a] = 1'b1;
+        abort_pick_conn = a[CW-1:0];
+      end
+    end
+  end
+
+  // Send limit
+  reg [CONNS*LW-1:0] limit_d;
+  integer l;
+
+  always @* begin
+    for (l = 0; l < CONNS; l = l + 1) begin
+      if (mss_d[l*MSS_W+:MSS_W] < {{(MSS_W - LW) {1'b0}}, SEND_LIMIT_MAX}) begin
+        limit_d[l*LW+:LW] = mss_d[l*MSS_W+:LW];
+      end else begin
+        limit_d[l*LW+:LW] = SEND_LIMIT_MAX;
+      end
+    end
+  end
+
+  // State registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      con_state <= {CONNS{AMB_OE_ST_CLOSED}};
+      con_snd_una <= {(CONNS * SW) {1'b0}};
+      con_snd_ptr <= {(CONNS * SW) {1'b0}};
+      con_snd_max <= {(CONNS * SW) {1'b0}};
+      con_snd_wnd <= {(CONNS * WW) {1'b0}};
+      cn_wl1 <= {(CONNS * SW) {1'b0}};
+      cn_wl2 <= {(CONNS * SW) {1'b0}};
+      con_ptr_desc <= {(CONNS * DW) {1'b0}};
+      con_rcv_nxt <= {(CONNS * SW) {1'b0}};
+      con_irs <= {(CONNS * SW) {1'b0}};
+      con_peer_mss <= {CONNS{MSS_DEFAULT}};
+      con_send_limit <= {CONNS{MSS_DEFAULT[LW-1:0]}};
+      con_fin_seq <= {(CONNS * SW) {1'b0}};
+      cn_fin_sent <= {CONNS{1'b0}};
+      cn_dup <= {(CONNS * 2) {1'b0}};
+      con_rto <= {(CONNS * TW) {1'b0}};
+      con_retries <= {(CONNS * RW) {1'b0}};
+      con_due_syn <= {CONNS{1'b0}};
+      con_due_fin <= {CONNS{1'b0}};
+      con_due_rst <= {CONNS{1'b0}};
+      con_due_ack <= {CONNS{1'b0}};
+      con_due_dupack <= {CONNS{1'b0}};
+      con_due_wupd <= {CONNS{1'b0}};
+      con_due_probe <= {CONNS{1'b0}};
+      cn_tmr_kind <= {(CONNS * 2) {1'b0}};
+      con_timer <= {(CONNS * TW) {1'b0}};
+      cn_tmr_expired <= {CONNS{1'b0}};
+      cn_abort_pend <= {CONNS{1'b0}};
+      cn_scan <= {CW{1'b0}};
+    end else begin
+      con_state <= state_d;
+      con_snd_una <= una_d;
+      con_snd_ptr <= ptr_d;
+      con_snd_max <= max_d;
+      con_snd_wnd <= wnd_d;
+      cn_wl1 <= wl1_d;
+      cn_wl2 <= wl2_d;
+      con_ptr_desc <= pdesc_d;
+      con_rcv_nxt <= rnxt_d;
+      con_irs <= irs_d;
+      con_peer_mss <= mss_d;
+      con_send_limit <= limit_d;
+      con_fin_seq <= fseq_d;
+      cn_fin_sent <= fsent_d;
+      cn_dup <= dup_d;
+      con_rto <= rto_d;
+      con_retries <= retries_d;
+      con_due_syn <= syn_d;
+      con_due_fin <= fin_d;
+      con_due_rst <= rst_d;
+      con_due_ack <= ack_d;
+      con_due_dupack <= dupack_d;
+      con_due_wupd <= wupd_d;
+      con_due_probe <= probe_d;
+      cn_tmr_kind <= tkind_d;
+      con_timer <= tcount_d;
+      cn_tmr_expired <= texp_d;
+      cn_abort_pend <= abort_all & ~abort_pick;
+      cn_scan <= cn_scan + 1'b1;
+    end
+  end
+
+  // Pulses to the other units
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      con_open_valid <= 1'b0;
+      con_open_conn <= {CW{1'b0}};
+      con_abort_valid <= 1'b0;
+      con_abort_conn <= {CW{1'b0}};
+      con_ev_rto <= 1'b0;
+      con_ev_fast_retransmit <= 1'b0;
+      con_ev_aborts <= 1'b0;
+      con_ev_rst_drop <= 1'b0;
+      con_ev_syn_drop <= 1'b0;
+      con_ev_ack_unsent <= 1'b0;
+      con_ev_dup_acks <= 1'b0;
+      con_irq_state <= 1'b0;
+    end else begin
+      con_open_valid <= open_fire;
+      con_open_conn <= or_cmd_conn;
+      con_abort_valid <= |abort_all;
+      con_abort_conn <= abort_pick_conn;
+      con_ev_rto <= ev_rto;
+      con_ev_fast_retransmit <= ev_fast;
+      con_ev_aborts <= |abort_all;
+      con_ev_rst_drop <= ev_rst_drop;
+      con_ev_syn_drop <= ev_syn_drop;
+      con_ev_ack_unsent <= ev_ack_unsent;
+      con_ev_dup_acks <= ev_dup_acks;
+      con_irq_state <= |state_changed;
+    end
+  end
+
+endmodule

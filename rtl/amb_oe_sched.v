@@ -1,0 +1,624 @@
+// Frame choice at every transmit frame boundary.
+// First transmissions wait in an admission queue in admission order, and the head is
+// sent when it sits at its connection's send pointer, is ready and fits the window, or
+// leaves the queue for the backlog class. One descriptor read at a time prefetches a
+// backlog candidate, connections taken round robin, and skips removed or acknowledged
+// descriptors. Control segments and raw frames come next, and a class that has waited
+// past the bound goes ahead of the queue.
+module amb_oe_sched (
+    clk,
+    rst_n,
+    otx_idle,
+    or_wait_bound,
+    or_raw_pending,
+    or_raw_len,
+    con_state,
+    con_snd_una,
+    con_snd_ptr,
+    con_snd_max,
+    con_snd_wnd,
+    con_ptr_desc,
+    con_rcv_nxt,
+    con_due_syn,
+    con_due_fin,
+    con_due_rst,
+    con_due_ack,
+    con_due_dupack,
+    con_due_wupd,
+    con_due_probe,
+    acc_snd_nxt,
+    acc_group_open,
+    rcv_wnd,
+    acc_adm_valid,
+    acc_adm_conn,
+    acc_adm_desc,
+    acc_adm_seq,
+    acc_adm_len,
+    acc_adm_sum,
+    acc_adm_row,
+    acc_adm_ready,
+    acc_ready_valid,
+    acc_ready_desc,
+    acc_rewind_valid,
+    acc_rewind_conn,
+    acc_desc_valid,
+    acc_desc_live,
+    acc_desc_seq,
+    acc_desc_len,
+    acc_desc_sum,
+    acc_desc_row,
+    acc_desc_ready,
+    acc_desc_sent,
+    sch_frm_valid,
+    sch_frm_kind,
+    sch_frm_conn,
+    sch_frm_seq,
+    sch_frm_ack,
+    sch_frm_wnd,
+    sch_frm_flags,
+    sch_frm_desc,
+    sch_frm_len,
+    sch_frm_sum,
+    sch_frm_row,
+    sch_frm_first,
+    sch_desc_rd,
+    sch_desc_idx,
+    sch_ev_valid,
+    sch_ev_conn,
+    sch_ev_kind,
+    sch_ev_seq,
+    sch_ev_len,
+    sch_ev_desc,
+    sch_ev_skip
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer CONNS = AMB_OE_CONNS;
+  localparam integer CW = AMB_OE_CONN_W;
+  localparam integer SW = AMB_OE_SEQ_W;
+  localparam integer WW = AMB_OE_WND_W;
+  localparam integer DW = AMB_OE_MDESC_AW;
+  localparam integer LW = AMB_OE_LEN_W;
+  localparam integer RWD = AMB_OE_TXB_AW;
+  localparam integer SUMW = AMB_OE_SUM_W;
+  localparam integer STW = AMB_OE_STATE_W;
+  localparam integer KW = AMB_OE_KIND_W;
+  localparam integer FW = AMB_OE_FLAGS_W;
+  localparam integer WTW = AMB_OE_WAIT_W;
+  localparam integer AQ_DEPTH = 16;
+  localparam integer AQ_AW = 4;
+
+  localparam [FW-1:0] FL_ACK = 6'd1 << AMB_OE_FLAG_ACK;
+  localparam [FW-1:0] FL_DATA = FL_ACK | (6'd1 << AMB_OE_FLAG_PSH);
+  localparam [FW-1:0] FL_SYN = 6'd1 << AMB_OE_FLAG_SYN;
+  localparam [FW-1:0] FL_FIN = FL_ACK | (6'd1 << AMB_OE_FLAG_FIN);
+  localparam [FW-1:0] FL_RST = FL_ACK | (6'd1 << AMB_OE_FLAG_RST);
+
+  // Backlog prefetch states
+  localparam [1:0] PF_IDLE = 2'd0;
+  localparam [1:0] PF_READ = 2'd1;
+  localparam [1:0] PF_HOLD = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire otx_idle;
+  input wire [WTW-1:0] or_wait_bound;
+  input wire or_raw_pending;
+  input wire [LW-1:0] or_raw_len;
+
+  input wire [CONNS*STW-1:0] con_state;
+  input wire [CONNS*SW-1:0] con_snd_una;
+  input wire [CONNS*SW-1:0] con_snd_ptr;
+  input wire [CONNS*SW-1:0] con_snd_max;
+  input wire [CONNS*WW-1:0] con_snd_wnd;
+  input wire [CONNS*DW-1:0] con_ptr_desc;
+  input wire [CONNS*SW-1:0] con_rcv_nxt;
+  input wire [CONNS-1:0] con_due_syn;
+  input wire [CONNS-1:0] con_due_fin;
+  input wire [CONNS-1:0] con_due_rst;
+  input wire [CONNS-1:0] con_due_ack;
+  input wire [CONNS-1:0] con_due_dupack;
+  input wire [CONNS-1:0] con_due_wupd;
+  input wire [CONNS-1:0] con_due_probe;
+  input wire [CONNS*SW-1:0] acc_snd_nxt;
+  input wire [CONNS-1:0] acc_group_open;
+  input wire [CONNS*WW-1:0] rcv_wnd;
+
+  input wire acc_adm_valid;
+  input wire [CW-1:0] acc_adm_conn;
+  input wire [DW-1:0] acc_adm_desc;
+  input wire [SW-1:0] acc_adm_seq;
+  input wire [LW-1:0] acc_adm_len;
+  input wire [SUMW-1:0] acc_adm_sum;
+  input wire [RWD-1:0] acc_adm_row;
+  input wire acc_adm_ready;
+  input wire acc_ready_valid;
+  input wire [DW-1:0] acc_ready_desc;
+  input wire acc_rewind_valid;
+  input wire [CW-1:0] acc_rewind_conn;
+
+  input wire acc_desc_valid;
+  input wire acc_desc_live;
+  input wire [SW-1:0] acc_desc_seq;
+  input wire [LW-1:0] acc_desc_len;
+  input wire [SUMW-1:0] acc_desc_sum;
+  input wire [RWD-1:0] acc_desc_row;
+  input wire acc_desc_ready;
+  input wire acc_desc_sent;
+
+  output reg sch_frm_valid;
+  output reg [KW-1:0] sch_frm_kind;
+  output reg [CW-1:0] sch_frm_conn;
+  output reg [SW-1:0] sch_frm_seq;
+  output reg [SW-1:0] sch_frm_ack;
+  output reg [WW-1:0] sch_frm_wnd;
+  output reg [FW-1:0] sch_frm_flags;
+  output reg [DW-1:0] sch_frm_desc;
+  output reg [LW-1:0] sch_frm_len;
+  output reg [SUMW-1:0] sch_frm_sum;
+  output reg [RWD-1:0] sch_frm_row;
+  output reg sch_frm_first;
+  output reg sch_desc_rd;
+  output reg [DW-1:0] sch_desc_idx;
+  output reg sch_ev_valid;
+  output reg [CW-1:0] sch_ev_conn;
+  output reg [KW-1:0] sch_ev_kind;
+  output reg [SW-1:0] sch_ev_seq;
+  output reg [LW-1:0] sch_ev_len;
+  output reg [DW-1:0] sch_ev_desc;
+  output reg sch_ev_skip;
+
+  function seq_lt;
+    input [SW-1:0] a;
+    input [SW-1:0] b;
+    reg [SW-1:0] diff;
+    begin
+      diff   = b - a;
+      seq_lt = (diff != {SW{1'b0}}) && !diff[SW-1];
+    end
+  endfunction
+
+  // A message of seq and len ends at or before una + wnd
+  function fits_window;
+    input [SW-1:0] seq;
+    input [LW-1:0] len;
+    input [SW-1:0] una;
+    input [WW-1:0] wnd;
+    reg [SW-1:0] over;
+    begin
+      over = seq + {{(SW - LW) {1'b0}}, len} - una;
+      fits_window = (over[SW-1:WW] == {(SW - WW) {1'b0}}) && (over[WW-1:0] <= wnd);
+    end
+  endfunction
+
+  function data_state;
+    input [STW-1:0] state;
+    begin
+      data_state = (state == AMB_OE_ST_ESTABLISHED) || (state == AMB_OE_ST_FIN_WAIT_1) ||
+          (state == AMB_OE_ST_CLOSING) || (state == AMB_OE_ST_CLOSE_WAIT) ||
+          (state == AMB_OE_ST_LAST_ACK);
+    end
+  endfunction
+
+  function synchronized;
+    input [STW-1:0] state;
+    begin
+      synchronized = (state != AMB_OE_ST_CLOSED) && (state != AMB_OE_ST_SYN_SENT);
+    end
+  endfunction
+
+  // Round robin: the first request after the last grant, wrapping
+  function [CW:0] rr_pick;
+    input [CONNS-1:0] req;
+    input [CW-1:0] last;
+    integer i;
+    reg [CW-1:0] idx;
+    begin
+      rr_pick = {(CW + 1) {1'b0}};
+      for (i = CONNS; i >= 1; i = i - 1) begin
+        idx = last + i[CW-1:0];
+        if (req[idx]) begin
+          rr_pick = {1'b1, idx};
+        end
+      end
+    end
+  endfunction
+
+  // Connections the unit must not judge this cycle: a transmit event of ours or a rewind
+  // is applied by the connection unit at the next edge, so its state is stale until then
+  reg [CONNS-1:0] stale;
+  integer s;
+
+  always @* begin
+    for (s = 0; s < CONNS; s = s + 1) begin
+      stale[s] = (sch_ev_valid && sch_ev_conn == s[CW-1:0]) ||
+          (acc_rewind_valid && acc_rewind_conn == s[CW-1:0]);
+    end
+  end
+
+  wire boundary = otx_idle && !sch_frm_valid;
+
+  // Admission queue
+  reg [CW-1:0] aq_conn[0:AQ_DEPTH-1];
+  reg [DW-1:0] aq_desc[0:AQ_DEPTH-1];
+  reg [SW-1:0] aq_seq[0:AQ_DEPTH-1];
+  reg [LW-1:0] aq_len[0:AQ_DEPTH-1];
+  reg [SUMW-1:0] aq_sum[0:AQ_DEPTH-1];
+  reg [RWD-1:0] aq_row[0:AQ_DEPTH-1];
+  reg [AQ_DEPTH-1:0] aq_ready;
+  reg [AQ_DEPTH-1:0] aq_alive;
+  reg [AQ_AW-1:0] aq_rd;
+  reg [AQ_AW-1:0] aq_wr;
+  reg [AQ_AW:0] aq_count;
+
+  wire aq_empty = (aq_count == {(AQ_AW + 1) {1'b0}});
+  wire aq_full = (aq_count == AQ_DEPTH[AQ_AW:0]);
+  wire adm_killed = acc_rewind_valid && acc_rewind_conn == acc_adm_conn;
+
+  // Head: the queue's oldest entry, or the new admission when the queue is empty
+  wire hd_valid = aq_empty ? acc_adm_valid : 1'b1;
+  wire hd_alive = aq_empty ? !adm_killed : aq_alive[aq_rd];
+  wire [CW-1:0] hd_conn = aq_empty ? acc_adm_conn : aq_conn[aq_rd];
+  wire [DW-1:0] hd_desc = aq_empty ? acc_adm_desc : aq_desc[aq_rd];
+  wire [SW-1:0] hd_seq = aq_empty ? acc_adm_seq : aq_seq[aq_rd];
+  wire [LW-1:0] hd_len = aq_empty ? acc_adm_len : aq_len[aq_rd];
+  wire [SUMW-1:0] hd_sum = aq_empty ? acc_adm_sum : aq_sum[aq_rd];
+  wire [RWD-1:0] hd_row = aq_empty ? acc_adm_row : aq_row[aq_rd];
+  wire hd_ready = aq_empty ? acc_adm_ready :
+      (aq_ready[aq_rd] || (acc_ready_valid && acc_ready_desc == aq_desc[aq_rd]));
+
+  wire [STW-1:0] hd_state = con_state[hd_conn*STW+:STW];
+  wire [SW-1:0] hd_una = con_snd_una[hd_conn*SW+:SW];
+  wire [SW-1:0] hd_ptr = con_snd_ptr[hd_conn*SW+:SW];
+  wire [SW-1:0] hd_max = con_snd_max[hd_conn*SW+:SW];
+  wire [WW-1:0] hd_wnd = con_snd_wnd[hd_conn*WW+:WW];
+  wire [DW-1:0] hd_ptr_desc = con_ptr_desc[hd_conn*DW+:DW];
+
+  wire c1_ok = hd_valid && hd_alive && !stale[hd_conn] && data_state(
+      hd_state
+  ) && hd_desc == hd_ptr_desc && hd_seq == hd_ptr && !seq_lt(
+      hd_seq, hd_max
+  ) && hd_ready && fits_window(
+      hd_seq, hd_len, hd_una, hd_wnd
+  );
+
+  // Backlog candidate
+  reg [1:0] pf_state;
+  reg [CW-1:0] pf_conn;
+  reg [DW-1:0] pf_idx;
+  reg pf_killed;
+  reg pf_wait;
+  reg [CW-1:0] pf_rr;
+  reg [SW-1:0] pf_seq;
+  reg [LW-1:0] pf_len;
+  reg [SUMW-1:0] pf_sum;
+  reg [RWD-1:0] pf_row;
+  reg pf_sent;
+
+  reg [CONNS-1:0] backlog;
+  integer b;
+
+  always @* begin
+    for (b = 0; b < CONNS; b = b + 1) begin
+      backlog[b] = data_state(con_state[b*STW+:STW]) && !stale[b] &&
+          seq_lt(con_snd_ptr[b*SW+:SW], acc_snd_nxt[b*SW+:SW]);
+    end
+  end
+
+  wire [CW:0] pf_pick = rr_pick(backlog, pf_rr);
+  wire pf_issue = (pf_state == PF_IDLE) && pf_pick[CW];
+  wire [CW-1:0] pf_pick_conn = pf_pick[CW-1:0];
+
+  wire [STW-1:0] pf_st = con_state[pf_conn*STW+:STW];
+  wire [SW-1:0] pf_una = con_snd_una[pf_conn*SW+:SW];
+  wire [WW-1:0] pf_wnd = con_snd_wnd[pf_conn*WW+:WW];
+  wire [DW-1:0] pf_ptr_desc = con_ptr_desc[pf_conn*DW+:DW];
+  wire [SW-1:0] rd_end = acc_desc_seq + {{(SW - LW) {1'b0}}, acc_desc_len};
+  wire pf_return = (pf_state == PF_READ) && !pf_wait && acc_desc_valid;
+  wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_idx;
+  wire pf_skip = pf_return && pf_current && (!acc_desc_live || !seq_lt(pf_una, rd_end));
+  wire pf_good = pf_return && pf_current && acc_desc_live && seq_lt(
+      pf_una, rd_end
+  ) && acc_desc_ready && fits_window(
+      acc_desc_seq, acc_desc_len, pf_una, pf_wnd
+  );
+
+  wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && data_state(
+      pf_st
+  ) && pf_ptr_desc == pf_idx && fits_window(
+      pf_seq, pf_len, pf_una, pf_wnd
+  );
+
+  // Control segments
+  reg [CONNS-1:0] due_any;
+  integer d;
+
+  always @* begin
+    for (d = 0; d < CONNS; d = d + 1) begin
+      due_any[d] = !stale[d] && (con_due_rst[d] ||
+          (con_due_syn[d] && con_state[d*STW+:STW] == AMB_OE_ST_SYN_SENT) ||
+          (synchronized(con_state[d*STW+:STW]) &&
+          (con_due_probe[d] || con_due_ack[d] || con_due_dupack[d] || con_due_wupd[d] ||
+           (con_due_fin[d] && !acc_group_open[d] && con_snd_ptr[d*SW+:SW] == acc_snd_nxt[d*SW+:SW]))
+          ));
+    end
+  end
+
+  reg [CW-1:0] c3_rr;
+  wire [CW:0] c3_pick = rr_pick(due_any, c3_rr);
+  wire c3_ok = c3_pick[CW];
+  wire [CW-1:0] c3_conn = c3_pick[CW-1:0];
+  wire [STW-1:0] c3_state = con_state[c3_conn*STW+:STW];
+  wire c3_fin_ready = con_due_fin[c3_conn] && !acc_group_open[c3_conn] &&
+      con_snd_ptr[c3_conn*SW+:SW] == acc_snd_nxt[c3_conn*SW+:SW];
+  reg [KW-1:0] c3_kind;
+  reg [SW-1:0] c3_seq;
+  reg [FW-1:0] c3_flags;
+
+  always @* begin
+    if (con_due_rst[c3_conn]) begin
+      c3_kind  = AMB_OE_KIND_RST;
+      c3_seq   = con_snd_max[c3_conn*SW+:SW];
+      c3_flags = FL_RST;
+    end else if (c3_state == AMB_OE_ST_SYN_SENT) begin
+      c3_kind  = AMB_OE_KIND_SYN;
+      c3_seq   = con_snd_una[c3_conn*SW+:SW];
+      c3_flags = FL_SYN;
+    end else if (c3_fin_ready) begin
+      c3_kind  = AMB_OE_KIND_FIN;
+      c3_seq   = acc_snd_nxt[c3_conn*SW+:SW];
+      c3_flags = FL_FIN;
+    end else if (con_due_probe[c3_conn]) begin
+      c3_kind  = AMB_OE_KIND_PROBE;
+      c3_seq   = acc_snd_nxt[c3_conn*SW+:SW] - 1'b1;
+      c3_flags = FL_ACK;
+    end else begin
+      c3_kind  = AMB_OE_KIND_ACK;
+      c3_seq   = con_snd_ptr[c3_conn*SW+:SW];
+      c3_flags = FL_ACK;
+    end
+  end
+
+  // Raw frames, one per rise of the pending flag
+  reg raw_taken;
+  wire c4_ok = or_raw_pending && !raw_taken;
+
+  // Wait bound over classes 2 to 4
+  reg [WTW:0] wait_count;
+  wire others = c2_ok || c3_ok || c4_ok;
+  wire late = wait_count > {1'b0, or_wait_bound};
+
+  // Choice
+  wire take1 = boundary && c1_ok && !(late && others);
+  wire take2 = boundary && !take1 && c2_ok;
+  wire take3 = boundary && !take1 && !take2 && c3_ok;
+  wire take4 = boundary && !take1 && !take2 && !take3 && c4_ok;
+  wire take_other = take2 || take3 || take4;
+
+  // The head leaves when sent, when it fails at a boundary, or when it was killed
+  wire hd_pop = hd_valid && (take1 || (boundary && !c1_ok) || !hd_alive);
+  wire aq_push = acc_adm_valid && !(aq_empty && hd_pop) && !aq_full;
+  wire aq_pop = hd_pop && !aq_empty;
+
+  integer q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aq_rd <= {AQ_AW{1'b0}};
+      aq_wr <= {AQ_AW{1'b0}};
+      aq_count <= {(AQ_AW + 1) {1'b0}};
+      aq_ready <= {AQ_DEPTH{1'b0}};
+      aq_alive <= {AQ_DEPTH{1'b0}};
+    end else begin
+      for (q = 0; q < AQ_DEPTH; q = q + 1) begin
+        if (acc_ready_valid && aq_desc[q] == acc_ready_desc) begin
+          aq_ready[q] <= 1'b1;
+        end
+        if (acc_rewind_valid && aq_conn[q] == acc_rewind_conn) begin
+          aq_alive[q] <= 1'b0;
+        end
+      end
+      if (aq_push) begin
+        aq_ready[aq_wr] <= acc_adm_ready || (acc_ready_valid && acc_ready_desc == acc_adm_desc);
+        aq_alive[aq_wr] <= !adm_killed;
+        aq_wr <= aq_wr + 1'b1;
+      end
+      if (aq_pop) begin
+        aq_rd <= aq_rd + 1'b1;
+      end
+      aq_count <= aq_count + {{AQ_AW{1'b0}}, aq_push} - {{AQ_AW{1'b0}}, aq_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (aq_push) begin
+      aq_conn[aq_wr] <= acc_adm_conn;
+      aq_desc[aq_wr] <= acc_adm_desc;
+      aq_seq[aq_wr]  <= acc_adm_seq;
+      aq_len[aq_wr]  <= acc_adm_len;
+      aq_sum[aq_wr]  <= acc_adm_sum;
+      aq_row[aq_wr]  <= acc_adm_row;
+    end
+  end
+
+  // Prefetch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_state <= PF_IDLE;
+      pf_conn <= {CW{1'b0}};
+      pf_idx <= {DW{1'b0}};
+      pf_killed <= 1'b0;
+      pf_wait <= 1'b0;
+      pf_rr <= {CW{1'b0}};
+      sch_desc_rd <= 1'b0;
+      sch_desc_idx <= {DW{1'b0}};
+    end else begin
+      sch_desc_rd <= pf_issue;
+      pf_wait <= pf_issue;
+      case (pf_state)
+        PF_IDLE: begin
+          if (pf_issue) begin
+            pf_state <= PF_READ;
+            pf_conn <= pf_pick_conn;
+            pf_idx <= con_ptr_desc[pf_pick_conn*DW+:DW];
+            pf_killed <= 1'b0;
+            sch_desc_idx <= con_ptr_desc[pf_pick_conn*DW+:DW];
+          end
+        end
+        PF_READ: begin
+          if (stale[pf_conn]) begin
+            pf_killed <= 1'b1;
+          end
+          if (pf_return) begin
+            pf_state <= pf_good ? PF_HOLD : PF_IDLE;
+            // Stay on a connection that is stepping over descriptors
+            pf_rr <= pf_skip ? pf_conn - 1'b1 : pf_conn;
+          end
+        end
+        PF_HOLD: begin
+          if (take2 || !c2_ok) begin
+            pf_state <= PF_IDLE;
+          end
+        end
+        default: begin
+          pf_state <= PF_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pf_good) begin
+      pf_seq  <= acc_desc_seq;
+      pf_len  <= acc_desc_len;
+      pf_sum  <= acc_desc_sum;
+      pf_row  <= acc_desc_row;
+      pf_sent <= acc_desc_sent;
+    end
+  end
+
+  // Round robin pointers, raw flag and wait count
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c3_rr <= {CW{1'b0}};
+      raw_taken <= 1'b0;
+      wait_count <= {(WTW + 1) {1'b0}};
+    end else begin
+      if (take3) begin
+        c3_rr <= c3_conn;
+      end
+      if (take4) begin
+        raw_taken <= 1'b1;
+      end else if (!or_raw_pending) begin
+        raw_taken <= 1'b0;
+      end
+      if (take_other || !others) begin
+        wait_count <= {(WTW + 1) {1'b0}};
+      end else if (!late) begin
+        wait_count <= wait_count + 1'b1;
+      end
+    end
+  end
+
+  // Frame and transmit event
+  wire [CW-1:0] out_conn = take1 ? hd_conn : (take2 ? pf_conn : c3_conn);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_frm_valid <= 1'b0;
+      sch_frm_kind  <= AMB_OE_KIND_NONE;
+      sch_frm_first <= 1'b0;
+      sch_ev_valid  <= 1'b0;
+      sch_ev_kind   <= AMB_OE_KIND_NONE;
+      sch_ev_skip   <= 1'b0;
+    end else begin
+      sch_frm_valid <= take1 || take_other;
+      sch_ev_valid  <= take1 || take2 || take3 || pf_skip;
+      sch_ev_skip   <= !(take1 || take2 || take3) && pf_skip;
+      if (take1) begin
+        sch_frm_kind  <= AMB_OE_KIND_DATA;
+        sch_frm_first <= 1'b1;
+        sch_ev_kind   <= AMB_OE_KIND_DATA;
+      end else if (take2) begin
+        sch_frm_kind  <= pf_sent ? AMB_OE_KIND_RESEND : AMB_OE_KIND_DATA;
+        sch_frm_first <= !pf_sent;
+        sch_ev_kind   <= pf_sent ? AMB_OE_KIND_RESEND : AMB_OE_KIND_DATA;
+      end else if (take3) begin
+        sch_frm_kind  <= c3_kind;
+        sch_frm_first <= 1'b0;
+        sch_ev_kind   <= c3_kind;
+      end else if (take4) begin
+        sch_frm_kind  <= AMB_OE_KIND_RAW;
+        sch_frm_first <= 1'b0;
+        sch_ev_kind   <= AMB_OE_KIND_NONE;
+      end else begin
+        sch_ev_kind <= AMB_OE_KIND_NONE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (take1 || take_other) begin
+      sch_frm_conn <= take4 ? {CW{1'b0}} : out_conn;
+      sch_frm_ack  <= con_rcv_nxt[out_conn*SW+:SW];
+      sch_frm_wnd  <= rcv_wnd[out_conn*WW+:WW];
+    end
+    if (take1) begin
+      sch_frm_seq   <= hd_seq;
+      sch_frm_flags <= FL_DATA;
+      sch_frm_desc  <= hd_desc;
+      sch_frm_len   <= hd_len;
+      sch_frm_sum   <= hd_sum;
+      sch_frm_row   <= hd_row;
+    end else if (take2) begin
+      sch_frm_seq   <= pf_seq;
+      sch_frm_flags <= FL_DATA;
+      sch_frm_desc  <= pf_idx;
+      sch_frm_len   <= pf_len;
+      sch_frm_sum   <= pf_sum;
+      sch_frm_row   <= pf_row;
+    end else if (take3) begin
+      sch_frm_seq   <= c3_seq;
+      sch_frm_flags <= c3_flags;
+      sch_frm_desc  <= {DW{1'b0}};
+      sch_frm_len   <= {LW{1'b0}};
+      sch_frm_sum   <= {SUMW{1'b0}};
+      sch_frm_row   <= {RWD{1'b0}};
+      if (c3_kind == AMB_OE_KIND_SYN) begin
+        sch_frm_ack <= {SW{1'b0}};
+      end
+    end else if (take4) begin
+      sch_frm_seq   <= {SW{1'b0}};
+      sch_frm_flags <= {FW{1'b0}};
+      sch_frm_desc  <= {DW{1'b0}};
+      sch_frm_len   <= or_raw_len;
+      sch_frm_sum   <= {SUMW{1'b0}};
+      sch_frm_row   <= {RWD{1'b0}};
+    end
+
+    if (take1) begin
+      sch_ev_conn <= hd_conn;
+      sch_ev_seq  <= hd_seq;
+      sch_ev_len  <= hd_len;
+      sch_ev_desc <= hd_desc;
+    end else if (take2) begin
+      sch_ev_conn <= pf_conn;
+      sch_ev_seq  <= pf_seq;
+      sch_ev_len  <= pf_len;
+      sch_ev_desc <= pf_idx;
+    end else if (take3) begin
+      sch_ev_conn <= c3_conn;
+      sch_ev_seq  <= c3_seq;
+      sch_ev_len  <= {LW{1'b0}};
+      sch_ev_desc <= {DW{1'b0}};
+    end else if (pf_skip) begin
+      sch_ev_conn <= pf_conn;
+      sch_ev_seq  <= acc_desc_seq;
+      sch_ev_len  <= acc_desc_len;
+      sch_ev_desc <= pf_idx;
+    end
+  end
+
+endmodule
