@@ -475,6 +475,9 @@ module amb_oe_conn (
             if (seq_lt(ptr, una)) begin
               ptr = una;
             end
+            if (seq_lt(max, una)) begin
+              max = una;
+            end
             wnd = rcv_ev_wnd;
             wl1 = rcv_ev_seq;
             wl2 = rcv_ev_ack;
@@ -596,7 +599,8 @@ module amb_oe_conn (
           end
         end else if (tx_data) begin
           if (pdesc == sch_ev_desc && data_state(st)) begin
-            ptr   = seg_end;
+            // An acknowledgement met in this cycle may already have passed the frame
+            ptr   = seq_lt(seg_end, una) ? una : seg_end;
             pdesc = ring_next(pdesc, ring_log2);
             if (seq_lt(max, seg_end)) begin
               max = seg_end;
@@ -728,12 +732,15 @@ module amb_oe_conn (
         end
       end
 
-      // Abort
+      // Abort, and nothing but an RST is owed on a closed connection
       if (aborted) begin
         st = AMB_OE_ST_CLOSED;
-        {own_syn, own_fin, own_rst, own_ack, own_dupack, own_wupd, own_probe} = 7'd0;
-        {set_syn, set_fin, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
+        own_rst = 1'b0;
         abort_new[c] = 1'b1;
+      end
+      if (st == AMB_OE_ST_CLOSED) begin
+        {own_syn, own_fin, own_ack, own_dupack, own_wupd, own_probe} = 6'd0;
+        {set_syn, set_fin, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
       end
 
       // Timer

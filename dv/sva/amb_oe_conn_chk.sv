@@ -1,0 +1,196 @@
+// Checker for amb_oe_conn
+module amb_oe_conn_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [15:0] or_rto_init,
+    input logic [15:0] or_rto_max,
+    input logic [3:0] or_retry_limit,
+    input logic or_cmd_valid,
+    input logic [2:0] or_cmd,
+    input logic [3:0] or_cmd_conn,
+    input logic rcv_ev_valid,
+    input logic [3:0] rcv_ev_conn,
+    input logic sch_ev_valid,
+    input logic sch_ev_skip,
+    input logic [3:0] sch_ev_kind,
+    input logic [63:0] con_state,
+    input logic [511:0] con_snd_una,
+    input logic [511:0] con_snd_ptr,
+    input logic [511:0] con_snd_max,
+    input logic [175:0] con_send_limit,
+    input logic [15:0] con_due_syn,
+    input logic [15:0] con_due_fin,
+    input logic [15:0] con_due_rst,
+    input logic [15:0] con_due_ack,
+    input logic [15:0] con_due_dupack,
+    input logic [15:0] con_due_wupd,
+    input logic [15:0] con_due_probe,
+    input logic [63:0] con_retries,
+    input logic [255:0] con_rto,
+    input logic con_open_valid,
+    input logic [3:0] con_open_conn,
+    input logic con_abort_valid,
+    input logic [3:0] con_abort_conn,
+    input logic con_ev_aborts,
+    input logic con_irq_state,
+    input logic [15:0] cn_abort_pend,
+    input logic [31:0] cn_tmr_kind,
+    input logic [15:0] cn_tmr_expired
+);
+
+  localparam logic [3:0] ST_CLOSED = 4'd0;
+  localparam logic [3:0] ST_SYN_SENT = 4'd1;
+  localparam logic [3:0] ST_FIN_WAIT_1 = 4'd3;
+  localparam logic [3:0] ST_CLOSING = 4'd5;
+  localparam logic [3:0] ST_TIME_WAIT = 4'd6;
+  localparam logic [3:0] ST_LAST_ACK = 4'd8;
+  localparam logic [2:0] CMD_OPEN = 3'd3;
+  localparam logic [1:0] TK_NONE = 2'd0;
+  localparam logic [1:0] TK_TIME_WAIT = 2'd3;
+
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen;
+
+  function automatic logic seq_le(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] diff;
+    diff = b - a;
+    return !diff[31];
+  endfunction
+
+  // Inputs: segments of one connection at least 4 cycles apart, commands only as regs
+  // checks them
+  a_segment_spacing :
+  assert property (@(posedge clk) disable iff (checks_off)
+      rcv_ev_valid |=> !(rcv_ev_valid && rcv_ev_conn == $past(rcv_ev_conn))
+      ##1 !(rcv_ev_valid && rcv_ev_conn == $past(rcv_ev_conn, 2)));
+  a_open_only_closed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      or_cmd_valid && or_cmd == CMD_OPEN |-> con_state[or_cmd_conn*4+:4] == ST_CLOSED);
+
+  // Pulses
+  a_open_state :
+  assert property (@(posedge clk) disable iff (checks_off)
+      con_open_valid |-> con_state[con_open_conn*4+:4] == ST_SYN_SENT);
+  a_abort_counted :
+  assert property (@(posedge clk) disable iff (checks_off) con_ev_aborts == con_abort_valid);
+  a_irq_on_change :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ##1 con_irq_state == (con_state != $past(con_state)));
+  a_skip_kind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip |-> sch_ev_kind == 4'd0);
+
+  // Values of the cycle before. Under Verilator, $past of a wire declared in the generate
+  // block below gave the value after the edge, so we register them here.
+  logic [63:0] con_state_q;
+  logic [15:0] cn_abort_pend_q;
+
+  always_ff @(posedge clk) begin
+    con_state_q <= con_state;
+    cn_abort_pend_q <= cn_abort_pend;
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < 16; g++) begin : g_conn
+      wire [3:0] st = con_state[g*4+:4];
+      wire [31:0] una = con_snd_una[g*32+:32];
+      wire [31:0] ptr = con_snd_ptr[g*32+:32];
+      wire [31:0] max = con_snd_max[g*32+:32];
+      wire [3:0] st_q = con_state_q[g*4+:4];
+      wire synced = st != ST_CLOSED && st != ST_SYN_SENT;
+
+      a_state_legal :
+      assert property (@(posedge clk) disable iff (checks_off) st <= 4'd8);
+
+      // Send variables in order
+      a_una_le_max :
+      assert property (@(posedge clk) disable iff (checks_off)
+          st != ST_CLOSED |-> seq_le(una, max));
+      a_una_le_ptr :
+      assert property (@(posedge clk) disable iff (checks_off)
+          st != ST_CLOSED |-> seq_le(una, ptr));
+
+      // Owed segments fit the state
+      a_rst_closed :
+      assert property (@(posedge clk) disable iff (checks_off) con_due_rst[g] |-> st == ST_CLOSED);
+      a_syn_sent :
+      assert property (@(posedge clk) disable iff (checks_off) con_due_syn[g] |-> st == ST_SYN_SENT);
+      a_fin_state :
+      assert property (@(posedge clk) disable iff (checks_off)
+          con_due_fin[g] |-> st == ST_FIN_WAIT_1 || st == ST_CLOSING || st == ST_LAST_ACK);
+      a_ack_synced :
+      assert property (@(posedge clk) disable iff (checks_off)
+          con_due_ack[g] || con_due_dupack[g] || con_due_wupd[g] || con_due_probe[g] |-> synced);
+
+      // Timer and retries
+      a_timer_time_wait :
+      assert property (@(posedge clk) disable iff (checks_off)
+          ##1 st_q == ST_TIME_WAIT && st == ST_TIME_WAIT |-> cn_tmr_kind[g*2+:2] == TK_TIME_WAIT);
+      a_timer_closed :
+      assert property (@(posedge clk) disable iff (checks_off)
+          ##1 st_q == ST_CLOSED && st == ST_CLOSED |-> cn_tmr_kind[g*2+:2] == TK_NONE);
+      a_expired_armed :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_tmr_expired[g] |-> cn_tmr_kind[g*2+:2] != TK_NONE);
+      a_retries_bound :
+      assert property (@(posedge clk) disable iff (checks_off)
+          $stable(or_retry_limit) |-> con_retries[g*4+:4] <= or_retry_limit);
+      a_rto_bound :
+      assert property (@(posedge clk) disable iff (checks_off)
+          ##1 $stable(or_rto_init) && $stable(or_rto_max) && st != ST_CLOSED |->
+          con_rto[g*16+:16] <= (or_rto_init > or_rto_max ? or_rto_init : or_rto_max));
+      a_send_limit :
+      assert property (@(posedge clk) disable iff (checks_off) con_send_limit[g*11+:11] <= 11'd1460);
+
+      // A queued abort leaves within one round of the connections
+      a_abort_drains :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_abort_pend[g] |-> ##[1:16] !cn_abort_pend[g]);
+      a_abort_closed :
+      assert property (@(posedge clk) disable iff (checks_off)
+          con_abort_valid && con_abort_conn == g |-> st_q != ST_CLOSED || cn_abort_pend_q[g]);
+    end
+  endgenerate
+
+endmodule
+
+bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .or_rto_init(or_rto_init),
+    .or_rto_max(or_rto_max),
+    .or_retry_limit(or_retry_limit),
+    .or_cmd_valid(or_cmd_valid),
+    .or_cmd(or_cmd),
+    .or_cmd_conn(or_cmd_conn),
+    .rcv_ev_valid(rcv_ev_valid),
+    .rcv_ev_conn(rcv_ev_conn),
+    .sch_ev_valid(sch_ev_valid),
+    .sch_ev_skip(sch_ev_skip),
+    .sch_ev_kind(sch_ev_kind),
+    .con_state(con_state),
+    .con_snd_una(con_snd_una),
+    .con_snd_ptr(con_snd_ptr),
+    .con_snd_max(con_snd_max),
+    .con_send_limit(con_send_limit),
+    .con_due_syn(con_due_syn),
+    .con_due_fin(con_due_fin),
+    .con_due_rst(con_due_rst),
+    .con_due_ack(con_due_ack),
+    .con_due_dupack(con_due_dupack),
+    .con_due_wupd(con_due_wupd),
+    .con_due_probe(con_due_probe),
+    .con_retries(con_retries),
+    .con_rto(con_rto),
+    .con_open_valid(con_open_valid),
+    .con_open_conn(con_open_conn),
+    .con_abort_valid(con_abort_valid),
+    .con_abort_conn(con_abort_conn),
+    .con_ev_aborts(con_ev_aborts),
+    .con_irq_state(con_irq_state),
+    .cn_abort_pend(cn_abort_pend),
+    .cn_tmr_kind(cn_tmr_kind),
+    .cn_tmr_expired(cn_tmr_expired)
+);

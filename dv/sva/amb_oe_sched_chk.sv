@@ -1,0 +1,211 @@
+// Checker for amb_oe_sched
+module amb_oe_sched_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic otx_idle,
+    input logic [63:0] con_state,
+    input logic [511:0] con_snd_una,
+    input logic [511:0] con_snd_ptr,
+    input logic [511:0] con_snd_max,
+    input logic [255:0] con_snd_wnd,
+    input logic [159:0] con_ptr_desc,
+    input logic [15:0] con_due_rst,
+    input logic [15:0] con_due_syn,
+    input logic [15:0] con_due_fin,
+    input logic [511:0] acc_snd_nxt,
+    input logic [15:0] acc_group_open,
+    input logic acc_desc_valid,
+    input logic sch_frm_valid,
+    input logic [3:0] sch_frm_kind,
+    input logic [3:0] sch_frm_conn,
+    input logic [31:0] sch_frm_seq,
+    input logic [9:0] sch_frm_desc,
+    input logic [10:0] sch_frm_len,
+    input logic sch_frm_first,
+    input logic sch_desc_rd,
+    input logic sch_ev_valid,
+    input logic [3:0] sch_ev_conn,
+    input logic [3:0] sch_ev_kind,
+    input logic [31:0] sch_ev_seq,
+    input logic [10:0] sch_ev_len,
+    input logic [9:0] sch_ev_desc,
+    input logic sch_ev_skip,
+    input logic [4:0] aq_count,
+    input logic [1:0] pf_state,
+    input logic take1,
+    input logic take2,
+    input logic take3,
+    input logic take4,
+    input logic [15:0] stale
+);
+
+  localparam logic [3:0] KIND_DATA = 4'd1;
+  localparam logic [3:0] KIND_RESEND = 4'd2;
+  localparam logic [3:0] KIND_SYN = 4'd5;
+  localparam logic [3:0] KIND_FIN = 4'd6;
+  localparam logic [3:0] KIND_RST = 4'd7;
+  localparam logic [3:0] KIND_RAW = 4'd8;
+  localparam logic [3:0] ST_SYN_SENT = 4'd1;
+  localparam logic [1:0] PF_READ = 2'd1;
+
+  logic reset_seen = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  wire checks_off = !rst_n || !reset_seen;
+
+  // Values of the cycle before, indexed by the frame's connection
+  logic [511:0] con_snd_una_q, con_snd_ptr_q, con_snd_max_q, acc_snd_nxt_q;
+  logic [255:0] con_snd_wnd_q;
+  logic [159:0] con_ptr_desc_q;
+  logic [63:0] con_state_q;
+  logic [15:0] con_due_rst_q, con_due_syn_q, con_due_fin_q, acc_group_open_q, stale_q;
+
+  always_ff @(posedge clk) begin
+    con_snd_una_q <= con_snd_una;
+    con_snd_ptr_q <= con_snd_ptr;
+    con_snd_max_q <= con_snd_max;
+    acc_snd_nxt_q <= acc_snd_nxt;
+    con_snd_wnd_q <= con_snd_wnd;
+    con_ptr_desc_q <= con_ptr_desc;
+    con_state_q <= con_state;
+    con_due_rst_q <= con_due_rst;
+    con_due_syn_q <= con_due_syn;
+    con_due_fin_q <= con_due_fin;
+    acc_group_open_q <= acc_group_open;
+    stale_q <= stale;
+  end
+
+  wire frm_data = sch_frm_kind == KIND_DATA || sch_frm_kind == KIND_RESEND;
+
+  // Window of a data frame against the state it was chosen on
+  function automatic logic fits(input logic [31:0] seq, input logic [10:0] len,
+                                input logic [31:0] una, input logic [15:0] wnd);
+    logic [31:0] over;
+    over = seq + {21'd0, len} - una;
+    return over <= {16'd0, wnd};
+  endfunction
+
+  // Descriptor read protocol of the accept unit
+  a_desc_return :
+  assert property (@(posedge clk) disable iff (checks_off) sch_desc_rd |-> ##2 acc_desc_valid);
+  a_desc_only_asked :
+  assert property (@(posedge clk) disable iff (checks_off) acc_desc_valid |-> $past(sch_desc_rd, 2));
+  a_one_read :
+  assert property (@(posedge clk) disable iff (checks_off) sch_desc_rd |=> !sch_desc_rd);
+
+  // Choice
+  a_one_class :
+  assert property (@(posedge clk) disable iff (checks_off)
+      $onehot0({take1, take2, take3, take4}));
+  a_frame_on_idle :
+  assert property (@(posedge clk) disable iff (checks_off) sch_frm_valid |-> $past(otx_idle));
+  a_frame_pulse :
+  assert property (@(posedge clk) disable iff (checks_off) sch_frm_valid |=> !sch_frm_valid);
+  a_frame_fresh :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && sch_frm_kind != KIND_RAW |-> !stale_q[sch_frm_conn]);
+  a_data_window :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data |->
+      fits(sch_frm_seq, sch_frm_len, con_snd_una_q[sch_frm_conn*32+:32],
+           con_snd_wnd_q[sch_frm_conn*16+:16]));
+  a_data_at_pointer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data |-> sch_frm_desc == con_ptr_desc_q[sch_frm_conn*10+:10]);
+  a_first_is_new :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data && $past(take1) |->
+      sch_frm_first && sch_frm_seq == con_snd_ptr_q[sch_frm_conn*32+:32] &&
+      sch_frm_seq - con_snd_max_q[sch_frm_conn*32+:32] < 32'h8000_0000);
+  a_kind_first :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data |-> sch_frm_first == (sch_frm_kind == KIND_DATA));
+  a_data_len :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data |-> sch_frm_len != 11'd0 && sch_frm_len <= 11'd1460);
+  a_rst_due :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && sch_frm_kind == KIND_RST |-> con_due_rst_q[sch_frm_conn]);
+  a_syn_due :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && sch_frm_kind == KIND_SYN |->
+      con_due_syn_q[sch_frm_conn] && con_state_q[sch_frm_conn*4+:4] == ST_SYN_SENT);
+  a_fin_after_data :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && sch_frm_kind == KIND_FIN |->
+      con_due_fin_q[sch_frm_conn] && !acc_group_open_q[sch_frm_conn] &&
+      con_snd_ptr_q[sch_frm_conn*32+:32] == acc_snd_nxt_q[sch_frm_conn*32+:32] &&
+      sch_frm_seq == acc_snd_nxt_q[sch_frm_conn*32+:32]);
+
+  // Transmit events follow the frames
+  a_event_with_frame :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && sch_frm_kind != KIND_RAW |->
+      sch_ev_valid && !sch_ev_skip && sch_ev_conn == sch_frm_conn &&
+      sch_ev_kind == sch_frm_kind && sch_ev_seq == sch_frm_seq);
+  a_event_data :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data |-> sch_ev_desc == sch_frm_desc && sch_ev_len == sch_frm_len);
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip |-> !sch_frm_valid);
+  a_skip_at_pointer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip |-> sch_ev_desc == con_ptr_desc_q[sch_ev_conn*10+:10]);
+  a_no_event_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && !sch_ev_skip |-> sch_frm_valid);
+
+  // Queue bound
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (checks_off) aq_count <= 5'd16);
+
+  c_class1 :
+  cover property (@(posedge clk) disable iff (checks_off) take1);
+  c_class2 :
+  cover property (@(posedge clk) disable iff (checks_off) take2);
+  c_skip :
+  cover property (@(posedge clk) disable iff (checks_off) sch_ev_valid && sch_ev_skip);
+  c_read :
+  cover property (@(posedge clk) disable iff (checks_off) pf_state == PF_READ);
+
+endmodule
+
+bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .otx_idle(otx_idle),
+    .con_state(con_state),
+    .con_snd_una(con_snd_una),
+    .con_snd_ptr(con_snd_ptr),
+    .con_snd_max(con_snd_max),
+    .con_snd_wnd(con_snd_wnd),
+    .con_ptr_desc(con_ptr_desc),
+    .con_due_rst(con_due_rst),
+    .con_due_syn(con_due_syn),
+    .con_due_fin(con_due_fin),
+    .acc_snd_nxt(acc_snd_nxt),
+    .acc_group_open(acc_group_open),
+    .acc_desc_valid(acc_desc_valid),
+    .sch_frm_valid(sch_frm_valid),
+    .sch_frm_kind(sch_frm_kind),
+    .sch_frm_conn(sch_frm_conn),
+    .sch_frm_seq(sch_frm_seq),
+    .sch_frm_desc(sch_frm_desc),
+    .sch_frm_len(sch_frm_len),
+    .sch_frm_first(sch_frm_first),
+    .sch_desc_rd(sch_desc_rd),
+    .sch_ev_valid(sch_ev_valid),
+    .sch_ev_conn(sch_ev_conn),
+    .sch_ev_kind(sch_ev_kind),
+    .sch_ev_seq(sch_ev_seq),
+    .sch_ev_len(sch_ev_len),
+    .sch_ev_desc(sch_ev_desc),
+    .sch_ev_skip(sch_ev_skip),
+    .aq_count(aq_count),
+    .pf_state(pf_state),
+    .take1(take1),
+    .take2(take2),
+    .take3(take3),
+    .take4(take4),
+    .stale(stale)
+);

@@ -1,0 +1,995 @@
+"""Cocotb tests of amb_oe_conn against a reference of the connection rules."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+CONNS = 16
+MASK = 0xFFFF_FFFF
+
+CLOSED, SYN_SENT, ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 = 0, 1, 2, 3, 4
+CLOSING, TIME_WAIT, CLOSE_WAIT, LAST_ACK = 5, 6, 7, 8
+DATA_STATES = (ESTABLISHED, FIN_WAIT_1, CLOSING, CLOSE_WAIT, LAST_ACK)
+FIN_STATES = (FIN_WAIT_1, CLOSING, LAST_ACK)
+
+F_FIN, F_SYN, F_RST, F_PSH, F_ACK = 1, 2, 4, 8, 16
+
+K_NONE, K_DATA, K_RESEND, K_ACK, K_PROBE, K_SYN, K_FIN, K_RST = 0, 1, 2, 3, 4, 5, 6, 7
+
+P_NONE, P_CANCEL, P_UNDERRUN, P_SUM = 0, 1, 3, 4
+
+CMD_OPEN, CMD_CLOSE, CMD_ABORT = 3, 4, 5
+
+T_NONE, T_RETX, T_PERSIST, T_TIME_WAIT = 0, 1, 2, 3
+
+DUES = ("syn", "fin", "rst", "ack", "dupack", "wupd", "probe")
+
+RESET_CYCLES = 3
+
+
+def lt(a, b):
+    """a before b modulo 2^32."""
+    diff = (b - a) & MASK
+    return 0 < diff < 0x8000_0000
+
+
+def le(a, b):
+    return a == b or lt(a, b)
+
+
+class Config:
+    def __init__(self, tick=4, rto_init=3, rto_max=12, retry_limit=3, persist=5, time_wait=6,
+                 log2=6):
+        self.tick = tick
+        self.rto_init = rto_init
+        self.rto_max = rto_max
+        self.retry_limit = retry_limit
+        self.persist = persist
+        self.time_wait = time_wait
+        self.iss = [(0x1000_0000 * c + 0xFFFF_F000 + 37 * c) & MASK for c in range(CONNS)]
+        self.log2 = [log2] * CONNS
+
+
+class Conn:
+    """One connection as the specification describes it."""
+
+    def __init__(self):
+        self.state = CLOSED
+        self.una = self.ptr = self.max = 0
+        self.wnd = 0
+        self.wl1 = self.wl2 = 0
+        self.pdesc = 0
+        self.rnxt = 0
+        self.irs = 0
+        self.mss = 536
+        self.fseq = 0
+        self.fsent = False
+        self.dup = 0
+        self.rto = 0
+        self.retries = 0
+        self.due = {name: False for name in DUES}
+        self.tkind = T_NONE
+        self.tcount = 0
+        self.texp = False
+
+    def limit(self):
+        return min(1460, self.mss)
+
+
+class Model:
+    """The connection rules, applied once a cycle in the order of Events that meet."""
+
+    def __init__(self, cfg):
+        self.cfg = cfg
+        self.conns = [Conn() for _ in range(CONNS)]
+        self.scan = 0
+        self.abort_pend = set()
+        self.pulses = {}
+
+    def timer_want(self, c, nxt):
+        s = self.conns[c]
+        if s.state == TIME_WAIT:
+            return T_TIME_WAIT
+        if s.state == CLOSED:
+            return T_NONE
+        if lt(s.una, s.max):
+            return T_RETX
+        if s.state in DATA_STATES and lt(s.ptr, nxt):
+            return T_PERSIST
+        return T_NONE
+
+    def ring_next(self, c, desc):
+        mask = (1 << self.cfg.log2[c]) - 1
+        return (desc & ~mask & 0x3FF) | ((desc + 1) & mask)
+
+    def go_back(self, s, head, sets):
+        s.ptr = s.una
+        s.pdesc = head
+        if s.state == SYN_SENT:
+            sets.add("syn")
+        if s.state in FIN_STATES and s.fsent:
+            sets.add("fin")
+
+    def step(self, inp):
+        cfg = self.cfg
+        ev = {"rto": 0, "fast": 0, "rst_drop": 0, "syn_drop": 0, "ack_unsent": 0, "dup_acks": 0}
+        opened = None
+        new_aborts = set()
+        changed = False
+        for c in range(CONNS):
+            s = self.conns[c]
+            before = s.state
+            nxt = inp["nxt"][c]
+            head = inp["head"][c]
+            sets = set()
+            rearm = False
+            aborted = False
+            send_rst = False
+
+            # Rewind: SND.PTR and SND.MAX back to the new SND.NXT
+            rw = inp.get("rewind")
+            if rw and rw["conn"] == c:
+                if not lt(s.ptr, rw["seq"]):
+                    s.ptr = rw["seq"]
+                    s.pdesc = rw["desc"]
+                if lt(rw["seq"], s.max):
+                    s.max = rw["seq"]
+
+            # Segment
+            seg = inp.get("seg")
+            if seg and seg["conn"] == c:
+                fl = seg["flags"]
+                if s.state == SYN_SENT:
+                    if fl & F_RST:
+                        ev["rst_drop"] = 1
+                    elif fl & F_SYN and fl & F_ACK and seg["ack"] == (s.una + 1) & MASK:
+                        s.state = ESTABLISHED
+                        s.irs = seg["seq"]
+                        s.rnxt = (seg["seq"] + 1) & MASK
+                        s.una = seg["ack"]
+                        if lt(s.ptr, s.una):
+                            s.ptr = s.una
+                        if lt(s.max, s.una):
+                            s.max = s.una
+                        s.wnd = seg["wnd"]
+                        s.wl1, s.wl2 = seg["seq"], seg["ack"]
+                        s.mss = seg["mss"] if seg["mss_valid"] else 536
+                        s.rto = cfg.rto_init
+                        s.retries = 0
+                        s.dup = 0
+                        s.due["syn"] = False
+                        sets.add("ack")
+                        rearm = True
+                    elif fl & F_SYN:
+                        ev["syn_drop"] = 1
+                elif s.state != CLOSED:
+                    if fl & F_RST:
+                        if seg["seq"] == s.rnxt:
+                            aborted = True
+                        else:
+                            ev["rst_drop"] = 1
+                    elif fl & F_SYN:
+                        ev["syn_drop"] = 1
+                    elif seg["drop"]:
+                        ev["ack_unsent"] = 1
+                        sets.add("dupack")
+                    else:
+                        una_before = s.una
+                        new_ack = False
+                        if fl & F_ACK:
+                            ack = seg["ack"]
+                            if lt(s.una, ack):
+                                s.una = ack
+                                new_ack = True
+                                s.rto = cfg.rto_init
+                                s.retries = 0
+                                s.dup = 0
+                                rearm = True
+                                if lt(s.ptr, s.una):
+                                    s.ptr = s.una
+                            elif (ack == s.una and seg["len"] == 0 and not fl & F_FIN
+                                  and seg["wnd"] == s.wnd and lt(s.una, s.max)):
+                                ev["dup_acks"] = 1
+                                if s.dup == 2:
+                                    ev["fast"] = 1
+                                    s.ptr = s.una
+                                    s.pdesc = head
+                                    if s.state in FIN_STATES and s.fsent:
+                                        sets.add("fin")
+                                s.dup = min(3, s.dup + 1)
+                            elif ack == s.una:
+                                s.dup = 0
+                            if not lt(ack, una_before) and (
+                                    lt(s.wl1, seg["seq"])
+                                    or (s.wl1 == seg["seq"] and not lt(ack, s.wl2))):
+                                s.wnd = seg["wnd"]
+                                s.wl1, s.wl2 = seg["seq"], ack
+                            if new_ack and s.fsent and lt(s.fseq, s.una):
+                                s.due["fin"] = False
+                                s.state = {FIN_WAIT_1: FIN_WAIT_2, CLOSING: TIME_WAIT,
+                                           LAST_ACK: CLOSED}.get(s.state, s.state)
+                        s.rnxt = (s.rnxt + seg["taken"]) & MASK
+                        if seg["data"] in (1, 3):
+                            sets.add("ack")
+                        if seg["data"] == 2:
+                            sets.add("dupack")
+                        if seg["fin"] and s.state != CLOSED:
+                            s.rnxt = (s.rnxt + 1) & MASK
+                            sets.add("ack")
+                            s.state = {ESTABLISHED: CLOSE_WAIT, FIN_WAIT_1: CLOSING,
+                                       FIN_WAIT_2: TIME_WAIT}.get(s.state, s.state)
+                        elif fl & F_FIN:
+                            sets.add("ack")
+            if inp.get("wupd") == c and s.state in DATA_STATES:
+                sets.add("wupd")
+
+            # Transmit event
+            tx = inp.get("tx")
+            if tx and tx["conn"] == c and not aborted:
+                end = (tx["seq"] + tx["len"]) & MASK
+                if tx["skip"]:
+                    if s.pdesc == tx["desc"]:
+                        s.pdesc = self.ring_next(c, s.pdesc)
+                elif tx["kind"] in (K_DATA, K_RESEND):
+                    if s.pdesc == tx["desc"] and s.state in DATA_STATES:
+                        s.ptr = s.una if lt(end, s.una) else end
+                        s.pdesc = self.ring_next(c, s.pdesc)
+                        if lt(s.max, end):
+                            s.max = end
+                    s.due["ack"] = s.due["wupd"] = False
+                elif tx["kind"] == K_SYN:
+                    s.due["syn"] = False
+                    if s.state == SYN_SENT:
+                        s.ptr = (tx["seq"] + 1) & MASK
+                        if lt(s.max, s.ptr):
+                            s.max = s.ptr
+                elif tx["kind"] == K_FIN:
+                    s.due["fin"] = s.due["ack"] = s.due["wupd"] = False
+                    if s.state in FIN_STATES:
+                        s.fseq = tx["seq"]
+                        s.fsent = True
+                        s.ptr = (tx["seq"] + 1) & MASK
+                        if lt(s.max, s.ptr):
+                            s.max = s.ptr
+                elif tx["kind"] == K_RST:
+                    s.due["rst"] = False
+                elif tx["kind"] == K_PROBE:
+                    s.due["probe"] = s.due["ack"] = s.due["wupd"] = False
+                elif tx["kind"] == K_ACK:
+                    s.due["ack"] = s.due["dupack"] = s.due["wupd"] = False
+
+            # Frame end poisoned for an underrun or a wrong sum
+            fe = inp.get("end")
+            if (fe and fe["conn"] == c and not aborted and fe["kind"] in (K_DATA, K_RESEND)
+                    and fe["poison"] in (P_UNDERRUN, P_SUM) and s.state in DATA_STATES
+                    and not lt(fe["seq"], s.una) and lt(fe["seq"], nxt) and lt(fe["seq"], s.ptr)):
+                s.ptr = fe["seq"]
+                s.pdesc = fe["desc"]
+
+            # Timer expiry
+            if (self.scan == c and s.texp and not rearm and not aborted
+                    and self.timer_want(c, nxt) == s.tkind):
+                if s.tkind == T_RETX:
+                    if s.retries >= cfg.retry_limit:
+                        aborted = True
+                        send_rst = True
+                    else:
+                        ev["rto"] = 1
+                        self.go_back(s, head, sets)
+                        s.rto = min(2 * s.rto, cfg.rto_max)
+                        s.retries += 1
+                        rearm = True
+                elif s.tkind == T_PERSIST:
+                    sets.add("probe")
+                    rearm = True
+                elif s.tkind == T_TIME_WAIT:
+                    s.state = CLOSED
+
+            # Host command
+            cmd = inp.get("cmd")
+            if cmd and cmd["conn"] == c and not aborted:
+                if cmd["cmd"] == CMD_OPEN and s.state == CLOSED:
+                    iss = cfg.iss[c]
+                    s.state = SYN_SENT
+                    s.una = iss
+                    s.ptr = (iss + 1) & MASK
+                    s.max = iss
+                    s.wnd = s.wl1 = s.wl2 = 0
+                    s.pdesc = head
+                    s.rnxt = s.irs = 0
+                    s.mss = 536
+                    s.fseq = 0
+                    s.fsent = False
+                    s.dup = 0
+                    s.rto = cfg.rto_init
+                    s.retries = 0
+                    for name in DUES:
+                        s.due[name] = False
+                    sets = {"syn"}
+                    rearm = True
+                    opened = c
+                elif cmd["cmd"] == CMD_CLOSE and s.state in (ESTABLISHED, CLOSE_WAIT):
+                    s.state = FIN_WAIT_1 if s.state == ESTABLISHED else LAST_ACK
+                    sets.add("fin")
+                elif cmd["cmd"] == CMD_ABORT and s.state != CLOSED:
+                    aborted = True
+                    send_rst = True
+
+            # Abort
+            if aborted:
+                s.state = CLOSED
+                s.due["rst"] = False
+                new_aborts.add(c)
+                if send_rst:
+                    sets.add("rst")
+            if s.state == CLOSED:
+                for name in DUES:
+                    if name != "rst":
+                        s.due[name] = False
+                sets &= {"rst"}
+            for name in sets:
+                s.due[name] = True
+
+            # Timer
+            want = self.timer_want(c, nxt)
+            load = {T_RETX: s.rto, T_PERSIST: cfg.persist, T_TIME_WAIT: cfg.time_wait}.get(want, 0)
+            if rearm or want != s.tkind:
+                s.tkind, s.tcount, s.texp = want, load, False
+            elif inp["tick"] and want != T_NONE:
+                if s.tcount == 0:
+                    s.texp = True
+                else:
+                    s.tcount -= 1
+            changed |= s.state != before
+
+        pend = self.abort_pend | new_aborts
+        abort = min(pend) if pend else None
+        self.abort_pend = pend - {abort}
+        self.scan = (self.scan + 1) % CONNS
+        self.pulses = {"open": opened, "abort": abort, "irq": int(changed), **ev}
+
+
+def pack(values, width):
+    out = 0
+    for i, v in enumerate(values):
+        out |= (v & ((1 << width) - 1)) << (i * width)
+    return out
+
+
+def field(value, i, width):
+    return (value >> (i * width)) & ((1 << width) - 1)
+
+
+class Bench:
+    def __init__(self, dut, cfg=None, seed=1):
+        self.dut = dut
+        self.cfg = cfg or Config()
+        self.model = Model(self.cfg)
+        self.rng = random.Random(seed)
+        self.nxt = [0] * CONNS
+        self.head = [0] * CONNS
+        self.cycle = 0
+        self.last_seg = [-100] * CONNS
+        self.counts = {}
+        self.pending_open = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        cfg = self.cfg
+        dut.or_rto_init.value = cfg.rto_init
+        dut.or_rto_max.value = cfg.rto_max
+        dut.or_retry_limit.value = cfg.retry_limit
+        dut.or_persist_time.value = cfg.persist
+        dut.or_time_wait.value = cfg.time_wait
+        dut.or_iss.value = pack(cfg.iss, 32)
+        dut.or_mdesc_log2.value = pack(cfg.log2, 4)
+        self.drive({})
+        dut.rst_n.value = 0
+        for _ in range(RESET_CYCLES):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def drive(self, inp):
+        dut = self.dut
+        dut.or_tick.value = inp.get("tick", 0)
+        dut.acc_snd_nxt.value = pack(self.nxt, 32)
+        dut.acc_head.value = pack(self.head, 10)
+        cmd = inp.get("cmd")
+        dut.or_cmd_valid.value = int(bool(cmd))
+        dut.or_cmd.value = cmd["cmd"] if cmd else 0
+        dut.or_cmd_conn.value = cmd["conn"] if cmd else 0
+        rw = inp.get("rewind")
+        dut.acc_rewind_valid.value = int(bool(rw))
+        dut.acc_rewind_conn.value = rw["conn"] if rw else 0
+        dut.acc_rewind_seq.value = rw["seq"] if rw else 0
+        dut.acc_rewind_desc.value = rw["desc"] if rw else 0
+        seg = inp.get("seg")
+        dut.rcv_ev_valid.value = int(bool(seg))
+        seg = seg or {}
+        dut.rcv_ev_conn.value = seg.get("conn", 0)
+        dut.rcv_ev_seq.value = seg.get("seq", 0)
+        dut.rcv_ev_ack.value = seg.get("ack", 0)
+        dut.rcv_ev_flags.value = seg.get("flags", 0)
+        dut.rcv_ev_wnd.value = seg.get("wnd", 0)
+        dut.rcv_ev_mss_valid.value = seg.get("mss_valid", 0)
+        dut.rcv_ev_mss.value = seg.get("mss", 0)
+        dut.rcv_ev_len.value = seg.get("len", 0)
+        dut.rcv_ev_taken.value = seg.get("taken", 0)
+        dut.rcv_ev_data.value = seg.get("data", 0)
+        dut.rcv_ev_fin.value = seg.get("fin", 0)
+        dut.rcv_ev_drop.value = seg.get("drop", 0)
+        wupd = inp.get("wupd")
+        dut.rcv_wnd_open.value = int(wupd is not None)
+        dut.rcv_wnd_open_conn.value = wupd or 0
+        tx = inp.get("tx")
+        dut.sch_ev_valid.value = int(bool(tx))
+        tx = tx or {}
+        dut.sch_ev_conn.value = tx.get("conn", 0)
+        dut.sch_ev_kind.value = tx.get("kind", 0)
+        dut.sch_ev_seq.value = tx.get("seq", 0)
+        dut.sch_ev_len.value = tx.get("len", 0)
+        dut.sch_ev_desc.value = tx.get("desc", 0)
+        dut.sch_ev_skip.value = tx.get("skip", 0)
+        fe = inp.get("end")
+        dut.otx_end_valid.value = int(bool(fe))
+        fe = fe or {}
+        dut.otx_end_conn.value = fe.get("conn", 0)
+        dut.otx_end_kind.value = fe.get("kind", 0)
+        dut.otx_end_desc.value = fe.get("desc", 0)
+        dut.otx_end_seq.value = fe.get("seq", 0)
+        dut.otx_end_poison.value = fe.get("poison", 0)
+
+    async def step(self, inp=None):
+        """Drive one cycle of events, apply them to the model and compare every output."""
+        inp = dict(inp or {})
+        inp["tick"] = int(self.cycle % self.cfg.tick == self.cfg.tick - 1)
+        for c, value in inp.pop("set_nxt", {}).items():
+            self.nxt[c] = value & MASK
+        rw = inp.get("rewind")
+        if rw:
+            self.nxt[rw["conn"]] = rw["seq"]
+        inp["nxt"] = list(self.nxt)
+        inp["head"] = list(self.head)
+        if inp.get("seg"):
+            self.last_seg[inp["seg"]["conn"]] = self.cycle
+        self.drive(inp)
+        await RisingEdge(self.dut.clk)
+        self.history = (getattr(self, "history", []) + [inp])[-6:]
+        self.model.step(inp)
+        for c, s in enumerate(self.model.conns):
+            if s.state != CLOSED and not le(s.una, s.ptr):
+                for h in self.history:
+                    print({k: v for k, v in h.items() if k not in ("nxt", "head")}, h["nxt"][c])
+                raise AssertionError(f"una after ptr on {c}")
+        self.cycle += 1
+        await ReadOnly()
+        self.compare()
+        for name, value in self.model.pulses.items():
+            if value:
+                self.counts[name] = self.counts.get(name, 0) + 1
+        if self.model.pulses["open"] is not None:
+            self.pending_open.append(self.model.pulses["open"])
+        await FallingEdge(self.dut.clk)
+        # The accept unit sets SND.NXT = ISS + 1 on the open pulse
+        for c in self.pending_open:
+            self.nxt[c] = (self.cfg.iss[c] + 1) & MASK
+        self.pending_open = []
+
+    def compare(self):
+        dut = self.dut
+        vectors = {
+            "con_state": (4, "state"), "con_snd_una": (32, "una"), "con_snd_ptr": (32, "ptr"),
+            "con_snd_max": (32, "max"), "con_snd_wnd": (16, "wnd"), "con_ptr_desc": (10, "pdesc"),
+            "con_rcv_nxt": (32, "rnxt"), "con_irs": (32, "irs"), "con_peer_mss": (16, "mss"),
+            "con_fin_seq": (32, "fseq"), "con_rto": (16, "rto"), "con_retries": (4, "retries"),
+            "con_timer": (16, "tcount"),
+        }
+        for port, (width, name) in vectors.items():
+            value = int(getattr(dut, port).value)
+            for c in range(CONNS):
+                got = field(value, c, width)
+                want = getattr(self.model.conns[c], name)
+                assert got == want, f"cycle {self.cycle}: {port}[{c}] is {got:#x}, model {want:#x}"
+        limits = int(dut.con_send_limit.value)
+        for c in range(CONNS):
+            assert field(limits, c, 11) == self.model.conns[c].limit(), f"send limit of {c}"
+        for name in DUES:
+            value = int(getattr(dut, f"con_due_{name}").value)
+            for c in range(CONNS):
+                want = int(self.model.conns[c].due[name])
+                assert (value >> c) & 1 == want, \
+                    f"cycle {self.cycle}: con_due_{name}[{c}] is {(value >> c) & 1}, model {want}"
+        p = self.model.pulses
+        checks = [
+            ("con_open_valid", int(p["open"] is not None)),
+            ("con_abort_valid", int(p["abort"] is not None)),
+            ("con_ev_aborts", int(p["abort"] is not None)),
+            ("con_ev_rto", p["rto"]), ("con_ev_fast_retransmit", p["fast"]),
+            ("con_ev_rst_drop", p["rst_drop"]), ("con_ev_syn_drop", p["syn_drop"]),
+            ("con_ev_ack_unsent", p["ack_unsent"]), ("con_ev_dup_acks", p["dup_acks"]),
+            ("con_irq_state", p["irq"]),
+        ]
+        for port, want in checks:
+            got = int(getattr(dut, port).value)
+            assert got == want, f"cycle {self.cycle}: {port} is {got}, model {want}"
+        if p["open"] is not None:
+            assert int(dut.con_open_conn.value) == p["open"]
+        if p["abort"] is not None:
+            assert int(dut.con_abort_conn.value) == p["abort"]
+
+    def conn(self, c):
+        return self.model.conns[c]
+
+    # Stimulus helpers
+
+    def syn_ack(self, c, irs=0x5000_0000, wnd=4000, mss=None, ack=None):
+        s = self.conn(c)
+        return {"conn": c, "seq": irs, "ack": (s.una + 1) & MASK if ack is None else ack,
+                "flags": F_SYN | F_ACK, "wnd": wnd, "mss_valid": int(mss is not None),
+                "mss": mss or 0, "len": 0, "taken": 0, "data": 0, "fin": 0, "drop": 0}
+
+    def segment(self, c, ack=None, wnd=None, length=0, taken=0, data=0, fin=False, flags=F_ACK,
+                seq=None):
+        s = self.conn(c)
+        ack = s.una if ack is None else ack & MASK
+        drop = bool(flags & (F_RST | F_SYN)) or lt(s.max, ack)
+        if fin:
+            flags |= F_FIN
+        return {"conn": c, "seq": s.rnxt if seq is None else seq, "ack": ack, "flags": flags,
+                "wnd": s.wnd if wnd is None else wnd, "mss_valid": 0, "mss": 0, "len": length,
+                "taken": taken, "data": data, "fin": int(fin), "drop": int(drop)}
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def open(self, c, wnd=4000, mss=None):
+        """OPEN, send the SYN and take the SYN-ACK."""
+        await self.step({"cmd": {"cmd": CMD_OPEN, "conn": c}})
+        assert self.conn(c).state == SYN_SENT and self.conn(c).due["syn"]
+        await self.step()
+        await self.step({"tx": {"conn": c, "kind": K_SYN, "seq": self.conn(c).una, "len": 0,
+                                "desc": 0, "skip": 0}})
+        await self.step({"seg": self.syn_ack(c, wnd=wnd, mss=mss)})
+        assert self.conn(c).state == ESTABLISHED
+
+    async def send(self, c, length):
+        """Admit a message (SND.NXT moves) and send it at PTR.DESC."""
+        s = self.conn(c)
+        seq = s.ptr
+        self.nxt[c] = (self.nxt[c] + length) & MASK
+        await self.step({"tx": {"conn": c, "kind": K_DATA, "seq": seq, "len": length,
+                                "desc": s.pdesc, "skip": 0}})
+        return seq
+
+
+# Directed tests
+
+@cocotb.test()
+async def open_handshake(dut):
+    """OPEN sends a SYN, the SYN-ACK establishes with the peer's MSS and owes an ACK."""
+    b = Bench(dut)
+    await b.start()
+    b.head[3] = 0x0C5
+    await b.open(3, wnd=1000, mss=900)
+    s = b.conn(3)
+    iss = b.cfg.iss[3]
+    assert s.una == (iss + 1) & MASK and s.ptr == s.una and s.max == s.una
+    assert s.irs == 0x5000_0000 and s.rnxt == 0x5000_0001 and s.mss == 900
+    assert s.limit() == 900 and s.due["ack"] and s.pdesc == 0x0C5
+    assert b.counts.get("open") == 1 and b.counts.get("irq", 0) >= 2
+    await b.step({"tx": {"conn": 3, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert not b.conn(3).due["ack"]
+    # Without an MSS option the peer MSS is 536
+    await b.open(4)
+    assert b.conn(4).limit() == 536
+    await b.idle(40)
+
+
+@cocotb.test()
+async def syn_sent_drops(dut):
+    """In SYN_SENT a wrong acknowledgement, a SYN without ACK and an RST are dropped."""
+    b = Bench(dut)
+    await b.start()
+    await b.step({"cmd": {"cmd": CMD_OPEN, "conn": 0}})
+    await b.step({"seg": b.syn_ack(0, ack=b.conn(0).una + 5)})
+    assert b.counts.get("syn_drop") == 1
+    seg = b.syn_ack(0)
+    seg["flags"] = F_SYN
+    await b.idle(4)
+    await b.step({"seg": seg})
+    seg = b.syn_ack(0)
+    seg["flags"] = F_RST | F_ACK
+    await b.idle(4)
+    await b.step({"seg": seg})
+    assert b.counts.get("syn_drop") == 2 and b.counts.get("rst_drop") == 1
+    assert b.conn(0).state == SYN_SENT
+    await b.idle(10)
+
+
+@cocotb.test()
+async def retransmission_and_retry_limit(dut):
+    """Timeouts go back to SND.UNA and double the timeout, and the retry limit aborts."""
+    cfg = Config(tick=2, rto_init=2, rto_max=5, retry_limit=3)
+    b = Bench(dut, cfg)
+    await b.start()
+    await b.open(1)
+    b.head[1] = 0x40
+    await b.send(1, 100)
+    await b.send(1, 50)
+    s = b.conn(1)
+    assert s.ptr == (s.una + 150) & MASK
+    rtos = []
+    for _ in range(400):
+        await b.step()
+        if b.model.pulses["rto"]:
+            rtos.append(s.rto)
+            assert s.ptr == s.una and s.pdesc == 0x40
+        if b.model.pulses["abort"] is not None:
+            break
+    assert rtos == [4, 5, 5], rtos
+    assert s.state == CLOSED and s.due["rst"]
+    await b.step({"tx": {"conn": 1, "kind": K_RST, "seq": s.max, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert not b.conn(1).due["rst"]
+    await b.idle(10)
+
+
+@cocotb.test()
+async def ack_restarts_timer(dut):
+    """A new acknowledgement resets the timeout and retries and frees the window."""
+    cfg = Config(tick=2, rto_init=3, rto_max=20, retry_limit=5)
+    b = Bench(dut, cfg)
+    await b.start()
+    await b.open(2)
+    base = b.conn(2).una
+    await b.send(2, 40)
+    await b.send(2, 40)
+    while not b.counts.get("rto"):
+        await b.step()
+    assert b.conn(2).retries == 1 and b.conn(2).rto == 6
+    await b.idle(3)
+    await b.step({"seg": b.segment(2, ack=base + 40, wnd=3000)})
+    s = b.conn(2)
+    assert s.una == (base + 40) & MASK and s.retries == 0 and s.rto == 3 and s.wnd == 3000
+    assert s.ptr == s.una
+    await b.idle(3)
+    # Acknowledging everything stops the timer
+    await b.step({"seg": b.segment(2, ack=base + 80)})
+    await b.idle(30)
+    assert b.counts.get("rto") == 1
+
+
+@cocotb.test()
+async def fast_retransmit(dut):
+    """The third duplicate acknowledgement goes back once without doubling."""
+    b = Bench(dut, Config(tick=50, rto_init=100, rto_max=200))
+    await b.start()
+    await b.open(5)
+    b.head[5] = 0x155
+    for _ in range(4):
+        await b.send(5, 20)
+    for i in range(5):
+        await b.idle(4)
+        await b.step({"seg": b.segment(5)})
+        assert b.counts.get("dup_acks") == i + 1
+    assert b.counts.get("fast") == 1
+    s = b.conn(5)
+    assert s.ptr == s.una and s.pdesc == 0x155 and s.rto == 100
+    # A window change is not a duplicate and starts the count again
+    await b.idle(4)
+    await b.step({"seg": b.segment(5, wnd=s.wnd + 1)})
+    assert s.dup == 0
+    await b.idle(10)
+
+
+@cocotb.test()
+async def active_close(dut):
+    """CLOSE, FIN, its acknowledgement, the peer's FIN, TIME_WAIT and CLOSED."""
+    cfg = Config(tick=2, time_wait=4)
+    b = Bench(dut, cfg)
+    await b.start()
+    await b.open(7)
+    await b.send(7, 30)
+    await b.step({"cmd": {"cmd": CMD_CLOSE, "conn": 7}})
+    s = b.conn(7)
+    assert s.state == FIN_WAIT_1 and s.due["fin"]
+    await b.step({"seg": b.segment(7, ack=s.max)})
+    await b.step({"tx": {"conn": 7, "kind": K_FIN, "seq": b.nxt[7], "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert s.fseq == b.nxt[7] and s.max == (b.nxt[7] + 1) & MASK and not s.due["fin"]
+    await b.idle(3)
+    await b.step({"seg": b.segment(7, ack=s.max)})
+    assert s.state == FIN_WAIT_2
+    await b.idle(3)
+    await b.step({"seg": b.segment(7, length=0, fin=True)})
+    assert s.state == TIME_WAIT and s.due["ack"]
+    cycles = 0
+    while s.state == TIME_WAIT:
+        await b.step()
+        cycles += 1
+        assert cycles < 200
+    assert s.state == CLOSED
+    assert 4 * 2 <= cycles <= 5 * 2 + 16, cycles
+    await b.idle(5)
+
+
+@cocotb.test()
+async def passive_close(dut):
+    """The peer's FIN first, then CLOSE, LAST_ACK and CLOSED on our FIN's acknowledgement."""
+    b = Bench(dut)
+    await b.start()
+    await b.open(9)
+    await b.idle(3)
+    await b.step({"seg": b.segment(9, length=12, taken=12, data=1, fin=True)})
+    s = b.conn(9)
+    assert s.state == CLOSE_WAIT and s.rnxt == 0x5000_0001 + 13
+    await b.step({"cmd": {"cmd": CMD_CLOSE, "conn": 9}})
+    assert s.state == LAST_ACK
+    await b.step({"tx": {"conn": 9, "kind": K_FIN, "seq": b.nxt[9], "len": 0, "desc": 0,
+                         "skip": 0}})
+    await b.idle(3)
+    await b.step({"seg": b.segment(9, ack=s.max, seq=s.rnxt)})
+    assert s.state == CLOSED and not any(s.due.values())
+    await b.idle(5)
+
+
+@cocotb.test()
+async def simultaneous_close(dut):
+    """FIN_WAIT_1 with the peer's FIN goes to CLOSING, or to TIME_WAIT when it also acks."""
+    b = Bench(dut)
+    await b.start()
+    for c in (10, 11):
+        await b.open(c)
+        await b.step({"cmd": {"cmd": CMD_CLOSE, "conn": c}})
+        await b.step({"tx": {"conn": c, "kind": K_FIN, "seq": b.nxt[c], "len": 0, "desc": 0,
+                             "skip": 0}})
+    await b.step({"seg": b.segment(10, fin=True)})
+    assert b.conn(10).state == CLOSING
+    await b.step({"seg": b.segment(11, ack=b.conn(11).max, fin=True)})
+    assert b.conn(11).state == TIME_WAIT
+    await b.idle(3)
+    await b.step({"seg": b.segment(10, ack=b.conn(10).max)})
+    assert b.conn(10).state == TIME_WAIT
+    await b.idle(5)
+
+
+@cocotb.test()
+async def rst_and_abort(dut):
+    """An RST at RCV.NXT aborts without an RST, others are dropped, and ABORT sends one."""
+    b = Bench(dut)
+    await b.start()
+    await b.open(12)
+    await b.open(13)
+    s = b.conn(12)
+    await b.step({"seg": b.segment(12, flags=F_RST | F_ACK, seq=s.rnxt + 1)})
+    assert s.state == ESTABLISHED and b.counts.get("rst_drop") == 1
+    await b.idle(3)
+    await b.step({"seg": b.segment(12, flags=F_RST | F_ACK),
+                  "cmd": {"cmd": CMD_ABORT, "conn": 13}})
+    assert s.state == CLOSED and not s.due["rst"]
+    assert b.conn(13).state == CLOSED and b.conn(13).due["rst"]
+    await b.step()
+    assert b.counts.get("abort") == 2
+    await b.idle(3)
+    # ABORT on a connection aborted by an RST in the same cycle changes nothing more
+    await b.open(12)
+    await b.idle(3)
+    await b.step({"seg": b.segment(12, flags=F_RST | F_ACK),
+                  "cmd": {"cmd": CMD_ABORT, "conn": 12}})
+    assert not b.conn(12).due["rst"]
+    await b.idle(5)
+
+
+@cocotb.test()
+async def rewind_and_poisoned_end(dut):
+    """A rewind brings SND.PTR and SND.MAX back, and an underrun resends from its message."""
+    b = Bench(dut, Config(tick=100, rto_init=100, rto_max=100))
+    await b.start()
+    await b.open(6)
+    s = b.conn(6)
+    d1 = s.pdesc
+    first = await b.send(6, 16)
+    d2 = s.pdesc
+    second = await b.send(6, 16)
+    await b.send(6, 16)
+    await b.step({"rewind": {"conn": 6, "seq": second, "desc": 0x1AB}})
+    assert s.ptr == second and s.max == second and s.pdesc == 0x1AB
+    # A frame event of a removed message, met by its rewind, changes nothing
+    b.nxt[6] = (second + 16) & MASK
+    await b.step({"rewind": {"conn": 6, "seq": second, "desc": 0x1AC},
+                  "tx": {"conn": 6, "kind": K_DATA, "seq": second, "len": 16, "desc": d2,
+                         "skip": 0}})
+    assert s.ptr == second and s.pdesc == 0x1AC
+    await b.step({"end": {"conn": 6, "kind": K_DATA, "desc": d1, "seq": first,
+                          "poison": P_UNDERRUN}})
+    assert s.ptr == first and s.pdesc == d1
+    # A cancel poison does not rewind
+    await b.send(6, 16)
+    await b.step({"end": {"conn": 6, "kind": K_DATA, "desc": d1, "seq": first,
+                          "poison": P_CANCEL}})
+    assert s.ptr != first
+    await b.idle(5)
+
+
+@cocotb.test()
+async def persist_probe(dut):
+    """A message waiting with nothing in flight arms the persist timer, which owes a probe."""
+    b = Bench(dut, Config(tick=2, persist=3))
+    await b.start()
+    await b.open(14, wnd=0)
+    b.nxt[14] = (b.nxt[14] + 50) & MASK
+    probes = 0
+    for _ in range(150):
+        await b.step()
+        if b.conn(14).due["probe"]:
+            probes += 1
+            await b.step({"tx": {"conn": 14, "kind": K_PROBE, "seq": b.nxt[14] - 1, "len": 0,
+                                 "desc": 0, "skip": 0}})
+    assert probes >= 3
+    await b.idle(5)
+
+
+@cocotb.test()
+async def skips_and_ring_wrap(dut):
+    """Skips step PTR.DESC around its ring, and only when they name it."""
+    cfg = Config()
+    cfg.log2 = [2] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[8] = 0x20E
+    await b.open(8)
+    s = b.conn(8)
+    assert s.pdesc == 0x20E
+    for want in (0x20F, 0x20C, 0x20D):
+        await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc,
+                             "skip": 1}})
+        assert s.pdesc == want
+    await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x3FF,
+                         "skip": 1}})
+    assert s.pdesc == 0x20D
+    await b.idle(5)
+
+
+# Random mix
+
+def random_inputs(b):
+    rng = b.rng
+    inp = {}
+    conns = b.model.conns
+    live = [c for c in range(CONNS) if conns[c].state != CLOSED]
+
+    # Admissions by the accept unit
+    for c in range(CONNS):
+        if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and rng.random() < 0.05:
+            b.nxt[c] = (b.nxt[c] + rng.randint(1, 200)) & MASK
+        if rng.random() < 0.01:
+            b.head[c] = rng.randrange(1024)
+
+    if rng.random() < 0.08:
+        closed = [c for c in range(CONNS) if conns[c].state == CLOSED]
+        opts = []
+        if closed:
+            opts.append({"cmd": CMD_OPEN, "conn": rng.choice(closed)})
+        if live:
+            c = rng.choice(live)
+            opts.append({"cmd": CMD_CLOSE if rng.random() < 0.7 else CMD_ABORT, "conn": c})
+        if opts:
+            inp["cmd"] = rng.choice(opts)
+
+    ready = [c for c in live if b.cycle - b.last_seg[c] >= 4]
+    if ready and rng.random() < 0.3:
+        c = rng.choice(ready)
+        s = conns[c]
+        if s.state == SYN_SENT:
+            r = rng.random()
+            seg = b.syn_ack(c, irs=rng.getrandbits(32), wnd=rng.randrange(0, 3000),
+                            mss=rng.choice([None, 500, 1460, 2000]))
+            if r < 0.1:
+                seg["ack"] = (seg["ack"] + 3) & MASK
+            elif r < 0.15:
+                seg["flags"] = F_RST | F_ACK
+        else:
+            r = rng.random()
+            inflight = (s.max - s.una) & MASK
+            if r < 0.35:
+                ack = s.una
+            elif r < 0.8:
+                ack = (s.una + rng.randint(0, inflight)) & MASK
+            else:
+                ack = (s.max + rng.randint(1, 50)) & MASK
+            flags = F_ACK
+            r = rng.random()
+            if r < 0.04:
+                flags |= F_RST
+            elif r < 0.06:
+                flags |= F_SYN
+            length = rng.choice([0, 0, 0, rng.randint(1, 300)])
+            takes = s.state in (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2)
+            data = 0
+            taken = 0
+            if length:
+                data = rng.choice([1, 1, 2, 3])
+                if data == 1 and takes:
+                    taken = rng.randint(0, length)
+            fin = rng.random() < 0.08
+            wnd = s.wnd if rng.random() < 0.6 else rng.randrange(0, 4000)
+            seq = s.rnxt if rng.random() < 0.8 else rng.getrandbits(32)
+            seg = b.segment(c, ack=ack, wnd=wnd, length=length, taken=taken, data=data,
+                            fin=False, flags=flags, seq=seq)
+            if fin:
+                seg["flags"] |= F_FIN
+                seg["fin"] = int(takes and data in (0, 1) and rng.random() < 0.8)
+        inp["seg"] = seg
+
+    if live and rng.random() < 0.05:
+        inp["wupd"] = rng.choice(live)
+
+    if rng.random() < 0.3:
+        c = rng.choice(range(CONNS))
+        s = conns[c]
+        opts = []
+        backlog = (b.nxt[c] - s.ptr) & MASK
+        if s.state in DATA_STATES and 0 < backlog < 0x8000_0000:
+            length = rng.randint(1, min(backlog, 300))
+            desc = s.pdesc if rng.random() < 0.9 else rng.randrange(1024)
+            opts.append({"conn": c, "kind": rng.choice([K_DATA, K_RESEND]), "seq": s.ptr,
+                         "len": length, "desc": desc, "skip": 0})
+            opts.append({"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc,
+                         "skip": 1})
+        if s.due["syn"]:
+            opts.append({"conn": c, "kind": K_SYN, "seq": s.una, "len": 0, "desc": 0, "skip": 0})
+        if s.due["fin"] and s.ptr == b.nxt[c]:
+            opts.append({"conn": c, "kind": K_FIN, "seq": b.nxt[c], "len": 0, "desc": 0,
+                         "skip": 0})
+        if s.due["rst"]:
+            opts.append({"conn": c, "kind": K_RST, "seq": s.max, "len": 0, "desc": 0, "skip": 0})
+        if s.due["probe"]:
+            opts.append({"conn": c, "kind": K_PROBE, "seq": b.nxt[c] - 1, "len": 0, "desc": 0,
+                         "skip": 0})
+        if s.due["ack"] or s.due["dupack"] or s.due["wupd"]:
+            opts.append({"conn": c, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0, "skip": 0})
+        if opts:
+            inp["tx"] = rng.choice(opts)
+
+    if live and rng.random() < 0.05:
+        c = rng.choice(live)
+        s = conns[c]
+        span = (s.ptr - s.una) & MASK
+        if span < 0x8000_0000:
+            seq = (s.una + rng.randint(0, span)) & MASK
+            inp["end"] = {"conn": c, "kind": rng.choice([K_DATA, K_RESEND]),
+                          "desc": rng.randrange(1024), "seq": seq,
+                          "poison": rng.choice([P_NONE, P_CANCEL, P_UNDERRUN, P_SUM])}
+
+    if live and rng.random() < 0.02:
+        c = rng.choice(live)
+        s = conns[c]
+        if s.state in (ESTABLISHED, CLOSE_WAIT):
+            # A cancel gives back only unacknowledged sequence numbers
+            span = (b.nxt[c] - s.una) & MASK
+            if span < 0x8000_0000 and le(s.max, b.nxt[c]):
+                inp["rewind"] = {"conn": c, "seq": (s.una + rng.randint(0, span)) & MASK,
+                                 "desc": rng.randrange(1024)}
+    return inp
+
+
+@cocotb.test()
+async def random_mix(dut):
+    """Random events on every connection, each cycle compared with the reference."""
+    seed = int(cocotb.RANDOM_SEED)
+    b = Bench(dut, Config(tick=3, rto_init=4, rto_max=16, retry_limit=4, persist=6,
+                          time_wait=5), seed=seed)
+    await b.start()
+    for _ in range(20000):
+        await b.step(random_inputs(b))
+    for name in ("open", "abort", "rto", "fast", "rst_drop", "syn_drop", "ack_unsent",
+                 "dup_acks"):
+        assert b.counts.get(name, 0) > 0, f"random mix never produced {name}: {b.counts}"
+    states = {s.state for s in b.model.conns}
+    dut._log.info("random mix counts %s, states at the end %s", b.counts, sorted(states))

@@ -1,0 +1,30 @@
+"""Connection unit tests."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from tb.runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [ROOT / "rtl/amb_oe_conn.v"]
+
+CASES = [
+    ("open_handshake", 1), ("syn_sent_drops", 1), ("retransmission_and_retry_limit", 1),
+    ("ack_restarts_timer", 1), ("fast_retransmit", 1), ("active_close", 1),
+    ("passive_close", 1), ("simultaneous_close", 1), ("rst_and_abort", 1),
+    ("rewind_and_poisoned_end", 1), ("persist_probe", 1), ("skips_and_ring_wrap", 1),
+    ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
+]
+
+
+@pytest.mark.parametrize("testcase,seed", CASES)
+def test_oe_conn(testcase, seed):
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
+    run("oe_conn", "amb_oe_conn", SOURCES, "tb_oe_conn", testcase=testcase, seed=seed,
+        checkers=["amb_oe_conn_chk.sv"],
+        test_dir=ROOT / "build" / "sim" / "unit_oe_conn" / f"{testcase}_{seed}")
