@@ -1,0 +1,507 @@
+"""Cocotb tests of amb_oe_sched wired to amb_oe_conn, with the other units played here."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+CONNS = 16
+MASK = 0xFFFF_FFFF
+RING = 64
+
+CLOSED, SYN_SENT, ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 = 0, 1, 2, 3, 4
+TIME_WAIT, CLOSE_WAIT = 6, 7
+K_NONE, K_DATA, K_RESEND, K_ACK, K_PROBE, K_SYN, K_FIN, K_RST, K_RAW = range(9)
+F_FIN, F_SYN, F_RST, F_PSH, F_ACK = 1, 2, 4, 8, 16
+P_NONE, P_UNDERRUN = 0, 3
+CMD_OPEN, CMD_CLOSE, CMD_ABORT = 3, 4, 5
+IRS = 0x7000_0000
+
+
+def lt(a, b):
+    diff = (b - a) & MASK
+    return 0 < diff < 0x8000_0000
+
+
+def field(value, i, width):
+    return (value >> (i * width)) & ((1 << width) - 1)
+
+
+def pack(values, width):
+    out = 0
+    for i, v in enumerate(values):
+        out |= (v & ((1 << width) - 1)) << (i * width)
+    return out
+
+
+class Desc:
+    def __init__(self, conn, seq, length, ready):
+        self.conn = conn
+        self.seq = seq
+        self.len = length
+        self.sum = (seq * 7 + length) & 0xFFFF
+        self.row = (seq >> 3) & 0x1FFF
+        self.ready = ready
+        self.live = True
+        self.sent = False
+
+    def end(self):
+        return (self.seq + self.len) & MASK
+
+
+class Env:
+    """The accept, transmit, receive and register units around the two units."""
+
+    def __init__(self, dut, seed=1, tick=8, rto=40, peer_wnd=3000, ack_delay=30,
+                 wait_bound=256):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.tick = tick
+        self.rto = rto
+        self.peer_wnd = peer_wnd
+        self.ack_delay = ack_delay
+        self.wait_bound = wait_bound
+        self.cycle = 0
+        self.iss = [(0xFFFF_FF00 + 0x0100_0000 * c) & MASK for c in range(CONNS)]
+        self.nxt = [0] * CONNS
+        self.tail = [c * RING for c in range(CONNS)]
+        self.descs = {}
+        self.group_open = [0] * CONNS
+        # Inputs of the coming cycle
+        self.adm = None
+        self.ready_q = []
+        self.cmd_q = []
+        self.rewind = None
+        self.raw_pending = 0
+        self.raw_len = 0
+        # Descriptor reads in flight and segments to the connection unit
+        self.reads = []
+        self.segs = []
+        self.last_seg = [-100] * CONNS
+        # Transmitter
+        self.busy = 0
+        self.frame = None
+        self.end = None
+        self.poison_rate = 0.0
+        # Peer
+        self.peer_next = [0] * CONNS
+        self.peer_wnds = [peer_wnd] * CONNS
+        self.frames = []
+        self.first_end = {}
+        self.adm_cycle = {}
+        self.latency = []
+        self.raw_frames = 0
+        self.admitted = 0
+        self.skips = 0
+        self.due_peer_data = []
+
+    def con(self, name, c, width):
+        return field(int(getattr(self.dut, name).value), c, width)
+
+    def state(self, c):
+        return self.con("con_state", c, 4)
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 3200, unit="ps").start())
+        dut.or_rto_init.value = self.rto
+        dut.or_rto_max.value = self.rto * 8
+        dut.or_retry_limit.value = 15
+        dut.or_persist_time.value = 20
+        dut.or_time_wait.value = 10
+        dut.or_iss.value = pack(self.iss, 32)
+        dut.or_mdesc_log2.value = pack([6] * CONNS, 4)
+        dut.or_wait_bound.value = self.wait_bound
+        dut.rcv_wnd.value = pack([4096] * CONNS, 16)
+        self.drive()
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def head(self, c):
+        if self.cycle == 0:
+            return self.tail[c]
+        una = self.con("con_snd_una", c, 32)
+        for i in range(RING):
+            idx = c * RING + (self.tail[c] - c * RING + i) % RING
+            desc = self.descs.get(idx)
+            if desc and desc.live and lt(una, desc.end()):
+                return idx
+        return self.tail[c]
+
+    def outstanding(self, c):
+        una = self.con("con_snd_una", c, 32)
+        return sum(1 for d in self.descs.values() if d.conn == c and lt(una, d.end()))
+
+    def drive(self):
+        dut = self.dut
+        dut.or_tick.value = int(self.cycle % self.tick == 0)
+        cmd = self.cmd_q.pop(0) if self.cmd_q else None
+        dut.or_cmd_valid.value = int(cmd is not None)
+        dut.or_cmd.value = cmd[0] if cmd else 0
+        dut.or_cmd_conn.value = cmd[1] if cmd else 0
+        dut.acc_snd_nxt.value = pack(self.nxt, 32)
+        dut.acc_head.value = pack([self.head(c) for c in range(CONNS)], 10)
+        dut.acc_group_open.value = pack(self.group_open, 1)
+        adm = self.adm
+        dut.acc_adm_valid.value = int(adm is not None)
+        if adm:
+            dut.acc_adm_conn.value = adm[0]
+            desc = self.descs[adm[1]]
+            dut.acc_adm_desc.value = adm[1]
+            dut.acc_adm_seq.value = desc.seq
+            dut.acc_adm_len.value = desc.len
+            dut.acc_adm_sum.value = desc.sum
+            dut.acc_adm_row.value = desc.row
+            dut.acc_adm_ready.value = int(desc.ready)
+        ready = None
+        if self.ready_q and self.ready_q[0][0] <= self.cycle:
+            ready = self.ready_q.pop(0)[1]
+            self.descs[ready].ready = True
+        dut.acc_ready_valid.value = int(ready is not None)
+        dut.acc_ready_desc.value = ready or 0
+        rw = self.rewind
+        dut.acc_rewind_valid.value = int(rw is not None)
+        dut.acc_rewind_conn.value = rw[0] if rw else 0
+        dut.acc_rewind_seq.value = rw[1] if rw else 0
+        dut.acc_rewind_desc.value = rw[2] if rw else 0
+        self.rewind = None
+        # Descriptor read data, two cycles after the read
+        resp = None
+        if self.reads and self.reads[0][0] == self.cycle:
+            idx = self.reads.pop(0)[1]
+            assert idx in self.descs, f"cycle {self.cycle}: read of descriptor {idx} never written"
+            resp = self.descs[idx]
+        dut.acc_desc_valid.value = int(resp is not None)
+        if resp:
+            dut.acc_desc_live.value = int(resp.live)
+            dut.acc_desc_seq.value = resp.seq
+            dut.acc_desc_len.value = resp.len
+            dut.acc_desc_sum.value = resp.sum
+            dut.acc_desc_row.value = resp.row
+            dut.acc_desc_ready.value = int(resp.ready)
+            dut.acc_desc_sent.value = int(resp.sent)
+        # One segment a cycle
+        seg = None
+        for i, s in enumerate(self.segs):
+            if s["at"] <= self.cycle and self.cycle - self.last_seg[s["conn"]] >= 4:
+                seg = self.segs.pop(i)
+                self.last_seg[seg["conn"]] = self.cycle
+                break
+        dut.rcv_ev_valid.value = int(seg is not None)
+        seg = seg or {}
+        for name, width in (("conn", 4), ("seq", 32), ("ack", 32), ("flags", 6), ("wnd", 16),
+                            ("mss_valid", 1), ("mss", 16), ("len", 11), ("taken", 11),
+                            ("data", 2), ("fin", 1), ("drop", 1)):
+            getattr(dut, f"rcv_ev_{name}").value = seg.get(name, 0)
+        dut.rcv_wnd_open.value = 0
+        dut.rcv_wnd_open_conn.value = 0
+        dut.otx_idle.value = int(self.busy == 0)
+        end = self.end
+        self.end = None
+        dut.otx_end_valid.value = int(end is not None)
+        end = end or {}
+        dut.otx_end_conn.value = end.get("conn", 0)
+        dut.otx_end_kind.value = end.get("kind", 0)
+        dut.otx_end_desc.value = end.get("desc", 0)
+        dut.otx_end_seq.value = end.get("seq", 0)
+        dut.otx_end_poison.value = end.get("poison", 0)
+        dut.or_raw_pending.value = self.raw_pending
+        dut.or_raw_len.value = self.raw_len
+
+    def admit(self, c, length, ready=True, ready_after=10):
+        """Admit a message in the coming cycle, as the accept unit would at its edge n + 1."""
+        idx = self.tail[c]
+        desc = Desc(c, self.nxt[c], length, ready)
+        self.descs[idx] = desc
+        self.tail[c] = c * RING + (idx - c * RING + 1) % RING
+        self.nxt[c] = (self.nxt[c] + length) & MASK
+        self.adm = (c, idx)
+        self.adm_cycle[idx] = self.cycle
+        self.admitted += 1
+        if not ready:
+            self.ready_q.append((self.cycle + ready_after, idx))
+            self.ready_q.sort()
+        return idx
+
+    def segment(self, c, at, **fields):
+        seg = {"conn": c, "at": at, "seq": (IRS + 1) & MASK, "ack": 0, "flags": F_ACK,
+               "wnd": self.peer_wnds[c], "mss_valid": 0, "mss": 0, "len": 0, "taken": 0,
+               "data": 0, "fin": 0, "drop": 0}
+        seg.update(fields)
+        self.segs.append(seg)
+
+    def observe(self):
+        """Outputs of the cycle that just started."""
+        dut = self.dut
+        if int(dut.u_sched.sch_ev_valid.value) and int(dut.u_sched.sch_ev_skip.value):
+            self.skips += 1
+        if int(dut.sch_desc_rd.value):
+            self.reads.append((self.cycle + 2, int(dut.sch_desc_idx.value)))
+        if int(dut.sch_frm_valid.value):
+            assert self.busy == 0, "frame chosen while the transmitter was busy"
+            frm = {name: int(getattr(dut, f"sch_frm_{name}").value)
+                   for name in ("kind", "conn", "seq", "ack", "wnd", "flags", "desc", "len",
+                                "sum", "row", "first")}
+            frm["cycle"] = self.cycle
+            self.frames.append(frm)
+            self.check_frame(frm)
+            length = frm["len"] if frm["kind"] in (K_DATA, K_RESEND, K_RAW) else 0
+            self.busy = 21 + length // 4
+            self.frame = frm
+
+    def check_frame(self, frm):
+        c = frm["conn"]
+        if frm["kind"] in (K_DATA, K_RESEND):
+            desc = self.descs[frm["desc"]]
+            assert desc.live and desc.ready, f"frame of a removed or unready message {frm}"
+            assert (frm["seq"], frm["len"], frm["sum"], frm["row"]) == \
+                (desc.seq, desc.len, desc.sum, desc.row), f"frame {frm} against its descriptor"
+            assert frm["first"] == int(not desc.sent), f"first flag of {frm}"
+            assert frm["flags"] == F_ACK | F_PSH
+            if frm["first"]:
+                want = self.first_end.get(c, (self.iss[c] + 1) & MASK)
+                assert frm["seq"] == want, f"first transmission out of order {frm}, want {want:#x}"
+                self.first_end[c] = desc.end()
+                if frm["desc"] in self.adm_cycle:
+                    self.latency.append(self.cycle - self.adm_cycle[frm["desc"]])
+            desc.sent = True
+        elif frm["kind"] == K_SYN:
+            assert frm["flags"] == F_SYN and frm["ack"] == 0 and frm["seq"] == self.iss[c]
+        elif frm["kind"] == K_RAW:
+            self.raw_frames += 1
+        if frm["kind"] not in (K_SYN, K_RAW):
+            assert frm["ack"] == self.con("con_rcv_nxt", c, 32)
+
+    def transmitter(self):
+        """Count down the frame on the wire and end it, as seen by the peer."""
+        if self.busy == 0:
+            return
+        self.busy -= 1
+        if self.busy:
+            return
+        frm = self.frame
+        c = frm["conn"]
+        poison = P_NONE
+        if frm["kind"] in (K_DATA, K_RESEND) and self.rng.random() < self.poison_rate:
+            poison = P_UNDERRUN
+        if frm["kind"] != K_RAW:
+            self.end = {"conn": c, "kind": frm["kind"], "desc": frm["desc"], "seq": frm["seq"],
+                        "poison": poison, "first": frm["first"]}
+        else:
+            self.raw_pending = 0
+        if poison:
+            return
+        # Peer
+        if frm["kind"] == K_SYN:
+            self.peer_next[c] = (frm["seq"] + 1) & MASK
+            self.segment(c, self.cycle + self.ack_delay, seq=IRS, ack=self.peer_next[c],
+                         flags=F_SYN | F_ACK, mss_valid=1, mss=1460)
+        elif frm["kind"] in (K_DATA, K_RESEND, K_FIN):
+            length = frm["len"] if frm["kind"] != K_FIN else 1
+            if frm["seq"] == self.peer_next[c]:
+                self.peer_next[c] = (self.peer_next[c] + length) & MASK
+            self.segment(c, self.cycle + self.ack_delay, ack=self.peer_next[c])
+
+    async def step(self):
+        self.drive()
+        self.adm = None
+        await RisingEdge(self.dut.clk)
+        self.cycle += 1
+        await ReadOnly()
+        self.observe()
+        await FallingEdge(self.dut.clk)
+        self.transmitter()
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def open(self, c):
+        self.cmd_q.append((CMD_OPEN, c))
+        await self.step()
+        await self.step()
+        self.nxt[c] = (self.iss[c] + 1) & MASK
+        for _ in range(300):
+            await self.step()
+            if self.state(c) == ESTABLISHED:
+                return
+        raise AssertionError(f"connection {c} did not open")
+
+    async def settle(self, limit=20000):
+        """Run until every admitted byte is acknowledged and nothing is owed."""
+        for _ in range(limit):
+            await self.step()
+            done = all(self.con("con_snd_una", c, 32) == self.nxt[c] for c in range(CONNS)
+                       if self.state(c) != CLOSED)
+            owed = any(int(getattr(self.dut, f"con_due_{n}").value)
+                       for n in ("ack", "dupack", "syn", "fin", "rst"))
+            if done and not owed and not self.segs and self.busy == 0:
+                return
+        raise AssertionError("traffic did not settle: " + ", ".join(
+            f"{c}: una {self.con('con_snd_una', c, 32):#x} nxt {self.nxt[c]:#x}"
+            for c in range(CONNS) if self.state(c) != CLOSED))
+
+
+@cocotb.test()
+async def cut_through_latency(dut):
+    """A ready admission with an idle transmitter is chosen at the next edge."""
+    env = Env(dut)
+    await env.start()
+    await env.open(2)
+    await env.settle()
+    for length in (8, 100, 1460):
+        env.peer_wnds[2] = 4000
+        await env.idle(5)
+        env.admit(2, length)
+        await env.step()
+        assert env.frames[-1]["cycle"] == env.cycle, "no frame at the edge after the admission"
+        assert env.frames[-1]["kind"] == K_DATA and env.frames[-1]["len"] == length
+        await env.settle()
+    assert env.latency == [1, 1, 1], env.latency
+
+
+@cocotb.test()
+async def backlog_and_order(dut):
+    """Messages arriving faster than the wire, unready ones and a small window, in order."""
+    env = Env(dut, seed=7, peer_wnd=600)
+    await env.start()
+    for c in (0, 5, 9):
+        await env.open(c)
+    await env.settle()
+    rng = env.rng
+    for _ in range(3000):
+        if rng.random() < 0.3:
+            c = rng.choice((0, 5, 9))
+            if env.outstanding(c) < RING - 2:
+                env.admit(c, rng.randint(1, 300), ready=rng.random() < 0.7,
+                          ready_after=rng.randint(1, 60))
+        await env.step()
+    await env.settle()
+    # Every admitted message went out exactly once as a first transmission
+    firsts = [f for f in env.frames if f["kind"] == K_DATA]
+    assert len(firsts) == env.admitted, (len(firsts), env.admitted)
+
+
+@cocotb.test()
+async def losses_and_go_back(dut):
+    """Poisoned frames and timeouts resend from the oldest message, and all is acknowledged."""
+    env = Env(dut, seed=11, tick=4, rto=30)
+    env.poison_rate = 0.1
+    await env.start()
+    for c in range(0, CONNS, 3):
+        await env.open(c)
+    await env.settle()
+    rng = env.rng
+    for _ in range(4000):
+        if rng.random() < 0.25:
+            c = rng.choice(range(0, CONNS, 3))
+            if env.outstanding(c) < RING - 2:
+                env.admit(c, rng.randint(1, 120), ready=rng.random() < 0.8)
+        await env.step()
+    env.poison_rate = 0.0
+    await env.settle(40000)
+    assert any(f["kind"] == K_RESEND for f in env.frames)
+
+
+@cocotb.test()
+async def control_segments(dut):
+    """Owed ACKs, FIN after the data, raw frames once each, and an RST after ABORT."""
+    env = Env(dut, seed=3)
+    await env.start()
+    await env.open(4)
+    await env.open(6)
+    await env.settle()
+    # Peer data owes an ACK
+    env.segment(4, env.cycle, ack=env.nxt[4], len=40, taken=40, data=1)
+    await env.idle(40)
+    acks = [f for f in env.frames if f["kind"] == K_ACK and f["conn"] == 4]
+    assert acks and acks[-1]["ack"] == (IRS + 1 + 40) & MASK
+    # FIN waits for the data and for an open group
+    env.group_open[4] = 1
+    for _ in range(3):
+        env.admit(4, 50, ready=False, ready_after=80)
+        await env.step()
+    env.cmd_q.append((CMD_CLOSE, 4))
+    await env.idle(60)
+    assert not any(f["kind"] == K_FIN for f in env.frames)
+    env.group_open[4] = 0
+    await env.idle(300)
+    fins = [f for f in env.frames if f["kind"] == K_FIN and f["conn"] == 4]
+    assert len(fins) >= 1 and fins[0]["seq"] == env.nxt[4]
+    last_data = max(f["cycle"] for f in env.frames if f["kind"] == K_DATA and f["conn"] == 4)
+    assert fins[0]["cycle"] > last_data
+    # Raw frames, one per pending flag
+    for length in (60, 200):
+        env.raw_pending, env.raw_len = 1, length
+        await env.idle(120)
+    assert env.raw_frames == 2
+    # ABORT sends one RST at SND.MAX
+    env.cmd_q.append((CMD_ABORT, 6))
+    await env.idle(60)
+    rsts = [f for f in env.frames if f["kind"] == K_RST]
+    assert len(rsts) == 1 and rsts[0]["conn"] == 6 and rsts[0]["flags"] == F_RST | F_ACK
+
+
+@cocotb.test()
+async def wait_bound(dut):
+    """First transmissions back to back at every boundary let an owed ACK out after the bound."""
+    env = Env(dut, seed=5, wait_bound=40, peer_wnd=60000)
+    await env.start()
+    await env.open(1)
+    await env.open(3)
+    await env.settle()
+    env.admit(1, 8)
+    await env.step()
+    env.segment(3, env.cycle, ack=env.nxt[3], len=8, taken=8, data=1)
+    owed = None
+    for _ in range(600):
+        # One message waits at every frame boundary
+        if env.busy == 3 and env.outstanding(1) < RING - 2:
+            env.admit(1, 8)
+        await env.step()
+        if owed is None and env.con("con_due_ack", 0, 16) >> 3 & 1:
+            owed = env.cycle
+    assert owed is not None, "the ACK was never owed"
+    acks = [f for f in env.frames if f["kind"] == K_ACK and f["conn"] == 3 and f["cycle"] > owed]
+    assert acks, "the ACK never went out"
+    firsts = [f for f in env.frames if f["kind"] == K_DATA and owed < f["cycle"] < acks[0]["cycle"]]
+    assert firsts, "no first transmission was chosen while the ACK waited"
+    assert acks[0]["cycle"] - owed <= 40 + 2 * 24, (owed, acks[0]["cycle"])
+    await env.settle()
+
+
+@cocotb.test()
+async def rewind_removes(dut):
+    """A cancel of the last messages: they never start after it and are stepped over."""
+    env = Env(dut, seed=9, peer_wnd=100)
+    await env.start()
+    await env.open(8)
+    await env.settle()
+    idxs = [env.admit(8, 40, ready=True)]
+    await env.step()
+    for _ in range(4):
+        idxs.append(env.admit(8, 40, ready=True))
+        await env.step()
+    await env.idle(3)
+    # Cancel the last three, as accept would: SND.NXT back, descriptors removed
+    start = env.descs[idxs[2]].seq
+    for i in idxs[2:]:
+        env.descs[i].live = False
+    env.nxt[8] = start
+    if lt(start, env.first_end[8]):
+        env.first_end[8] = start
+    env.rewind = (8, start, env.tail[8])
+    cut = env.cycle
+    await env.idle(400)
+    late = [f for f in env.frames if f["cycle"] > cut + 1 and f["desc"] in idxs[2:]
+            and f["kind"] in (K_DATA, K_RESEND)]
+    assert not late, f"removed messages started after the cancel: {late}"
+    more = env.admit(8, 24)
+    await env.step()
+    await env.settle()
+    assert env.descs[more].sent
+    assert env.skips == 3, f"{env.skips} skips over the three removed descriptors"

@@ -1,0 +1,25 @@
+"""Scheduler unit tests, with the connection unit wired to it."""
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+
+from tb.runner import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+SOURCES = [ROOT / "rtl/amb_oe_conn.v", ROOT / "rtl/amb_oe_sched.v", HERE / "amb_oe_sched_tb.v"]
+
+CASES = ["cut_through_latency", "backlog_and_order", "losses_and_go_back", "control_segments",
+         "wait_bound", "rewind_removes"]
+
+
+@pytest.mark.parametrize("testcase", CASES)
+def test_oe_sched(testcase):
+    os.environ["PYTHONPATH"] = os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])
+    run("oe_sched", "amb_oe_sched_tb", SOURCES, "tb_oe_sched", testcase=testcase, seed=1,
+        checkers=["amb_oe_conn_chk.sv", "amb_oe_sched_chk.sv"],
+        test_dir=ROOT / "build" / "sim" / "unit_oe_sched" / testcase)
