@@ -284,31 +284,30 @@ them, so ``acc_ev_cancelled`` is one pulse a cycle at most.
 ``amb_oe_conn`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-===============================================  ======  ================================================
-Signal                                           Width   Meaning
-===============================================  ======  ================================================
-``con_state`` [c]                                4       connection state
-``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` 32     send variables
-[c]
-``con_snd_wnd`` [c]                              16      peer's window
-``con_ptr_desc`` [c]                             10      ``PTR.DESC``
-``con_rcv_nxt`` [c], ``con_irs`` [c]             32
-``con_peer_mss`` [c]                             16      peer MSS, 536 until the SYN-ACK, for the live state
-``con_send_limit`` [c]                           11      min(1,460, peer MSS)
-``con_fin_seq`` [c]                              32      sequence number of our FIN, once sent
-``con_due_syn``, ``con_due_fin``, ``con_due_rst``,  1 [c] owed segments without data, cleared by the
-``con_due_ack``, ``con_due_dupack``,                      transmit event that sends them
+=====================================================  ======  ===================================================
+Signal                                                 Width   Meaning
+=====================================================  ======  ===================================================
+``con_state`` [c]                                      4       connection state
+``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` [c]  32      send variables
+``con_snd_wnd`` [c]                                    16      peer's window
+``con_ptr_desc`` [c]                                   10      ``PTR.DESC``
+``con_rcv_nxt`` [c], ``con_irs`` [c]                   32
+``con_peer_mss`` [c]                                   16      peer MSS, 536 until the SYN-ACK, for the live state
+``con_send_limit`` [c]                                 11      min(1,460, peer MSS)
+``con_fin_seq`` [c]                                    32      sequence number of our FIN, once sent
+``con_due_syn``, ``con_due_fin``, ``con_due_rst``,     1 [c]   owed segments without data, cleared by the
+``con_due_ack``, ``con_due_dupack``,                           transmit event that sends them
 ``con_due_wupd``, ``con_due_probe``
-``con_open_valid``, ``con_open_conn``            1, 4    OPEN applied, SND.NXT = ISS + 1
-``con_abort_valid``, ``con_abort_conn``          1, 4    abort applied, one a cycle
-``con_timer`` [c], ``con_retries`` [c]           16, 4   for the live state words
-``con_rto`` [c]                                  16      current timeout
-``con_ev_rto``, ``con_ev_fast_retransmit``,      1 each  counter pulses
+``con_open_valid``, ``con_open_conn``                  1, 4    OPEN applied, SND.NXT = ISS + 1
+``con_abort_valid``, ``con_abort_conn``                1, 4    abort applied, one a cycle
+``con_timer`` [c], ``con_retries`` [c]                 16, 4   for the live state words
+``con_rto`` [c]                                        16      current timeout
+``con_ev_rto``, ``con_ev_fast_retransmit``,            1 each  counter pulses
 ``con_ev_aborts``, ``con_ev_rst_drop``,
 ``con_ev_syn_drop``, ``con_ev_ack_unsent``,
 ``con_ev_dup_acks``
-``con_irq_state``                                1       a connection changed state
-===============================================  ======  ================================================
+``con_irq_state``                                      1       a connection changed state
+=====================================================  ======  ===================================================
 
 Every output is a flop. An event applied at edge n shows in the state vectors after edge n,
 and ``con_open_valid``, the counter pulses and ``con_irq_state`` are high for the cycle after
@@ -319,12 +318,18 @@ once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
 only when its descriptor is still ``PTR.DESC``, so an event of a message removed in the same
-cycle changes nothing. The retransmission timer runs while SND.UNA is before SND.MAX, and the
+cycle changes nothing, and never leaves SND.PTR before an SND.UNA that an acknowledgement of
+the same cycle moved. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when SND.PTR is at or
+beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the tail is then removed
+or already sent. A frame end poisoned for an underrun or a sum mismatch takes SND.PTR back
+when its sequence number is at or after SND.UNA, before SND.NXT and before SND.PTR. The retransmission timer runs while SND.UNA is before SND.MAX, and the
 persist timer while nothing is in flight and SND.PTR is before SND.NXT in a state that
 sends data. A timer expires on the first tick after its count has reached zero, and the
 scanner takes the expiry within 16 cycles. The retry limit is checked at the timeout: a
 timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends happen
-first. Every segment clears an owed acknowledgement and window update, and only an ACK
+first. The duplicate count goes back to zero on a new acknowledgement and on an
+acknowledgement equal to SND.UNA that is not a duplicate. A segment with a FIN that is not
+taken owes an acknowledgement. Every segment clears an owed acknowledgement and window update, and only an ACK
 frame clears an owed duplicate acknowledgement. A flag raised in the cycle that a transmit
 event arrives is kept, because the frame's header was formed before it.
 
@@ -335,20 +340,20 @@ and every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========================================================  ==========  ============================================
-Signal                                                     Width       Meaning
-=========================================================  ==========  ============================================
-``sch_frm_valid``                                          1           a frame is chosen, edge n + 2 at best
-``sch_frm_kind``, ``sch_frm_conn``                         4, 4        frame kind, connection
-``sch_frm_seq``, ``sch_frm_ack``, ``sch_frm_wnd``,         32,32,16,6  header fields as they stand now
+===================================================  ==========  =================================================
+Signal                                               Width       Meaning
+===================================================  ==========  =================================================
+``sch_frm_valid``                                    1           a frame is chosen, edge n + 2 at best
+``sch_frm_kind``, ``sch_frm_conn``                   4, 4        frame kind, connection
+``sch_frm_seq``, ``sch_frm_ack``, ``sch_frm_wnd``,   32,32,16,6  header fields as they stand now
 ``sch_frm_flags``
-``sch_frm_desc``, ``sch_frm_len``, ``sch_frm_sum``,        10,11,16,   data frames: descriptor, payload length, sum,
-``sch_frm_row``, ``sch_frm_first``                         13, 1       first row, first transmission
-``sch_desc_rd``, ``sch_desc_idx``                          1, 10       descriptor read
-``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,        1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
-``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,           32,11,10,1  or a skip of ``PTR.DESC``
+``sch_frm_desc``, ``sch_frm_len``, ``sch_frm_sum``,  10,11,16,   data frames: descriptor, payload length, sum,
+``sch_frm_row``, ``sch_frm_first``                   13, 1       first row, first transmission
+``sch_desc_rd``, ``sch_desc_idx``                    1, 10       descriptor read
+``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,  1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
+``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,     32,11,10,1  or a skip of ``PTR.DESC``
 ``sch_ev_skip``
-=========================================================  ==========  ============================================
+===================================================  ==========  =================================================
 
 ``sch_frm_valid`` is high for one cycle, and a frame is chosen only in a cycle where
 ``otx_idle`` is high and ``sch_frm_valid`` is low, so ``amb_oe_tx`` must drop ``otx_idle`` in the

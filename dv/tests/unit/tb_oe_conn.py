@@ -856,6 +856,51 @@ async def skips_and_ring_wrap(dut):
     await b.idle(5)
 
 
+@cocotb.test()
+async def ack_meets_timeout(dut):
+    """An acknowledgement in the cycle of a retransmission timeout restarts the timer."""
+    b = Bench(dut, Config(tick=2, rto_init=3, rto_max=24))
+    await b.start()
+    await b.open(11)
+    base = b.conn(11).una
+    await b.send(11, 30)
+    await b.send(11, 30)
+    s = b.conn(11)
+    while not (s.texp and b.model.scan == 11):
+        await b.step()
+    assert b.cycle - b.last_seg[11] >= 4
+    await b.step({"seg": b.segment(11, ack=base + 30)})
+    assert not b.counts.get("rto") and s.retries == 0 and s.tcount == 3 and not s.texp
+    assert s.ptr == (base + 60) & MASK
+    await b.idle(5)
+
+
+@cocotb.test()
+async def owed_ack_meets_frame(dut):
+    """A frame event does not clear an acknowledgement owed by a segment of the same cycle."""
+    b = Bench(dut)
+    await b.start()
+    await b.open(15)
+    await b.idle(3)
+    s = b.conn(15)
+    await b.step({"seg": b.segment(15, length=20, taken=20, data=1),
+                  "tx": {"conn": 15, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert s.due["ack"]
+    await b.step({"tx": {"conn": 15, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert not s.due["ack"]
+    # Out-of-order data owes a duplicate acknowledgement, which a data frame leaves owed
+    await b.idle(3)
+    b.nxt[15] = (b.nxt[15] + 10) & MASK
+    await b.step({"seg": b.segment(15, length=20, data=2, seq=s.rnxt + 100)})
+    assert s.due["dupack"]
+    await b.step({"tx": {"conn": 15, "kind": K_DATA, "seq": s.ptr, "len": 10, "desc": s.pdesc,
+                         "skip": 0}})
+    assert s.due["dupack"]
+    await b.idle(5)
+
+
 # Random mix
 
 def random_inputs(b):
