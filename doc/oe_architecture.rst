@@ -318,20 +318,26 @@ once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
 only when its descriptor is still ``PTR.DESC``, so an event of a message removed in the same
-cycle changes nothing, and never leaves SND.PTR before an SND.UNA that an acknowledgement of
-the same cycle moved. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when SND.PTR is at or
-beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the tail is then removed
-or already sent. A frame end poisoned for an underrun or a sum mismatch takes SND.PTR back
-when its sequence number is at or after SND.UNA, before SND.NXT and before SND.PTR. The retransmission timer runs while SND.UNA is before SND.MAX, and the
-persist timer while nothing is in flight and SND.PTR is before SND.NXT in a state that
-sends data. A timer expires on the first tick after its count has reached zero, and the
-scanner takes the expiry within 16 cycles. The retry limit is checked at the timeout: a
-timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends happen
-first. The duplicate count goes back to zero on a new acknowledgement and on an
-acknowledgement equal to SND.UNA that is not a duplicate. A segment with a FIN that is not
-taken owes an acknowledgement. Every segment clears an owed acknowledgement and window update, and only an ACK
-frame clears an owed duplicate acknowledgement. A flag raised in the cycle that a transmit
-event arrives is kept, because the frame's header was formed before it.
+cycle changes nothing, and it never leaves SND.PTR before an SND.UNA that an acknowledgement
+of the same cycle moved. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when SND.PTR is
+at or beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the tail is then
+removed or already sent. A frame end poisoned for an underrun or a sum mismatch takes
+SND.PTR back when its sequence number is at or after SND.UNA, before SND.NXT and before
+SND.PTR.
+
+The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
+nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. A timer
+expires on the first tick after its count has reached zero, and the scanner takes the expiry
+within 16 cycles. The retry limit is checked at the timeout, and a timeout with the retry
+count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends happen first. That timeout is
+not counted in ``RTO``.
+
+The duplicate count goes back to zero on a new acknowledgement and on an acknowledgement
+equal to SND.UNA that is not a duplicate. A segment with a FIN that is not taken owes an
+acknowledgement. Every segment we send clears an owed acknowledgement and window update, and
+only an ACK frame clears an owed duplicate acknowledgement. A flag raised in the cycle that
+a transmit event arrives is kept, because the frame's header was formed before it. Only an
+owed RST survives the move to CLOSED, and OPEN clears it.
 
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
@@ -356,10 +362,16 @@ Signal                                               Width       Meaning
 ===================================================  ==========  =================================================
 
 ``sch_frm_valid`` is high for one cycle, and a frame is chosen only in a cycle where
-``otx_idle`` is high and ``sch_frm_valid`` is low, so ``amb_oe_tx`` must drop ``otx_idle`` in the
-cycle after it took a frame. A raw frame has ``sch_frm_len`` set to ``or_raw_len`` and
-connection 0, and is chosen once for each rise of ``or_raw_pending``. A SYN has
-acknowledgement number 0.
+``otx_idle`` is high and ``sch_frm_valid`` is low, so ``amb_oe_tx`` must hold ``otx_idle``
+low from the cycle after ``sch_frm_valid`` until it can take the next frame. A raw frame has
+connection 0 and ``sch_frm_len`` set to ``or_raw_len``, and is chosen once for each rise of
+``or_raw_pending``. A SYN has acknowledgement number 0. Within one connection, class 3 sends
+an RST first, then a SYN, a FIN, a probe and an ACK, and one ACK settles an owed
+acknowledgement, duplicate acknowledgement and window update together.
+
+The admission queue holds 16 messages, and an admission that finds it full goes to the
+backlog class. ``WAIT_BOUND`` is kept by one counter of the cycles in which a frame of class
+2, 3 or 4 is ready and none is chosen.
 
 ``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
 ``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for
