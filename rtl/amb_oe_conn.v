@@ -271,6 +271,7 @@ module amb_oe_conn (
   reg [CONNS-1:0] cn_fin_sent;
   reg [CONNS*2-1:0] cn_tmr_kind;
   reg [CONNS-1:0] cn_tmr_expired;
+  reg [CONNS-1:0] cn_rearm;
   reg [CONNS-1:0] cn_abort_pend;
   reg [CW-1:0] cn_scan;
 
@@ -301,6 +302,7 @@ module amb_oe_conn (
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
   reg [CONNS-1:0] texp_d;
+  reg [CONNS-1:0] rearm_d;
   reg [CONNS-1:0] abort_new;
   reg [CONNS-1:0] state_changed;
   reg ev_rto;
@@ -334,6 +336,8 @@ module amb_oe_conn (
   reg [AMB_OE_LOG2_W-1:0] ring_log2;
   reg rearm;
   reg aborted;
+  reg touched;
+  reg expire;
 
   // Owed flags: held ones may be cleared by a transmit event, and ones raised this cycle
   // are kept apart so that a frame formed before them never clears them
@@ -399,6 +403,7 @@ module amb_oe_conn (
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
+    rearm_d = {CONNS{1'b0}};
     abort_new = {CONNS{1'b0}};
     state_changed = {CONNS{1'b0}};
     ev_rto = 1'b0;
@@ -450,6 +455,15 @@ module amb_oe_conn (
       una_before = una;
       seg_end = {SW{1'b0}};
       rto_double = {TW{1'b0}};
+
+      // Timer kind asked for by the state at the start of the cycle
+      want = timer_want(
+        con_state[c*STW+:STW],
+        con_snd_una[c*SW+:SW],
+        con_snd_ptr[c*SW+:SW],
+        con_snd_max[c*SW+:SW],
+        nxt
+      );
 
       // Rewind
       if (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) begin
@@ -515,6 +529,9 @@ module amb_oe_conn (
                 rearm = 1'b1;
                 if (seq_lt(ptr, una)) begin
                   ptr = una;
+                end
+                if (seq_lt(max, una)) begin
+                  max = una;
                 end
               end else if (rcv_ev_ack == una && rcv_ev_len == {LW{1'b0}} && !seg_fin &&
                            rcv_ev_wnd == wnd && seq_lt(
@@ -655,10 +672,16 @@ module amb_oe_conn (
         pdesc = otx_end_desc;
       end
 
-      // Timer expiry, skipped when an earlier event restarted or changed the timer
-      if (cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !rearm && !aborted && timer_want(
-              st, una, ptr, max, nxt
-          ) == cn_tmr_kind[c*2+:2]) begin
+      // Timer expiry. One that meets another event of its connection waits for the
+      // scanner's next visit, so the expiry never reads state changed in this cycle.
+      touched = (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) ||
+          (rcv_ev_valid && rcv_ev_conn == c[CW-1:0]) ||
+          (sch_ev_valid && sch_ev_conn == c[CW-1:0]) ||
+          (otx_end_valid && otx_end_conn == c[CW-1:0]) ||
+          (or_cmd_valid && or_cmd_conn == c[CW-1:0]);
+      expire = cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !touched && !cn_rearm[c] &&
+          want == cn_tmr_kind[c*2+:2];
+      if (expire) begin
         case (cn_tmr_kind[c*2+:2])
           TK_RETX: begin
             if (retries >= or_retry_limit) begin
@@ -743,16 +766,16 @@ module amb_oe_conn (
         {set_syn, set_fin, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
       end
 
-      // Timer
-      want   = timer_want(st, una, ptr, max, nxt);
+      // Timer, one cycle behind the state it follows
       tcount = con_timer[c*TW+:TW];
       case (want)
-        TK_RETX: tload = rto;
+        TK_RETX: tload = con_rto[c*TW+:TW];
         TK_PERSIST: tload = or_persist_time;
         TK_TIME_WAIT: tload = or_time_wait;
         default: tload = {TW{1'b0}};
       endcase
-      if (rearm || want != cn_tmr_kind[c*2+:2]) begin
+      rearm_d[c] = rearm;
+      if (cn_rearm[c] || want != cn_tmr_kind[c*2+:2]) begin
         tkind_d[c*2+:2] = want;
         tcount_d[c*TW+:TW] = tload;
         texp_d[c] = 1'b0;
@@ -762,6 +785,9 @@ module amb_oe_conn (
         end else begin
           tcount_d[c*TW+:TW] = tcount - 1'b1;
         end
+      end
+      if (expire) begin
+        texp_d[c] = 1'b0;
       end
 
       state_changed[c] = (st != con_state[c*STW+:STW]);
@@ -853,6 +879,7 @@ module amb_oe_conn (
       cn_tmr_kind <= {(CONNS * 2) {1'b0}};
       con_timer <= {(CONNS * TW) {1'b0}};
       cn_tmr_expired <= {CONNS{1'b0}};
+      cn_rearm <= {CONNS{1'b0}};
       cn_abort_pend <= {CONNS{1'b0}};
       cn_scan <= {CW{1'b0}};
     end else begin
@@ -883,6 +910,7 @@ module amb_oe_conn (
       cn_tmr_kind <= tkind_d;
       con_timer <= tcount_d;
       cn_tmr_expired <= texp_d;
+      cn_rearm <= rearm_d;
       cn_abort_pend <= abort_all & ~abort_pick;
       cn_scan <= cn_scan + 1'b1;
     end

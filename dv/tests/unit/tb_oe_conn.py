@@ -73,6 +73,7 @@ class Conn:
         self.tkind = T_NONE
         self.tcount = 0
         self.texp = False
+        self.rearm = False
 
     def limit(self):
         return min(1460, self.mss)
@@ -88,15 +89,15 @@ class Model:
         self.abort_pend = set()
         self.pulses = {}
 
-    def timer_want(self, c, nxt):
-        s = self.conns[c]
-        if s.state == TIME_WAIT:
+    @staticmethod
+    def timer_want(state, una, ptr, snd_max, nxt):
+        if state == TIME_WAIT:
             return T_TIME_WAIT
-        if s.state == CLOSED:
+        if state == CLOSED:
             return T_NONE
-        if lt(s.una, s.max):
+        if lt(una, snd_max):
             return T_RETX
-        if s.state in DATA_STATES and lt(s.ptr, nxt):
+        if state in DATA_STATES and lt(ptr, nxt):
             return T_PERSIST
         return T_NONE
 
@@ -121,6 +122,7 @@ class Model:
         for c in range(CONNS):
             s = self.conns[c]
             before = s.state
+            start = (s.state, s.una, s.ptr, s.max, s.rto)
             nxt = inp["nxt"][c]
             head = inp["head"][c]
             sets = set()
@@ -189,6 +191,8 @@ class Model:
                                 rearm = True
                                 if lt(s.ptr, s.una):
                                     s.ptr = s.una
+                                if lt(s.max, s.una):
+                                    s.max = s.una
                             elif (ack == s.una and seg["len"] == 0 and not fl & F_FIN
                                   and seg["wnd"] == s.wnd and lt(s.una, s.max)):
                                 ev["dup_acks"] = 1
@@ -268,9 +272,13 @@ class Model:
                 s.ptr = fe["seq"]
                 s.pdesc = fe["desc"]
 
-            # Timer expiry
-            if (self.scan == c and s.texp and not rearm and not aborted
-                    and self.timer_want(c, nxt) == s.tkind):
+            # Timer expiry, left for the next visit when another event meets it
+            touched = any(inp.get(k) and inp[k]["conn"] == c
+                          for k in ("rewind", "seg", "tx", "end", "cmd"))
+            want = self.timer_want(*start[:4], nxt)
+            expire = (self.scan == c and s.texp and not touched and not s.rearm
+                      and want == s.tkind)
+            if expire:
                 if s.tkind == T_RETX:
                     if s.retries >= cfg.retry_limit:
                         aborted = True
@@ -332,16 +340,19 @@ class Model:
             for name in sets:
                 s.due[name] = True
 
-            # Timer
-            want = self.timer_want(c, nxt)
-            load = {T_RETX: s.rto, T_PERSIST: cfg.persist, T_TIME_WAIT: cfg.time_wait}.get(want, 0)
-            if rearm or want != s.tkind:
+            # Timer, following the state as it stood at the start of the cycle
+            load = {T_RETX: start[4], T_PERSIST: cfg.persist,
+                    T_TIME_WAIT: cfg.time_wait}.get(want, 0)
+            if s.rearm or want != s.tkind:
                 s.tkind, s.tcount, s.texp = want, load, False
             elif inp["tick"] and want != T_NONE:
                 if s.tcount == 0:
                     s.texp = True
                 else:
                     s.tcount -= 1
+            if expire:
+                s.texp = False
+            s.rearm = rearm
             changed |= s.state != before
 
         pend = self.abort_pend | new_aborts
@@ -870,8 +881,9 @@ async def ack_meets_timeout(dut):
         await b.step()
     assert b.cycle - b.last_seg[11] >= 4
     await b.step({"seg": b.segment(11, ack=base + 30)})
-    assert not b.counts.get("rto") and s.retries == 0 and s.tcount == 3 and not s.texp
-    assert s.ptr == (base + 60) & MASK
+    assert not b.counts.get("rto") and s.retries == 0 and s.ptr == (base + 60) & MASK
+    await b.step()
+    assert s.tcount == 3 and not s.texp
     await b.idle(5)
 
 
