@@ -326,11 +326,13 @@ SND.PTR back when its sequence number is at or after SND.UNA, before SND.NXT and
 SND.PTR.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
-nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. A timer
-expires on the first tick after its count has reached zero, and the scanner takes the expiry
-within 16 cycles. The retry limit is checked at the timeout, and a timeout with the retry
-count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends happen first. That timeout is
-not counted in ``RTO``.
+nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. The timer
+follows the state one cycle late. A timer expires on the first tick after its count has
+reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any
+other event of its connection in a cycle waits for the scanner's next visit, so the expiry
+never depends on the rest of the cycle's events. The retry limit is checked at the timeout,
+and a timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends
+happen first. That timeout is not counted in ``RTO``.
 
 The duplicate count goes back to zero on a new acknowledgement and on an acknowledgement
 equal to SND.UNA that is not a duplicate. A segment with a FIN that is not taken owes an
