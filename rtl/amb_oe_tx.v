@@ -514,7 +514,8 @@ module amb_oe_tx (
         otx_bld_word   <= {WORD_AW{1'b0}};
       end else if (otx_bld_active) begin
         if (otx_end) otx_bld_active <= 1'b0;
-        if (otx_hold_enter) otx_bld_hold <= 1'b1;
+        if (otx_end) otx_bld_hold <= 1'b0;
+        else if (otx_hold_enter) otx_bld_hold <= 1'b1;
         otx_bld_word <= otx_bld_word + 1'b1;
       end
       if (otx_end) begin
