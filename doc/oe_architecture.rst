@@ -328,21 +328,74 @@ Signal                                                     Width       Meaning
 ``amb_oe_tx`` outputs
 ~~~~~~~~~~~~~~~~~~~~~
 
-=================================================  ==========  ===============================================
-Signal                                             Width       Meaning
-=================================================  ==========  ===============================================
-``xgmii_txd``, ``xgmii_txc``                       32, 4       port
-``otx_idle``                                       1           a frame may be chosen this cycle
-``otx_txb_rd``, ``otx_txb_row``                    1, 13       TX buffer read
-``otx_wire_valid``, ``otx_wire_desc``              1, 10       a data frame of this descriptor is on the wire
-``otx_raw_pop``                                    1           take the raw FIFO's head word
-``otx_end_valid``, ``otx_end_conn``,               1,4,4,      a frame's last FCS byte has left: kind, data
-``otx_end_kind``, ``otx_end_desc``, ``otx_end_seq``, 10,32,3,1 descriptor, sequence number, poison reason,
-``otx_end_poison``, ``otx_end_first``                          first transmission
-``otx_timeout_valid``, ``otx_timeout_desc``        1, 10       a frame reached ``MAX_FRAME`` unresolved
-``otx_ev_*``                                       1 each      counter pulses: frames, data, resend, control,
-                                                               raw, poisoned
-=================================================  ==========  ===============================================
+=============================================  ======  ================================================
+Signal                                         Width   Meaning
+=============================================  ======  ================================================
+``xgmii_txd``, ``xgmii_txc``                   32, 4   port
+``otx_idle``                                   1       a frame may be chosen this cycle
+``otx_txb_rd``, ``otx_txb_row``                1, 13   TX buffer read
+``otx_wire_valid``, ``otx_wire_desc``          1, 10   a data frame of this descriptor is on the wire
+``otx_raw_pop``                                1       the raw FIFO's head word is taken at this edge
+``otx_end_valid``                              1       a frame's last FCS byte has left
+``otx_end_conn``, ``otx_end_kind``             4, 4    with ``otx_end_valid``
+``otx_end_desc``, ``otx_end_seq``              10, 32  data descriptor, sequence number
+``otx_end_poison``                             3       poison reason, 0 for a good FCS
+``otx_end_first``                              1       ``sch_frm_first`` of the frame
+``otx_timeout_valid``, ``otx_timeout_desc``    1, 10   a frame reached ``MAX_FRAME`` unresolved
+``otx_ev_frames``, ``otx_ev_data``,            1 each  counter pulses with ``otx_end_valid``: every
+``otx_ev_resend``, ``otx_ev_control``,                 frame, data frames with and without
+``otx_ev_raw``, ``otx_ev_poisoned``                    ``first``, kinds ACK to RST, raw, poisoned
+=============================================  ======  ================================================
+
+``amb_oe_tx`` drives XGMII itself. We do not reuse ``amb_tx_mac``, because it caps a held
+frame at a fixed 1,518 bytes where this engine ends it at the ``MAX_FRAME`` register and
+must report the timeout and the poison reason, and it fetches host frames from its own
+buffer over the table bus rather than from the raw FIFO.
+
+Besides the scheduler's command, the unit reads the connection's entry fields
+(``or_peer_mac``, ``or_peer_ip``, ``or_peer_port``, ``or_local_port``, ``or_vlan_en``,
+``or_tci`` and ``or_txb_log2``) and ``or_local_mac``, ``or_local_ip``, ``or_mss``,
+``or_max_frame`` and ``or_raw_len``, all captured when the command is taken. A message's
+rows wrap inside its connection's TX buffer region, which is why ``or_txb_log2`` is needed.
+``sch_frm_len`` and ``sch_frm_sum`` count only for kinds DATA and RESEND, and kind SYN gets
+data offset 6 and the MSS option. The flags are sent as given.
+
+The timing below counts from edge t, the edge at which ``sch_frm_valid`` and ``otx_idle``
+are both high and the command is taken (t = n + 3 in the cut-through budget).
+
+=============================  ===================================================================
+Event                          Edge
+=============================  ===================================================================
+``otx_idle`` falls             t. It rises with the word that holds /T/ when /T/ is in lane 0 and
+                               one edge later otherwise, so a command taken two edges after the
+                               rise gives the shortest gap (12 to 15 bytes). The scheduler never
+                               raises ``sch_frm_valid`` in two cycles in a row.
+/S/ in ``xgmii_txd``           t + 1, then the preamble word, then frame word k at t + 3 + k
+``otx_wire_valid`` high        t up to the edge that registers the FCS decision
+``otx_txb_rd`` for row r       t + 9 + 2r, or t + 10 + 2r behind a VLAN tag. A cut-through row must
+                               be complete by the edge after that, three cycles after its payload
+                               deadline. ``acc_txb_rdata`` is taken 2 or 3 cycles later into a
+                               two-row queue
+``otx_raw_pop``                high in the cycles ending at t + 2 to t + 1 + ceil(``or_raw_len``/4),
+                               one head word taken at each of those edges, so ``amb_oe_regs`` must
+                               show the next word in the following cycle
+FCS decision                   at the edge that registers the word where the content ends. The
+                               word goes out one edge later with the FCS from its end lane
+=============================  ===================================================================
+
+At the decision, ``acc_wire_hold`` and ``acc_wire_poison`` are sampled. For a data frame whose
+content (packet and padding to 60 bytes) ends with ``acc_wire_hold`` high, the words that
+follow are zero, and the decision is taken again at each word. The first word seen with
+``acc_wire_hold`` low carries the whole FCS from lane 0, so a hold that falls at edge m
+starts the FCS on ``xgmii_txd`` at edge m + 2. A frame still held when its content reaches
+``MAX_FRAME`` - 4 bytes ends there, or at once when the packet alone is that long, with a
+poisoned FCS and ``otx_timeout_valid`` registered with the decision, one edge before the FCS
+word leaves. The FCS is poisoned whenever the sampled ``acc_wire_poison`` is not 0, and
+``otx_end_poison`` carries that reason, or ``POISON_TIMEOUT`` for a timeout when it is 0.
+Frames of other kinds never hold and never poison.
+
+``otx_end_valid`` and the ``otx_ev_*`` pulses are registered with the word that carries the
+last FCS byte. That is the /T/ word, or the word before it when /T/ is in lane 0.
 
 Unit boundaries
 ---------------
