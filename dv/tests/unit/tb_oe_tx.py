@@ -73,7 +73,19 @@ def expected_packet(env, cmd):
                 tos=0) / segment
     if cmd["kind"] in (DATA, RESEND):
         packet = packet / Raw(bytes(cmd["payload"]))
-    return bytes(frame / packet)
+    data = bytearray(bytes(frame / packet))
+    if cmd["kind"] in (DATA, RESEND) and cmd["sum"] != ones_sum(bytes(cmd["payload"])):
+        # The checksum follows the supplied payload sum, right or wrong
+        tcp_at = 18 if conn.vlan else 14
+        tcp_at += 20
+        header = bytes(data[tcp_at:tcp_at + 20])
+        header = header[:16] + b"\x00\x00" + header[18:]
+        pseudo = (env.local_ip.to_bytes(4, "big") + conn.peer_ip.to_bytes(4, "big") +
+                  bytes([0, 6]) + (20 + len(cmd["payload"])).to_bytes(2, "big"))
+        total = ones_sum(pseudo + header) + cmd["sum"]
+        total = (total & 0xFFFF) + (total >> 16)
+        data[tcp_at + 16:tcp_at + 18] = (~total & 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
 
 
 def fcs_of(content, poisoned):
@@ -419,6 +431,8 @@ async def kinds(dut):
         env.send(env.data_cmd(conn, [env.rng.getrandbits(8) for _ in range(37)]))
         env.send(env.data_cmd(conn, [env.rng.getrandbits(8) for _ in range(21)], kind=RESEND,
                               first=0))
+        payload = [env.rng.getrandbits(8) for _ in range(13)]
+        env.send(env.data_cmd(conn, payload, sum_value=ones_sum(bytes(payload)) ^ 0x0101))
     await finish(env)
     for cmd in env.sent:
         check_frame(env, cmd)
