@@ -294,12 +294,15 @@ class Env:
         self.valid_now = valid
         self.idle_prev = self.idle_now
 
-    async def drain(self, limit=4000):
-        for _ in range(limit):
+    async def drain(self):
+        # The longest held frame takes about 400 cycles
+        for step in range(2000 + 400 * len(self.queue)):
             await FallingEdge(self.dut.clk)
+            if step % 32:
+                continue
+            self.match()
             if not self.queue and all("end" in c for c in self.sent) and self.quiet():
                 return
-            self.match()
         raise AssertionError("frames did not finish")
 
     def quiet(self):
