@@ -68,6 +68,7 @@ module amb_oe_tx (
   localparam integer WORD_AW = AMB_OE_FLEN_W - LANE_AW;
   localparam integer ROWS_W = AMB_OE_LEN_W - 3 + 1;
   localparam integer SUM_ACC_W = 21;
+  localparam integer SUM_TERMS = 10;
 
   // Header sizes in bytes
   localparam [AMB_OE_FLEN_W-1:0] ETH_HDR = 11'd14;
@@ -89,6 +90,7 @@ module amb_oe_tx (
   localparam [15:0] IP_FLAGS_DF = 16'h4000;
   localparam [15:0] IP_TTL_PROTO = {AMB_OE_IP_TTL, AMB_OE_IP_PROTO_TCP};
   localparam [15:0] TCP_MSS_OPTION = 16'h0204;
+  localparam [15:0] TCP_PROTO_WORD = {8'd0, AMB_OE_IP_PROTO_TCP};
   localparam [3:0] DATA_OFFSET = 4'd5;
   localparam [3:0] DATA_OFFSET_SYN = 4'd6;
 
@@ -159,17 +161,15 @@ module amb_oe_tx (
     end
   endfunction
 
-  function automatic [SUM_ACC_W-1:0] ext16;
-    input [15:0] value;
+  // Ones'-complement terms are added with their carries and folded later
+  function automatic [SUM_ACC_W-1:0] word_sum;
+    input [16*SUM_TERMS-1:0] words;
+    integer term;
     begin
-      ext16 = {{(SUM_ACC_W - 16) {1'b0}}, value};
-    end
-  endfunction
-
-  function automatic [SUM_ACC_W-1:0] ext_len;
-    input [AMB_OE_FLEN_W-1:0] value;
-    begin
-      ext_len = {{(SUM_ACC_W - AMB_OE_FLEN_W) {1'b0}}, value};
+      word_sum = {SUM_ACC_W{1'b0}};
+      for (term = 0; term < SUM_TERMS; term = term + 1) begin
+        word_sum = word_sum + {{(SUM_ACC_W - 16) {1'b0}}, words[16*term+:16]};
+      end
     end
   endfunction
 
@@ -275,15 +275,35 @@ module amb_oe_tx (
   wire [15:0] otx_tcp_word7 = {otx_is_syn ? DATA_OFFSET_SYN : DATA_OFFSET, 6'd0, otx_cap_flags};
   wire [15:0] otx_pay_sum = otx_is_data ? otx_cap_sum : 16'd0;
   wire [15:0] otx_mss_word = {{(16 - AMB_OE_LEN_W) {1'b0}}, otx_cap_mss};
-  wire [SUM_ACC_W-1:0] otx_addr_sum = ext16(
-      otx_cap_local_ip[31:16]
-  ) + ext16(
-      otx_cap_local_ip[15:0]
-  ) + ext16(
-      otx_cap_peer_ip[31:16]
-  ) + ext16(
-      otx_cap_peer_ip[15:0]
-  );
+  wire [31:0] otx_syn_option = otx_is_syn ? {TCP_MSS_OPTION, otx_mss_word} : 32'd0;
+  wire [16*SUM_TERMS-1:0] otx_ip_terms = {
+    {(16 * (SUM_TERMS - 7)) {1'b0}},
+    otx_cap_local_ip,
+    otx_cap_peer_ip,
+    IP_VER_IHL_TOS,
+    IP_FLAGS_DF,
+    IP_TTL_PROTO
+  };
+  wire [16*SUM_TERMS-1:0] otx_tcp_head_terms = {
+    {(16 * (SUM_TERMS - 7)) {1'b0}},
+    otx_cap_local_ip,
+    otx_cap_peer_ip,
+    otx_cap_local_port,
+    otx_cap_peer_port,
+    TCP_PROTO_WORD
+  };
+  wire [16*SUM_TERMS-1:0] otx_tcp_body_terms = {
+    {(16 * (SUM_TERMS - 9)) {1'b0}},
+    otx_cap_seq,
+    otx_cap_ack,
+    otx_tcp_word7,
+    otx_cap_wnd,
+    otx_pay_sum,
+    otx_syn_option
+  };
+
+  wire [SUM_ACC_W-1:0] otx_ip_len_term = {{(SUM_ACC_W - AMB_OE_FLEN_W) {1'b0}}, otx_geo_ip_len};
+  wire [SUM_ACC_W-1:0] otx_tcp_len_term = {{(SUM_ACC_W - AMB_OE_FLEN_W) {1'b0}}, otx_geo_tcp_len};
 
   reg [SUM_ACC_W-1:0] otx_sum_ip_a;
   reg [SUM_ACC_W-1:0] otx_sum_tcp_a;
@@ -296,42 +316,18 @@ module amb_oe_tx (
   reg [15:0] otx_tcp_csum;
 
   always @(posedge clk) begin
-    otx_sum_ip_a <= otx_addr_sum + ext16(IP_VER_IHL_TOS) + ext16(IP_FLAGS_DF) + ext16(IP_TTL_PROTO);
-    otx_sum_tcp_a <= otx_addr_sum + ext16(
-        otx_cap_local_port
-    ) + ext16(
-        otx_cap_peer_port
-    ) + ext16(
-        {8'd0, AMB_OE_IP_PROTO_TCP}
-    );
-    otx_sum_tcp_b <= ext16(
-        otx_cap_seq[31:16]
-    ) + ext16(
-        otx_cap_seq[15:0]
-    ) + ext16(
-        otx_cap_ack[31:16]
-    ) + ext16(
-        otx_cap_ack[15:0]
-    ) + ext16(
-        otx_tcp_word7
-    ) + ext16(
-        otx_cap_wnd
-    ) + ext16(
-        otx_pay_sum
-    ) + (otx_is_syn ? ext16(
-        TCP_MSS_OPTION
-    ) + ext16(
-        otx_mss_word
-    ) : {SUM_ACC_W{1'b0}});
+    otx_sum_ip_a  <= word_sum(otx_ip_terms);
+    otx_sum_tcp_a <= word_sum(otx_tcp_head_terms);
+    otx_sum_tcp_b <= word_sum(otx_tcp_body_terms);
 
-    otx_sum_ip_c <= otx_sum_ip_a + ext_len(otx_geo_ip_len);
-    otx_sum_tcp_c <= otx_sum_tcp_a + otx_sum_tcp_b + ext_len(otx_geo_tcp_len);
+    otx_sum_ip_c  <= otx_sum_ip_a + otx_ip_len_term;
+    otx_sum_tcp_c <= otx_sum_tcp_a + otx_sum_tcp_b + otx_tcp_len_term;
 
-    otx_sum_ip_d <= {1'b0, otx_sum_ip_c[15:0]} + {12'd0, otx_sum_ip_c[SUM_ACC_W-1:16]};
+    otx_sum_ip_d  <= {1'b0, otx_sum_ip_c[15:0]} + {12'd0, otx_sum_ip_c[SUM_ACC_W-1:16]};
     otx_sum_tcp_d <= {1'b0, otx_sum_tcp_c[15:0]} + {12'd0, otx_sum_tcp_c[SUM_ACC_W-1:16]};
 
-    otx_ip_csum <= ~(otx_sum_ip_d[15:0] +{15'd0, otx_sum_ip_d[16]});
-    otx_tcp_csum <= ~(otx_sum_tcp_d[15:0] +{15'd0, otx_sum_tcp_d[16]});
+    otx_ip_csum   <= ~(otx_sum_ip_d[15:0] +{15'd0, otx_sum_ip_d[16]});
+    otx_tcp_csum  <= ~(otx_sum_tcp_d[15:0] +{15'd0, otx_sum_tcp_d[16]});
   end
 
   // Build sequencing
