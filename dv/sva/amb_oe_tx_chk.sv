@@ -3,12 +3,10 @@ module amb_oe_tx_chk (
     input wire clk,
     input wire rst_n,
     input wire sch_frm_valid,
-    input wire acc_txb_rvalid,
     input wire [31:0] xgmii_txd,
     input wire [3:0] xgmii_txc,
     input wire otx_idle,
     input wire otx_take,
-    input wire otx_txb_rd,
     input wire otx_wire_valid,
     input wire [9:0] otx_wire_desc,
     input wire otx_raw_pop,
@@ -21,11 +19,6 @@ module amb_oe_tx_chk (
     input wire otx_bld_active,
     input wire otx_bld_hold,
     input wire [8:0] otx_bld_word,
-    input wire otx_pay_odd,
-    input wire otx_in_payload,
-    input wire [10:0] otx_geo_pkt_end,
-    input wire [1:0] otx_row_count,
-    input wire otx_row_pop,
     input wire otx_bld_valid,
     input wire otx_bld_end,
     input wire otx_bld_poison,
@@ -59,23 +52,6 @@ module amb_oe_tx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) frames_open >= 0 && frames_open <= 1);
   ap_no_take_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) otx_take |-> frames_open == 0);
-
-  // TX buffer reads and the row queue
-  ap_read_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |=> !otx_txb_rd);
-  ap_read_data_frames :
-  assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |-> otx_is_data);
-  ap_row_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      acc_txb_rvalid |-> otx_row_count != 2'd2 || otx_row_pop);
-
-  // A payload byte before the packet end needs its row in the queue
-  wire [10:0] word_byte = {otx_bld_word, 2'b00};
-  wire head_needed = otx_bld_active && otx_in_payload &&
-      (otx_pay_odd ? word_byte < otx_geo_pkt_end : word_byte + 11'd2 < otx_geo_pkt_end);
-
-  ap_row_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) head_needed |-> otx_row_count != 2'd0);
 
   // Raw words and the wire descriptor
   ap_raw_pop_raw_only :
@@ -154,7 +130,46 @@ module amb_oe_tx_chk (
 
 endmodule
 
+// Assertions for amb_oe_tx_payload
+module amb_oe_tx_payload_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire otx_is_data,
+    input wire otx_bld_active,
+    input wire [8:0] otx_bld_word,
+    input wire [8:0] otx_pay_word,
+    input wire [10:0] otx_cap_len,
+    input wire acc_txb_rvalid,
+    input wire otx_txb_rd,
+    input wire otx_in_payload,
+    input wire otx_pay_odd,
+    input wire [1:0] otx_row_count,
+    input wire otx_row_pop
+);
+
+  // Reads and the row queue
+  ap_read_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |=> !otx_txb_rd);
+  ap_read_data_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) otx_txb_rd |-> otx_is_data);
+  ap_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_txb_rvalid |-> otx_row_count != 2'd2 || otx_row_pop);
+
+  // Word k of the payload holds bytes 4k - 2 to 4k + 1, and a byte before the length
+  // needs its row in the queue
+  wire [10:0] pay_byte = {otx_bld_word - otx_pay_word, 2'b00};
+  wire head_needed = otx_bld_active && otx_in_payload &&
+      (otx_pay_odd ? pay_byte - 11'd2 < otx_cap_len : pay_byte < otx_cap_len);
+
+  ap_row_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) head_needed |-> otx_row_count != 2'd0);
+
+endmodule
+
 bind amb_oe_tx amb_oe_tx_chk u_amb_oe_tx_chk (.*);
+
+bind amb_oe_tx_payload amb_oe_tx_payload_chk u_amb_oe_tx_payload_chk (.*);
 
 bind amb_oe_tx amb_assert_arm u_otx_assert_arm (
     .clk  (clk),

@@ -21,7 +21,7 @@ def test_oe_tx(testcase):
     results = run(
         name="unit_oe_tx",
         toplevel="amb_oe_tx",
-        sources=[RTL / "amb_oe_tx_xgmii.v", RTL / "amb_oe_tx.v"],
+        sources=[RTL / "amb_oe_tx_xgmii.v", RTL / "amb_oe_tx_payload.v", RTL / "amb_oe_tx.v"],
         test_module="tb_oe_tx",
         testcase=testcase,
         seed=3,
