@@ -627,3 +627,27 @@ async def random_mix(dut):
         check_end(env, cmd, poison)
         check_latency(cmd)
         check_wire(env, cmd)
+
+
+@cocotb.test()
+async def reset_mid_frame(dut):
+    """A reset ends the frame on the wire at once, and the next frame is whole."""
+    env = await setup(dut, seed=21)
+    env.send(env.data_cmd(3, [env.rng.getrandbits(8) for _ in range(400)]))
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+    assert int(dut.xgmii_txc.value) == 0, "frame not on the wire when reset is applied"
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.xgmii_txd.value) == 0x07070707 and int(dut.xgmii_txc.value) == 0xF
+    assert int(dut.otx_wire_valid.value) == 0 and int(dut.otx_txb_rd.value) == 0
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    env.words.clear()
+    env.sent.clear()
+    env.send(env.data_cmd(3, [env.rng.getrandbits(8) for _ in range(30)]))
+    await finish(env)
+    check_frame(env, env.sent[0])
+    check_latency(env.sent[0])

@@ -12,7 +12,8 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, run  # noqa: E402
 
 TESTS = ["kinds", "payload_lengths", "long_payload", "hold_commit", "hold_cancel",
-         "max_frame_timeout", "raw_frames", "start_latency", "back_to_back", "random_mix"]
+         "max_frame_timeout", "raw_frames", "start_latency", "back_to_back", "random_mix",
+         "reset_mid_frame"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
