@@ -7,6 +7,7 @@ export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
 RG_TOP := rtl/amb_rg.f
+OE_TOP := rtl/amb_oe.f
 JOBS ?= $(shell nproc)
 export JOBS
 MUTANT_ARGS ?= run
@@ -29,10 +30,12 @@ $(VENV)/.stamp: dv/requirements.txt
 lint:
 	sh scripts/lint.sh $(RTL_TOP)
 	sh scripts/lint.sh $(RG_TOP)
+	sh scripts/lint.sh $(OE_TOP)
 
 elab:
 	sh scripts/elab.sh $(RTL_TOP)
 	sh scripts/elab.sh $(RG_TOP)
+	sh scripts/elab.sh $(OE_TOP)
 
 test: setup
 	rm -f build/test-results.xml

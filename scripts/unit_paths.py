@@ -39,10 +39,23 @@ RG_UNITS = [
     "amb_rg_regs",
 ]
 
+# The engine's reused receive MAC is checked with Amber-T2T's
+OE_UNITS = [
+    "amb_oe_parser",
+    "amb_oe_receive",
+    "amb_oe_deliver",
+    "amb_oe_accept",
+    "amb_oe_conn",
+    "amb_oe_sched",
+    "amb_oe_tx",
+    "amb_oe_regs",
+]
+
 # Each block's units and the document that lists their paths, by file list name
 BLOCKS = {
     "amb_t2t": (ROOT / "doc" / "architecture.rst", T2T_UNITS),
     "amb_rg": (ROOT / "doc" / "rg_architecture.rst", RG_UNITS),
+    "amb_oe": (ROOT / "doc" / "oe_architecture.rst", OE_UNITS),
 }
 
 # The cone of an output stops at these cells: flops and memories
@@ -82,8 +95,13 @@ def section_lines(text, title):
 
 
 def table_rows(numbered):
-    """Rows of the one list-table in the lines, each a list of (line number, cell text)."""
+    """Rows of the one list-table in the lines, each a list of (line number, cell text).
+
+    A section without a table lists no paths, because reStructuredText has no empty table.
+    """
     starts = [k for k, (_, line) in enumerate(numbered) if line.strip() == ".. list-table::"]
+    if not starts:
+        return []
     if len(starts) != 1:
         raise TableError(f"expected one list-table in the section, found {len(starts)}")
     rows = []

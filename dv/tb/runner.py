@@ -160,7 +160,8 @@ def run(name, toplevel, sources, test_module, parameters=None, testcase=None,
 
 def run_top(test_module, testcase, seed):
     """Run one cocotb case on the top-level build that every top test module shares."""
-    checkers = sorted(p.name for p in SVA.glob("*.sv") if not p.name.startswith("amb_rg_"))
+    checkers = sorted(p.name for p in SVA.glob("*.sv")
+                      if not p.name.startswith(("amb_rg_", "amb_oe_")))
     # The checkers' arming block waits on rst_n, which needs timing support in Verilator
     return run(name="top", toplevel="amb_t2t", sources=read_filelist("amb_t2t"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
@@ -174,3 +175,12 @@ def run_rg_top(test_module, testcase, seed, delay=14):
     return run(name="rg_top", toplevel="amb_rg", sources=read_filelist("amb_rg"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
                parameters={"DELAY": delay}, build_args=["--timing"])
+
+
+def run_oe_top(test_module, testcase, seed):
+    """Run one cocotb case on the order-entry engine top, one build for every test module."""
+    checkers = sorted(p.name for p in SVA.glob("amb_oe_*_chk.sv"))
+    checkers += [name for name in ("amb_rx_mac_chk.sv", "amb_fifo_chk.sv") if (SVA / name).exists()]
+    return run(name="oe_top", toplevel="amb_oe", sources=read_filelist("amb_oe"),
+               test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
+               build_args=["--timing"])

@@ -92,6 +92,20 @@ def test_cones_stop_at_flops_and_memories(tmp_path):
     assert found == {("unit_paths_sample", "y"): {"a", "b"}}
 
 
+def test_section_without_a_table_lists_nothing():
+    text = GOOD[:GOOD.index(".. list-table::")] + "Next\n----\n"
+    assert unit_paths.parse_list(text, unit_paths.T2T_UNITS) == {}
+    twice = GOOD.replace("Next\n----\n", GOOD[GOOD.index(".. list-table::"):])
+    with pytest.raises(unit_paths.TableError, match="expected one list-table"):
+        unit_paths.parse_list(twice, unit_paths.T2T_UNITS)
+
+
+def test_engine_table_is_empty():
+    doc, units = unit_paths.BLOCKS["amb_oe"]
+    assert "amb_oe_regs" in units and "amb_rx_mac" not in units
+    assert unit_paths.parse_list(doc.read_text(), units) == {}
+
+
 @pytest.mark.parametrize("block,row", [
     ("amb_t2t", ("amb_commit_ctrl", "cc_ord_valid")),
     ("amb_rg", ("amb_rg_delay", "rd_late")),
