@@ -66,7 +66,7 @@ module amb_oe_regs_chk (
   // Sweeps
   ap_init_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      or_init_done == $past(acc_init_done && rcv_init_done));
+      $past(rst_n) |-> or_init_done == $past(acc_init_done && rcv_init_done));
 
   // Ticks are at least TICK_PERIOD cycles apart unless the period was just rewritten
   ap_tick_every_cycle :
@@ -102,7 +102,7 @@ module amb_oe_regs_chk (
   // Interrupt
   ap_irq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      irq == $past(|(or_irq_pending & or_irq_mask_q)));
+      $past(rst_n) |-> irq == $past(|(or_irq_pending & or_irq_mask_q)));
 
 endmodule
 
