@@ -12,6 +12,7 @@ rtl/amb_oe_sched.v
 rtl/amb_oe_tx.v
 rtl/amb_oe_regs_fifo.v
 rtl/amb_oe_regs_raw.v
+rtl/amb_oe_regs_entries.v
 rtl/amb_oe_regs_counters.v
 rtl/amb_oe_regs.v
 rtl/amb_oe.v

@@ -201,22 +201,22 @@ module amb_oe_regs (
   output wire [AMB_OE_IP_W-1:0] or_local_ip;
 
   // Connection entries
-  output reg [CONNS*AMB_OE_IP_W-1:0] or_peer_ip;
-  output reg [CONNS*AMB_OE_PORT_W-1:0] or_peer_port;
-  output reg [CONNS*AMB_OE_PORT_W-1:0] or_local_port;
-  output reg [CONNS*AMB_OE_MAC_W-1:0] or_peer_mac;
-  output reg [CONNS-1:0] or_vlan_en;
-  output reg [CONNS*AMB_OE_TCI_W-1:0] or_tci;
-  output reg [CONNS*AMB_OE_GATE_SESSION_W-1:0] or_session;
-  output reg [CONNS*AMB_OE_SEQ_W-1:0] or_iss;
-  output reg [CONNS*AMB_OE_TXB_AW-1:0] or_txb_base;
-  output reg [CONNS*AMB_OE_LOG2_W-1:0] or_txb_log2;
-  output reg [CONNS*AMB_OE_MDESC_AW-1:0] or_mdesc_base;
-  output reg [CONNS*AMB_OE_LOG2_W-1:0] or_mdesc_log2;
-  output reg [CONNS*AMB_OE_RXB_AW-1:0] or_rxb_base;
-  output reg [CONNS*AMB_OE_LOG2_W-1:0] or_rxb_log2;
-  output reg [CONNS*AMB_OE_RSEG_AW-1:0] or_rseg_base;
-  output reg [CONNS*AMB_OE_LOG2_W-1:0] or_rseg_log2;
+  output wire [CONNS*AMB_OE_IP_W-1:0] or_peer_ip;
+  output wire [CONNS*AMB_OE_PORT_W-1:0] or_peer_port;
+  output wire [CONNS*AMB_OE_PORT_W-1:0] or_local_port;
+  output wire [CONNS*AMB_OE_MAC_W-1:0] or_peer_mac;
+  output wire [CONNS-1:0] or_vlan_en;
+  output wire [CONNS*AMB_OE_TCI_W-1:0] or_tci;
+  output wire [CONNS*AMB_OE_GATE_SESSION_W-1:0] or_session;
+  output wire [CONNS*AMB_OE_SEQ_W-1:0] or_iss;
+  output wire [CONNS*AMB_OE_TXB_AW-1:0] or_txb_base;
+  output wire [CONNS*AMB_OE_LOG2_W-1:0] or_txb_log2;
+  output wire [CONNS*AMB_OE_MDESC_AW-1:0] or_mdesc_base;
+  output wire [CONNS*AMB_OE_LOG2_W-1:0] or_mdesc_log2;
+  output wire [CONNS*AMB_OE_RXB_AW-1:0] or_rxb_base;
+  output wire [CONNS*AMB_OE_LOG2_W-1:0] or_rxb_log2;
+  output wire [CONNS*AMB_OE_RSEG_AW-1:0] or_rseg_base;
+  output wire [CONNS*AMB_OE_LOG2_W-1:0] or_rseg_log2;
 
   // Commands
   output reg or_cmd_valid;
@@ -327,7 +327,6 @@ module amb_oe_regs (
   reg [DW-1:0] or_local_mac_lo_q;
   reg [AMB_OE_PORT_W-1:0] or_local_mac_hi_q;
   reg [DW-1:0] or_local_ip_q;
-  reg [DW-1:0] or_stage_q[0:AMB_OE_STAGE_WORDS-1];
   reg [CW-1:0] or_conn_sel_q;
   reg [CMD_HOLD_W-1:0] or_cmd_hold_q;
   reg [PW-1:0] or_hmsg_words_q;
@@ -409,6 +408,10 @@ module amb_oe_regs (
   wire or_raw_rx_kept;
   wire or_raw_rx_lost;
 
+  // Connection entries
+  wire [DW-1:0] or_stage_rdata;
+  wire or_regions_ok;
+
   // Live state of the selected connection
   reg [DW-1:0] or_live_word;
 
@@ -455,7 +458,7 @@ module amb_oe_regs (
     or_readable = 1'b1;
     or_writable = 1'b1;
     if (or_sel_stage) begin
-      or_rdata = or_stage_q[or_stage_index];
+      or_rdata = or_stage_rdata;
     end else if (or_sel_live) begin
       or_rdata = or_live_word;
       or_writable = 1'b0;
@@ -567,30 +570,6 @@ module amb_oe_regs (
   wire or_new_closable = (or_new_state == AMB_OE_ST_ESTABLISHED) ||
       (or_new_state == AMB_OE_ST_CLOSE_WAIT);
   wire or_new_idle = acc_conn_idle[or_new_conn] && dlv_conn_idle[or_new_conn];
-
-  // A region is refused when unaligned or larger than its store, which also covers one that
-  // runs past the store's end
-  function region_ok;
-    input [DW-1:0] word;
-    input [4:0] base_w;
-    reg [AMB_OE_LOG2_W-1:0] log2;
-    reg [DW-1:0] base;
-    begin
-      log2 = word[AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W];
-      base = word & ~({DW{1'b1}} << base_w);
-      region_ok = ({1'b0, log2} <= base_w) && ((base & ~({DW{1'b1}} << log2)) == {DW{1'b0}});
-    end
-  endfunction
-
-  wire or_regions_ok = region_ok(
-      or_stage_q[AMB_OE_STAGE_TXB], AMB_OE_TXB_AW[4:0]
-  ) && region_ok(
-      or_stage_q[AMB_OE_STAGE_MDESC], AMB_OE_MDESC_AW[4:0]
-  ) && region_ok(
-      or_stage_q[AMB_OE_STAGE_RXB], AMB_OE_RXB_AW[4:0]
-  ) && region_ok(
-      or_stage_q[AMB_OE_STAGE_RSEG], AMB_OE_RSEG_AW[4:0]
-  );
 
   reg or_cmd_refused;
 
@@ -778,129 +757,38 @@ module amb_oe_regs (
     end
   end
 
-  // Staging words: host writes, and a READ command copies the entry in
+  // Connection entries and their staging words
   wire or_cmd_read = or_cmd_go && (or_new_cmd == AMB_OE_CMD_READ);
   wire or_cmd_write = or_cmd_go && (or_new_cmd == AMB_OE_CMD_WRITE);
-  reg [DW-1:0] or_entry_word[0:AMB_OE_STAGE_WORDS-1];
 
-  always @(*) begin
-    or_entry_word[AMB_OE_STAGE_PEER_IP] = or_peer_ip[or_new_conn*AMB_OE_IP_W+:AMB_OE_IP_W];
-    or_entry_word[AMB_OE_STAGE_PORTS] = {
-      or_local_port[or_new_conn*AMB_OE_PORT_W+:AMB_OE_PORT_W],
-      or_peer_port[or_new_conn*AMB_OE_PORT_W+:AMB_OE_PORT_W]
-    };
-    or_entry_word[AMB_OE_STAGE_PEER_MAC_LO] = or_peer_mac[or_new_conn*AMB_OE_MAC_W+:DW];
-    or_entry_word[AMB_OE_STAGE_PEER_MAC_HI] = {
-      or_tci[or_new_conn*AMB_OE_TCI_W+:AMB_OE_TCI_W],
-      or_peer_mac[or_new_conn*AMB_OE_MAC_W+DW+:AMB_OE_MAC_W-DW]
-    };
-    or_entry_word[AMB_OE_STAGE_OPTIONS] = {DW{1'b0}};
-    or_entry_word[AMB_OE_STAGE_OPTIONS][AMB_OE_OPT_VLAN_EN] = or_vlan_en[or_new_conn];
-    or_entry_word[AMB_OE_STAGE_OPTIONS][AMB_OE_OPT_SESSION_LSB+:AMB_OE_GATE_SESSION_W] =
-        or_session[or_new_conn*AMB_OE_GATE_SESSION_W+:AMB_OE_GATE_SESSION_W];
-    or_entry_word[AMB_OE_STAGE_ISS] = or_iss[or_new_conn*AMB_OE_SEQ_W+:AMB_OE_SEQ_W];
-    or_entry_word[AMB_OE_STAGE_TXB] = {DW{1'b0}};
-    or_entry_word[AMB_OE_STAGE_TXB][AMB_OE_TXB_AW-1:0] =
-        or_txb_base[or_new_conn*AMB_OE_TXB_AW+:AMB_OE_TXB_AW];
-    or_entry_word[AMB_OE_STAGE_TXB][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W] =
-        or_txb_log2[or_new_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-    or_entry_word[AMB_OE_STAGE_MDESC] = {DW{1'b0}};
-    or_entry_word[AMB_OE_STAGE_MDESC][AMB_OE_MDESC_AW-1:0] =
-        or_mdesc_base[or_new_conn*AMB_OE_MDESC_AW+:AMB_OE_MDESC_AW];
-    or_entry_word[AMB_OE_STAGE_MDESC][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W] =
-        or_mdesc_log2[or_new_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-    or_entry_word[AMB_OE_STAGE_RXB] = {DW{1'b0}};
-    or_entry_word[AMB_OE_STAGE_RXB][AMB_OE_RXB_AW-1:0] =
-        or_rxb_base[or_new_conn*AMB_OE_RXB_AW+:AMB_OE_RXB_AW];
-    or_entry_word[AMB_OE_STAGE_RXB][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W] =
-        or_rxb_log2[or_new_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-    or_entry_word[AMB_OE_STAGE_RSEG] = {DW{1'b0}};
-    or_entry_word[AMB_OE_STAGE_RSEG][AMB_OE_RSEG_AW-1:0] =
-        or_rseg_base[or_new_conn*AMB_OE_RSEG_AW+:AMB_OE_RSEG_AW];
-    or_entry_word[AMB_OE_STAGE_RSEG][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W] =
-        or_rseg_log2[or_new_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-  end
-
-  genvar word_g;
-  generate
-    for (word_g = 0; word_g < AMB_OE_STAGE_WORDS; word_g = word_g + 1) begin : g_stage
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          or_stage_q[word_g] <= {DW{1'b0}};
-        end else if (or_cmd_read) begin
-          or_stage_q[word_g] <= or_entry_word[word_g];
-        end else if (or_wr_go && or_sel_stage && (or_stage_index == word_g)) begin
-          or_stage_q[word_g] <= pwdata;
-        end
-      end
-    end
-  endgenerate
-
-  // Connection entries, reset to the equal split of every store
-  genvar conn_g;
-  generate
-    for (conn_g = 0; conn_g < CONNS; conn_g = conn_g + 1) begin : g_entry
-      localparam [AMB_OE_TXB_AW-1:0] TXB_RESET = conn_g << AMB_OE_TXB_LOG2_RESET;
-      localparam [AMB_OE_MDESC_AW-1:0] MDESC_RESET = conn_g << AMB_OE_MDESC_LOG2_RESET;
-      localparam [AMB_OE_RXB_AW-1:0] RXB_RESET = conn_g << AMB_OE_RXB_LOG2_RESET;
-      localparam [AMB_OE_RSEG_AW-1:0] RSEG_RESET = conn_g << AMB_OE_RSEG_LOG2_RESET;
-      wire entry_write = or_cmd_write && (or_new_conn == conn_g);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          or_peer_ip[conn_g*AMB_OE_IP_W+:AMB_OE_IP_W] <= {AMB_OE_IP_W{1'b0}};
-          or_peer_port[conn_g*AMB_OE_PORT_W+:AMB_OE_PORT_W] <= {AMB_OE_PORT_W{1'b0}};
-          or_local_port[conn_g*AMB_OE_PORT_W+:AMB_OE_PORT_W] <= {AMB_OE_PORT_W{1'b0}};
-          or_peer_mac[conn_g*AMB_OE_MAC_W+:AMB_OE_MAC_W] <= {AMB_OE_MAC_W{1'b0}};
-          or_tci[conn_g*AMB_OE_TCI_W+:AMB_OE_TCI_W] <= {AMB_OE_TCI_W{1'b0}};
-          or_vlan_en[conn_g] <= 1'b0;
-          or_session[conn_g*AMB_OE_GATE_SESSION_W+:AMB_OE_GATE_SESSION_W] <=
-              {AMB_OE_GATE_SESSION_W{1'b0}};
-          or_iss[conn_g*AMB_OE_SEQ_W+:AMB_OE_SEQ_W] <= {AMB_OE_SEQ_W{1'b0}};
-          or_txb_base[conn_g*AMB_OE_TXB_AW+:AMB_OE_TXB_AW] <= TXB_RESET;
-          or_txb_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <= AMB_OE_TXB_LOG2_RESET;
-          or_mdesc_base[conn_g*AMB_OE_MDESC_AW+:AMB_OE_MDESC_AW] <= MDESC_RESET;
-          or_mdesc_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <= AMB_OE_MDESC_LOG2_RESET;
-          or_rxb_base[conn_g*AMB_OE_RXB_AW+:AMB_OE_RXB_AW] <= RXB_RESET;
-          or_rxb_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <= AMB_OE_RXB_LOG2_RESET;
-          or_rseg_base[conn_g*AMB_OE_RSEG_AW+:AMB_OE_RSEG_AW] <= RSEG_RESET;
-          or_rseg_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <= AMB_OE_RSEG_LOG2_RESET;
-        end else if (entry_write) begin
-          or_peer_ip[conn_g*AMB_OE_IP_W+:AMB_OE_IP_W] <= or_stage_q[AMB_OE_STAGE_PEER_IP];
-          or_peer_port[conn_g*AMB_OE_PORT_W+:AMB_OE_PORT_W] <=
-              or_stage_q[AMB_OE_STAGE_PORTS][AMB_OE_PORT_W-1:0];
-          or_local_port[conn_g*AMB_OE_PORT_W+:AMB_OE_PORT_W] <=
-              or_stage_q[AMB_OE_STAGE_PORTS][DW-1:AMB_OE_PORT_W];
-          or_peer_mac[conn_g*AMB_OE_MAC_W+:AMB_OE_MAC_W] <= {
-            or_stage_q[AMB_OE_STAGE_PEER_MAC_HI][AMB_OE_MAC_W-DW-1:0],
-            or_stage_q[AMB_OE_STAGE_PEER_MAC_LO]
-          };
-          or_tci[conn_g*AMB_OE_TCI_W+:AMB_OE_TCI_W] <=
-              or_stage_q[AMB_OE_STAGE_PEER_MAC_HI][DW-1:DW-AMB_OE_TCI_W];
-          or_vlan_en[conn_g] <= or_stage_q[AMB_OE_STAGE_OPTIONS][AMB_OE_OPT_VLAN_EN];
-          or_session[conn_g*AMB_OE_GATE_SESSION_W+:AMB_OE_GATE_SESSION_W] <=
-              or_stage_q[AMB_OE_STAGE_OPTIONS][AMB_OE_OPT_SESSION_LSB+:AMB_OE_GATE_SESSION_W];
-          or_iss[conn_g*AMB_OE_SEQ_W+:AMB_OE_SEQ_W] <= or_stage_q[AMB_OE_STAGE_ISS];
-          or_txb_base[conn_g*AMB_OE_TXB_AW+:AMB_OE_TXB_AW] <=
-              or_stage_q[AMB_OE_STAGE_TXB][AMB_OE_TXB_AW-1:0];
-          or_txb_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <=
-              or_stage_q[AMB_OE_STAGE_TXB][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W];
-          or_mdesc_base[conn_g*AMB_OE_MDESC_AW+:AMB_OE_MDESC_AW] <=
-              or_stage_q[AMB_OE_STAGE_MDESC][AMB_OE_MDESC_AW-1:0];
-          or_mdesc_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <=
-              or_stage_q[AMB_OE_STAGE_MDESC][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W];
-          or_rxb_base[conn_g*AMB_OE_RXB_AW+:AMB_OE_RXB_AW] <=
-              or_stage_q[AMB_OE_STAGE_RXB][AMB_OE_RXB_AW-1:0];
-          or_rxb_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <=
-              or_stage_q[AMB_OE_STAGE_RXB][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W];
-          or_rseg_base[conn_g*AMB_OE_RSEG_AW+:AMB_OE_RSEG_AW] <=
-              or_stage_q[AMB_OE_STAGE_RSEG][AMB_OE_RSEG_AW-1:0];
-          or_rseg_log2[conn_g*AMB_OE_LOG2_W+:AMB_OE_LOG2_W] <=
-              or_stage_q[AMB_OE_STAGE_RSEG][AMB_OE_REGION_LOG2_LSB+:AMB_OE_LOG2_W];
-        end
-      end
-    end
-  endgenerate
+  amb_oe_regs_entries u_entries (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ent_stage_we(or_wr_go && or_sel_stage),
+      .ent_stage_index(or_stage_index),
+      .ent_wdata(pwdata),
+      .ent_read(or_cmd_read),
+      .ent_write(or_cmd_write),
+      .ent_conn(or_new_conn),
+      .ent_stage_rdata(or_stage_rdata),
+      .ent_regions_ok(or_regions_ok),
+      .or_peer_ip(or_peer_ip),
+      .or_peer_port(or_peer_port),
+      .or_local_port(or_local_port),
+      .or_peer_mac(or_peer_mac),
+      .or_vlan_en(or_vlan_en),
+      .or_tci(or_tci),
+      .or_session(or_session),
+      .or_iss(or_iss),
+      .or_txb_base(or_txb_base),
+      .or_txb_log2(or_txb_log2),
+      .or_mdesc_base(or_mdesc_base),
+      .or_mdesc_log2(or_mdesc_log2),
+      .or_rxb_base(or_rxb_base),
+      .or_rxb_log2(or_rxb_log2),
+      .or_rseg_base(or_rseg_base),
+      .or_rseg_log2(or_rseg_log2)
+  );
 
   // Commands to the connection unit, and the busy window that covers their application
   always @(posedge clk or negedge rst_n) begin

@@ -16,7 +16,8 @@ TESTS = ["reset_and_map", "init_done", "rw_fields", "tick", "conn_entries", "com
 
 SOURCES = [RTL / "common" / "amb_ram_sp.v", RTL / "common" / "amb_fifo.v",
            RTL / "amb_oe_regs_fifo.v", RTL / "amb_oe_regs_raw.v",
-           RTL / "amb_oe_regs_counters.v", RTL / "amb_oe_regs.v"]
+           RTL / "amb_oe_regs_entries.v", RTL / "amb_oe_regs_counters.v",
+           RTL / "amb_oe_regs.v"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
