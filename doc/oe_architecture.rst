@@ -176,6 +176,32 @@ Signal                                         Width   Meaning
 ``amb_oe_regs`` takes every ``*_ev_*`` pulse of the other units as a counter increment of
 one, and the host report bundle ``acc_hrep_*``. It checks a command against
 ``con_state``, ``acc_conn_idle`` and ``dlv_conn_idle`` before it raises ``or_cmd_valid``.
+The check uses the state of the APB setup cycle, and ``or_cmd_valid`` is a one-cycle pulse
+two cycles later, so a segment event in between can leave a CLOSE or ABORT that no longer
+applies.
+
+The counter pulses are taken under these names, one per counter in the order of the
+register map: ``otx_ev_frame``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_control``,
+``otx_ev_raw``, ``otx_ev_poisoned``, ``con_ev_rto``, ``con_ev_fast_retransmit``,
+``acc_ev_cancelled``, ``acc_ev_resolve_timeout``, ``acc_ev_gate_reject``,
+``acc_ev_gate_ignored``, ``acc_ev_underrun``, ``acc_ev_sum_mismatch``, ``prs_ev_ip_csum``,
+``prs_ev_tcp_csum``, ``prs_ev_fragment``, ``prs_ev_malformed``, ``rcv_ev_segments``,
+``rcv_ev_out_of_order``, ``rcv_ev_duplicate``, ``con_ev_ack_unsent``, ``con_ev_rst_drop``,
+``con_ev_syn_drop``, ``acc_ev_drop_state``, ``acc_ev_drop_length``, ``acc_ev_drop_buffer``,
+``acc_ev_drop_desc``, ``acc_ev_drop_spec_busy``, ``con_ev_abort`` and ``con_ev_dup_ack``.
+``RX_FRAMES`` counts ``rxm_ev_ok`` of the receive MAC, and ``RX_MAC_FAIL`` every one of its
+failure pulses. ``RX_RAW`` and ``RX_RAW_DROP`` are counted inside the unit.
+
+``or_init_done`` rises one cycle after both ``acc_init_done`` and ``rcv_init_done`` are high,
+which the accept and receive units raise once their descriptor and segment store sweeps
+are done. The peer MSS of the live state is taken from ``con_peer_mss`` [c] (16 bits).
+
+The raw transmit FIFO keeps its words in two banks by word parity, so ``or_raw_rdata``
+can be popped once a cycle while the host writes. ``or_raw_pending`` stays high until the
+frame's last word has been popped, and a new ``RAW_TX_SEND`` is refused until then. The
+raw receive FIFO writes ``prs_raw_data`` as it arrives and keeps or rolls back the frame at
+``prs_raw_end``. A word with ``prs_raw_sof`` starts a new frame at the last kept one, and
+``prs_raw_end`` may come with the frame's last word or after it.
 
 ``amb_oe_parser`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
