@@ -181,14 +181,14 @@ two cycles later, so a segment event in between can leave a CLOSE or ABORT that 
 applies.
 
 The counter pulses are taken under these names, one per counter in the order of the
-register map: ``otx_ev_frame``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_control``,
+register map: ``otx_ev_frames``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_control``,
 ``otx_ev_raw``, ``otx_ev_poisoned``, ``con_ev_rto``, ``con_ev_fast_retransmit``,
 ``acc_ev_cancelled``, ``acc_ev_resolve_timeout``, ``acc_ev_gate_reject``,
 ``acc_ev_gate_ignored``, ``acc_ev_underrun``, ``acc_ev_sum_mismatch``, ``prs_ev_ip_csum``,
 ``prs_ev_tcp_csum``, ``prs_ev_fragment``, ``prs_ev_malformed``, ``rcv_ev_segments``,
 ``rcv_ev_out_of_order``, ``rcv_ev_duplicate``, ``con_ev_ack_unsent``, ``con_ev_rst_drop``,
 ``con_ev_syn_drop``, ``acc_ev_drop_state``, ``acc_ev_drop_length``, ``acc_ev_drop_buffer``,
-``acc_ev_drop_desc``, ``acc_ev_drop_spec_busy``, ``con_ev_abort`` and ``con_ev_dup_ack``.
+``acc_ev_drop_desc``, ``acc_ev_drop_spec_busy``, ``con_ev_aborts`` and ``con_ev_dup_acks``.
 ``RX_FRAMES`` counts ``rxm_ev_ok`` of the receive MAC, and ``RX_MAC_FAIL`` every one of its
 failure pulses. ``RX_RAW`` and ``RX_RAW_DROP`` are counted inside the unit.
 

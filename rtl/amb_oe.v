@@ -56,7 +56,7 @@ module amb_oe (
   `include "amb_oe_defs.vh"
 
   // Segment descriptor: first row, byte count and FIN flag
-  localparam integer RSEG_DESC_W = 24;
+  localparam integer RSEG_DESC_W = 25;
   localparam [AMB_FOFF_W-1:0] RX_MAX_FRAME = AMB_OE_MAX_FRAME_LIMIT[AMB_FOFF_W-1:0];
 
   input wire clk;
@@ -154,7 +154,6 @@ module amb_oe (
   wire [AMB_OE_LEN_W-1:0] prs_len;
   wire prs_pay_valid;
   wire [AMB_OE_DATA_W-1:0] prs_pay_data;
-  wire [AMB_OE_BE_W-1:0] prs_pay_be;
   wire prs_end_valid;
   wire prs_end_pass;
   wire prs_raw_valid;
@@ -168,6 +167,9 @@ module amb_oe (
   wire prs_ev_tcp_csum;
   wire prs_ev_fragment;
   wire prs_ev_malformed;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [AMB_OE_BE_W-1:0] prs_pay_be;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Receive outputs
   wire rcv_ev_valid;
@@ -186,7 +188,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] rcv_wnd;
   wire rcv_wnd_open;
   wire [AMB_OE_CONN_W-1:0] rcv_wnd_open_conn;
-  wire [AMB_OE_CONNS*AMB_OE_RSEG_AW-1:0] rcv_seg_tail;
+  wire [AMB_OE_CONNS*(AMB_OE_RSEG_AW+1)-1:0] rcv_seg_tail;
   wire [AMB_OE_ROW_W-1:0] rcv_rxb_rdata;
   wire [RSEG_DESC_W-1:0] rcv_rseg_rdata;
   wire rcv_phase;
@@ -200,11 +202,18 @@ module amb_oe (
   wire [AMB_OE_RXB_AW-1:0] dlv_rxb_rd_row;
   wire dlv_rseg_rd_en;
   wire [AMB_OE_RSEG_AW-1:0] dlv_rseg_rd_idx;
-  wire [AMB_OE_CONNS*AMB_OE_RSEG_AW-1:0] dlv_seg_head;
-  wire [AMB_OE_CONNS*AMB_OE_RXB_AW-1:0] dlv_row_head;
+  wire [AMB_OE_CONNS*(AMB_OE_RSEG_AW+1)-1:0] dlv_seg_head;
+  wire [AMB_OE_CONNS*(AMB_OE_RXB_AW+1)-1:0] dlv_row_head;
   wire [AMB_OE_CONNS-1:0] dlv_conn_idle;
 
   // Message admission, descriptors and reports outputs
+  wire acc_hmsg_rd_en;
+  wire [AMB_OE_HMSG_AW-1:0] acc_hmsg_rd_addr;
+  wire acc_hmsg_taken;
+  wire acc_hrep_valid;
+  wire [AMB_OE_CONN_W-1:0] acc_hrep_conn;
+  wire [AMB_OE_TAG_W-1:0] acc_hrep_tag;
+  wire [AMB_OE_REASON_W-1:0] acc_hrep_reason;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_snd_nxt;
   wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] acc_head;
   wire [AMB_OE_CONNS-1:0] acc_conn_idle;
@@ -234,25 +243,17 @@ module amb_oe (
   wire [AMB_OE_ROW_W-1:0] acc_txb_rdata;
   wire acc_wire_hold;
   wire [AMB_OE_POISON_W-1:0] acc_wire_poison;
-  wire acc_hmsg_rd_en;
-  wire [AMB_OE_HMSG_AW-1:0] acc_hmsg_rd_addr;
-  wire acc_hmsg_taken;
-  wire acc_hrep_valid;
-  wire [AMB_OE_CONN_W-1:0] acc_hrep_conn;
-  wire [AMB_OE_TAG_W-1:0] acc_hrep_tag;
-  wire [AMB_OE_REASON_W-1:0] acc_hrep_reason;
   wire acc_ev_drop_state;
   wire acc_ev_drop_length;
-  wire acc_ev_drop_buffer;
-  wire acc_ev_drop_desc;
   wire acc_ev_drop_spec_busy;
+  wire acc_ev_drop_desc;
+  wire acc_ev_drop_buffer;
   wire acc_ev_cancelled;
   wire acc_ev_resolve_timeout;
   wire acc_ev_gate_reject;
   wire acc_ev_gate_ignored;
   wire acc_ev_underrun;
   wire acc_ev_sum_mismatch;
-  wire acc_init_done;
 
   // Connection state outputs
   wire [AMB_OE_CONNS*AMB_OE_STATE_W-1:0] con_state;
@@ -263,8 +264,8 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] con_ptr_desc;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_rcv_nxt;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_irs;
+  wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_peer_mss;
   wire [AMB_OE_CONNS*AMB_OE_LEN_W-1:0] con_send_limit;
-  wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_fin_seq;
   wire [AMB_OE_CONNS-1:0] con_due_syn;
   wire [AMB_OE_CONNS-1:0] con_due_fin;
   wire [AMB_OE_CONNS-1:0] con_due_rst;
@@ -280,13 +281,14 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_RETRY_W-1:0] con_retries;
   wire con_ev_rto;
   wire con_ev_fast_retransmit;
-  wire con_ev_abort;
+  wire con_ev_aborts;
   wire con_ev_rst_drop;
   wire con_ev_syn_drop;
   wire con_ev_ack_unsent;
-  wire con_ev_dup_ack;
+  wire con_ev_dup_acks;
   wire con_irq_state;
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_fin_seq;
   wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_rto;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -329,7 +331,7 @@ module amb_oe (
   wire otx_end_first;
   wire otx_timeout_valid;
   wire [AMB_OE_MDESC_AW-1:0] otx_timeout_desc;
-  wire otx_ev_frame;
+  wire otx_ev_frames;
   wire otx_ev_data;
   wire otx_ev_resend;
   wire otx_ev_control;
@@ -378,7 +380,6 @@ module amb_oe (
   wire or_raw_pending;
   wire [AMB_OE_FLEN_W-1:0] or_raw_len;
   wire [AMB_OE_DATA_W-1:0] or_raw_rdata;
-  wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_peer_mss;
 
   // Reset synchronizer
 
@@ -427,7 +428,6 @@ module amb_oe (
   amb_oe_parser u_parser (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .xgmii_rxc(xgmii_rxc),
       .rxm_valid(rxm_valid),
       .rxm_data(rxm_data),
       .rxm_be(rxm_be),
@@ -435,10 +435,10 @@ module amb_oe (
       .rxm_offset(rxm_offset),
       .rxm_verdict_valid(rxm_verdict_valid),
       .rxm_verdict_pass(rxm_verdict_pass),
+      .con_state(con_state),
       .or_peer_ip(or_peer_ip),
       .or_peer_port(or_peer_port),
       .or_local_port(or_local_port),
-      .con_state(con_state),
       .prs_hdr_valid(prs_hdr_valid),
       .prs_conn(prs_conn),
       .prs_seq(prs_seq),
@@ -482,24 +482,22 @@ module amb_oe (
       .prs_len(prs_len),
       .prs_pay_valid(prs_pay_valid),
       .prs_pay_data(prs_pay_data),
-      .prs_pay_be(prs_pay_be),
       .prs_end_valid(prs_end_valid),
       .prs_end_pass(prs_end_pass),
       .con_state(con_state),
       .con_rcv_nxt(con_rcv_nxt),
-      .con_snd_una(con_snd_una),
       .con_snd_max(con_snd_max),
       .con_send_limit(con_send_limit),
       .or_rxb_base(or_rxb_base),
       .or_rxb_log2(or_rxb_log2),
       .or_rseg_base(or_rseg_base),
       .or_rseg_log2(or_rseg_log2),
+      .dlv_row_head(dlv_row_head),
+      .dlv_seg_head(dlv_seg_head),
       .dlv_rxb_rd_en(dlv_rxb_rd_en),
       .dlv_rxb_rd_row(dlv_rxb_rd_row),
       .dlv_rseg_rd_en(dlv_rseg_rd_en),
       .dlv_rseg_rd_idx(dlv_rseg_rd_idx),
-      .dlv_seg_head(dlv_seg_head),
-      .dlv_row_head(dlv_row_head),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -531,15 +529,14 @@ module amb_oe (
   amb_oe_deliver u_deliver (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .cons_ready(cons_ready),
       .rcv_seg_tail(rcv_seg_tail),
       .rcv_rxb_rdata(rcv_rxb_rdata),
       .rcv_rseg_rdata(rcv_rseg_rdata),
       .rcv_phase(rcv_phase),
-      .or_rxb_base(or_rxb_base),
       .or_rxb_log2(or_rxb_log2),
       .or_rseg_base(or_rseg_base),
       .or_rseg_log2(or_rseg_log2),
+      .cons_ready(cons_ready),
       .cons_valid(cons_valid),
       .cons_conn(cons_conn),
       .cons_data(cons_data),
@@ -562,6 +559,7 @@ module amb_oe (
       .rst_n(rst_n_sync),
       .msg_valid(msg_valid),
       .msg_first(msg_first),
+      .msg_ready(msg_ready),
       .msg_data(msg_data),
       .msg_conn(msg_conn),
       .msg_len(msg_len),
@@ -573,7 +571,11 @@ module amb_oe (
       .res_valid(res_valid),
       .res_group(res_group),
       .res_commit(res_commit),
+      .rep_valid(rep_valid),
       .rep_ready(rep_ready),
+      .rep_conn(rep_conn),
+      .rep_tag(rep_tag),
+      .rep_reason(rep_reason),
       .gate_rej_valid(gate_rej_valid),
       .gate_rej_session(gate_rej_session),
       .gate_rej_tcp(gate_rej_tcp),
@@ -592,6 +594,13 @@ module amb_oe (
       .or_hmsg_len(or_hmsg_len),
       .or_hmsg_tag(or_hmsg_tag),
       .or_hmsg_rdata(or_hmsg_rdata),
+      .acc_hmsg_rd_en(acc_hmsg_rd_en),
+      .acc_hmsg_rd_addr(acc_hmsg_rd_addr),
+      .acc_hmsg_taken(acc_hmsg_taken),
+      .acc_hrep_valid(acc_hrep_valid),
+      .acc_hrep_conn(acc_hrep_conn),
+      .acc_hrep_tag(acc_hrep_tag),
+      .acc_hrep_reason(acc_hrep_reason),
       .con_state(con_state),
       .con_send_limit(con_send_limit),
       .con_snd_una(con_snd_una),
@@ -599,26 +608,6 @@ module amb_oe (
       .con_open_conn(con_open_conn),
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
-      .sch_desc_rd(sch_desc_rd),
-      .sch_desc_idx(sch_desc_idx),
-      .otx_txb_rd(otx_txb_rd),
-      .otx_txb_row(otx_txb_row),
-      .otx_wire_valid(otx_wire_valid),
-      .otx_wire_desc(otx_wire_desc),
-      .otx_end_valid(otx_end_valid),
-      .otx_end_conn(otx_end_conn),
-      .otx_end_kind(otx_end_kind),
-      .otx_end_desc(otx_end_desc),
-      .otx_end_seq(otx_end_seq),
-      .otx_end_poison(otx_end_poison),
-      .otx_end_first(otx_end_first),
-      .otx_timeout_valid(otx_timeout_valid),
-      .otx_timeout_desc(otx_timeout_desc),
-      .msg_ready(msg_ready),
-      .rep_valid(rep_valid),
-      .rep_conn(rep_conn),
-      .rep_tag(rep_tag),
-      .rep_reason(rep_reason),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_head(acc_head),
       .acc_conn_idle(acc_conn_idle),
@@ -636,6 +625,8 @@ module amb_oe (
       .acc_rewind_conn(acc_rewind_conn),
       .acc_rewind_seq(acc_rewind_seq),
       .acc_rewind_desc(acc_rewind_desc),
+      .sch_desc_rd(sch_desc_rd),
+      .sch_desc_idx(sch_desc_idx),
       .acc_desc_valid(acc_desc_valid),
       .acc_desc_live(acc_desc_live),
       .acc_desc_seq(acc_desc_seq),
@@ -644,29 +635,34 @@ module amb_oe (
       .acc_desc_row(acc_desc_row),
       .acc_desc_ready(acc_desc_ready),
       .acc_desc_sent(acc_desc_sent),
+      .otx_txb_rd(otx_txb_rd),
+      .otx_txb_row(otx_txb_row),
       .acc_txb_rvalid(acc_txb_rvalid),
       .acc_txb_rdata(acc_txb_rdata),
+      .otx_wire_valid(otx_wire_valid),
+      .otx_wire_desc(otx_wire_desc),
       .acc_wire_hold(acc_wire_hold),
       .acc_wire_poison(acc_wire_poison),
-      .acc_hmsg_rd_en(acc_hmsg_rd_en),
-      .acc_hmsg_rd_addr(acc_hmsg_rd_addr),
-      .acc_hmsg_taken(acc_hmsg_taken),
-      .acc_hrep_valid(acc_hrep_valid),
-      .acc_hrep_conn(acc_hrep_conn),
-      .acc_hrep_tag(acc_hrep_tag),
-      .acc_hrep_reason(acc_hrep_reason),
+      .otx_end_valid(otx_end_valid),
+      .otx_end_conn(otx_end_conn),
+      .otx_end_kind(otx_end_kind),
+      .otx_end_desc(otx_end_desc),
+      .otx_end_seq(otx_end_seq),
+      .otx_end_poison(otx_end_poison),
+      .otx_end_first(otx_end_first),
+      .otx_timeout_valid(otx_timeout_valid),
+      .otx_timeout_desc(otx_timeout_desc),
       .acc_ev_drop_state(acc_ev_drop_state),
       .acc_ev_drop_length(acc_ev_drop_length),
-      .acc_ev_drop_buffer(acc_ev_drop_buffer),
-      .acc_ev_drop_desc(acc_ev_drop_desc),
       .acc_ev_drop_spec_busy(acc_ev_drop_spec_busy),
+      .acc_ev_drop_desc(acc_ev_drop_desc),
+      .acc_ev_drop_buffer(acc_ev_drop_buffer),
       .acc_ev_cancelled(acc_ev_cancelled),
       .acc_ev_resolve_timeout(acc_ev_resolve_timeout),
       .acc_ev_gate_reject(acc_ev_gate_reject),
       .acc_ev_gate_ignored(acc_ev_gate_ignored),
       .acc_ev_underrun(acc_ev_underrun),
-      .acc_ev_sum_mismatch(acc_ev_sum_mismatch),
-      .acc_init_done(acc_init_done)
+      .acc_ev_sum_mismatch(acc_ev_sum_mismatch)
   );
 
   // Connection state
@@ -681,6 +677,7 @@ module amb_oe (
       .or_persist_time(or_persist_time),
       .or_time_wait(or_time_wait),
       .or_iss(or_iss),
+      .or_mdesc_log2(or_mdesc_log2),
       .or_cmd_valid(or_cmd_valid),
       .or_cmd(or_cmd),
       .or_cmd_conn(or_cmd_conn),
@@ -718,7 +715,6 @@ module amb_oe (
       .otx_end_desc(otx_end_desc),
       .otx_end_seq(otx_end_seq),
       .otx_end_poison(otx_end_poison),
-      .otx_end_first(otx_end_first),
       .con_state(con_state),
       .con_snd_una(con_snd_una),
       .con_snd_ptr(con_snd_ptr),
@@ -727,6 +723,7 @@ module amb_oe (
       .con_ptr_desc(con_ptr_desc),
       .con_rcv_nxt(con_rcv_nxt),
       .con_irs(con_irs),
+      .con_peer_mss(con_peer_mss),
       .con_send_limit(con_send_limit),
       .con_fin_seq(con_fin_seq),
       .con_due_syn(con_due_syn),
@@ -745,11 +742,11 @@ module amb_oe (
       .con_rto(con_rto),
       .con_ev_rto(con_ev_rto),
       .con_ev_fast_retransmit(con_ev_fast_retransmit),
-      .con_ev_abort(con_ev_abort),
+      .con_ev_aborts(con_ev_aborts),
       .con_ev_rst_drop(con_ev_rst_drop),
       .con_ev_syn_drop(con_ev_syn_drop),
       .con_ev_ack_unsent(con_ev_ack_unsent),
-      .con_ev_dup_ack(con_ev_dup_ack),
+      .con_ev_dup_acks(con_ev_dup_acks),
       .con_irq_state(con_irq_state)
   );
 
@@ -758,10 +755,28 @@ module amb_oe (
   amb_oe_sched u_sched (
       .clk(clk),
       .rst_n(rst_n_sync),
-      .or_init_done(or_init_done),
+      .otx_idle(otx_idle),
       .or_wait_bound(or_wait_bound),
       .or_raw_pending(or_raw_pending),
-      .or_iss(or_iss),
+      .or_raw_len(or_raw_len),
+      .con_state(con_state),
+      .con_snd_una(con_snd_una),
+      .con_snd_ptr(con_snd_ptr),
+      .con_snd_max(con_snd_max),
+      .con_snd_wnd(con_snd_wnd),
+      .con_ptr_desc(con_ptr_desc),
+      .con_rcv_nxt(con_rcv_nxt),
+      .con_due_syn(con_due_syn),
+      .con_due_fin(con_due_fin),
+      .con_due_rst(con_due_rst),
+      .con_due_ack(con_due_ack),
+      .con_due_dupack(con_due_dupack),
+      .con_due_wupd(con_due_wupd),
+      .con_due_probe(con_due_probe),
+      .acc_snd_nxt(acc_snd_nxt),
+      // amb_oe_accept drives no group-open vector, so a FIN is not held back here
+      .acc_group_open({AMB_OE_CONNS{1'b0}}),
+      .rcv_wnd(rcv_wnd),
       .acc_adm_valid(acc_adm_valid),
       .acc_adm_conn(acc_adm_conn),
       .acc_adm_desc(acc_adm_desc),
@@ -772,6 +787,8 @@ module amb_oe (
       .acc_adm_ready(acc_adm_ready),
       .acc_ready_valid(acc_ready_valid),
       .acc_ready_desc(acc_ready_desc),
+      .acc_rewind_valid(acc_rewind_valid),
+      .acc_rewind_conn(acc_rewind_conn),
       .acc_desc_valid(acc_desc_valid),
       .acc_desc_live(acc_desc_live),
       .acc_desc_seq(acc_desc_seq),
@@ -780,27 +797,6 @@ module amb_oe (
       .acc_desc_row(acc_desc_row),
       .acc_desc_ready(acc_desc_ready),
       .acc_desc_sent(acc_desc_sent),
-      .acc_snd_nxt(acc_snd_nxt),
-      .acc_head(acc_head),
-      .acc_rewind_valid(acc_rewind_valid),
-      .acc_rewind_conn(acc_rewind_conn),
-      .con_state(con_state),
-      .con_snd_una(con_snd_una),
-      .con_snd_ptr(con_snd_ptr),
-      .con_snd_max(con_snd_max),
-      .con_snd_wnd(con_snd_wnd),
-      .con_ptr_desc(con_ptr_desc),
-      .con_rcv_nxt(con_rcv_nxt),
-      .con_fin_seq(con_fin_seq),
-      .con_due_syn(con_due_syn),
-      .con_due_fin(con_due_fin),
-      .con_due_rst(con_due_rst),
-      .con_due_ack(con_due_ack),
-      .con_due_dupack(con_due_dupack),
-      .con_due_wupd(con_due_wupd),
-      .con_due_probe(con_due_probe),
-      .rcv_wnd(rcv_wnd),
-      .otx_idle(otx_idle),
       .sch_frm_valid(sch_frm_valid),
       .sch_frm_kind(sch_frm_kind),
       .sch_frm_conn(sch_frm_conn),
@@ -829,6 +825,19 @@ module amb_oe (
   amb_oe_tx u_tx (
       .clk(clk),
       .rst_n(rst_n_sync),
+      .or_max_frame(or_max_frame),
+      .or_mss(or_mss),
+      .or_local_mac(or_local_mac),
+      .or_local_ip(or_local_ip),
+      .or_peer_ip(or_peer_ip),
+      .or_peer_port(or_peer_port),
+      .or_local_port(or_local_port),
+      .or_peer_mac(or_peer_mac),
+      .or_vlan_en(or_vlan_en),
+      .or_tci(or_tci),
+      .or_txb_log2(or_txb_log2),
+      .or_raw_len(or_raw_len),
+      .or_raw_rdata(or_raw_rdata),
       .sch_frm_valid(sch_frm_valid),
       .sch_frm_kind(sch_frm_kind),
       .sch_frm_conn(sch_frm_conn),
@@ -845,20 +854,6 @@ module amb_oe (
       .acc_txb_rdata(acc_txb_rdata),
       .acc_wire_hold(acc_wire_hold),
       .acc_wire_poison(acc_wire_poison),
-      .or_raw_rdata(or_raw_rdata),
-      .or_raw_len(or_raw_len),
-      .or_max_frame(or_max_frame),
-      .or_mss(or_mss),
-      .or_local_mac(or_local_mac),
-      .or_local_ip(or_local_ip),
-      .or_peer_ip(or_peer_ip),
-      .or_peer_port(or_peer_port),
-      .or_local_port(or_local_port),
-      .or_peer_mac(or_peer_mac),
-      .or_vlan_en(or_vlan_en),
-      .or_tci(or_tci),
-      .con_abort_valid(con_abort_valid),
-      .con_abort_conn(con_abort_conn),
       .xgmii_txd(xgmii_txd),
       .xgmii_txc(xgmii_txc),
       .otx_idle(otx_idle),
@@ -876,7 +871,7 @@ module amb_oe (
       .otx_end_first(otx_end_first),
       .otx_timeout_valid(otx_timeout_valid),
       .otx_timeout_desc(otx_timeout_desc),
-      .otx_ev_frame(otx_ev_frame),
+      .otx_ev_frames(otx_ev_frames),
       .otx_ev_data(otx_ev_data),
       .otx_ev_resend(otx_ev_resend),
       .otx_ev_control(otx_ev_control),
@@ -898,7 +893,8 @@ module amb_oe (
       .pready(pready),
       .pslverr(pslverr),
       .irq(irq),
-      .acc_init_done(acc_init_done),
+      // amb_oe_accept has no RAM sweep to wait for
+      .acc_init_done(1'b1),
       .rcv_init_done(rcv_init_done),
       .or_init_done(or_init_done),
       .or_gate_enable(or_gate_enable),
@@ -972,7 +968,7 @@ module amb_oe (
       .prs_raw_keep(prs_raw_keep),
       .prs_raw_kind(prs_raw_kind),
       .prs_raw_len(prs_raw_len),
-      .otx_ev_frame(otx_ev_frame),
+      .otx_ev_frames(otx_ev_frames),
       .otx_ev_data(otx_ev_data),
       .otx_ev_resend(otx_ev_resend),
       .otx_ev_control(otx_ev_control),
@@ -1008,19 +1004,8 @@ module amb_oe (
       .acc_ev_drop_buffer(acc_ev_drop_buffer),
       .acc_ev_drop_desc(acc_ev_drop_desc),
       .acc_ev_drop_spec_busy(acc_ev_drop_spec_busy),
-      .con_ev_abort(con_ev_abort),
-      .con_ev_dup_ack(con_ev_dup_ack)
+      .con_ev_aborts(con_ev_aborts),
+      .con_ev_dup_acks(con_ev_dup_acks)
   );
-
-  // The connection unit exports the send limit, min(1,460, peer MSS), and not the peer
-  // MSS itself, so the live state word shows the limit until it does
-  genvar conn_g;
-  generate
-    for (conn_g = 0; conn_g < AMB_OE_CONNS; conn_g = conn_g + 1) begin : g_peer_mss
-      assign con_peer_mss[conn_g*AMB_OE_WND_W+:AMB_OE_WND_W] = {
-        {(AMB_OE_WND_W - AMB_OE_LEN_W) {1'b0}}, con_send_limit[conn_g*AMB_OE_LEN_W+:AMB_OE_LEN_W]
-      };
-    end
-  endgenerate
 
 endmodule

@@ -90,7 +90,7 @@ module amb_oe_regs (
     prs_raw_keep,
     prs_raw_kind,
     prs_raw_len,
-    otx_ev_frame,
+    otx_ev_frames,
     otx_ev_data,
     otx_ev_resend,
     otx_ev_control,
@@ -126,8 +126,8 @@ module amb_oe_regs (
     acc_ev_drop_buffer,
     acc_ev_drop_desc,
     acc_ev_drop_spec_busy,
-    con_ev_abort,
-    con_ev_dup_ack
+    con_ev_aborts,
+    con_ev_dup_acks
 );
 
   `include "amb_oe_defs.vh"
@@ -269,7 +269,7 @@ module amb_oe_regs (
   input wire [AMB_OE_FLEN_W-1:0] prs_raw_len;
 
   // Counter events
-  input wire otx_ev_frame;
+  input wire otx_ev_frames;
   input wire otx_ev_data;
   input wire otx_ev_resend;
   input wire otx_ev_control;
@@ -305,8 +305,8 @@ module amb_oe_regs (
   input wire acc_ev_drop_buffer;
   input wire acc_ev_drop_desc;
   input wire acc_ev_drop_spec_busy;
-  input wire con_ev_abort;
-  input wire con_ev_dup_ack;
+  input wire con_ev_aborts;
+  input wire con_ev_dup_acks;
 
   // Register state
   reg or_gate_enable_q;
@@ -914,7 +914,7 @@ module amb_oe_regs (
       .cnt_clear(or_cnt_clear),
       .cnt_index(or_cnt_index),
       .cnt_value(or_cnt_value),
-      .otx_ev_frame(otx_ev_frame),
+      .otx_ev_frames(otx_ev_frames),
       .otx_ev_data(otx_ev_data),
       .otx_ev_resend(otx_ev_resend),
       .otx_ev_control(otx_ev_control),
@@ -952,8 +952,8 @@ module amb_oe_regs (
       .acc_ev_drop_buffer(acc_ev_drop_buffer),
       .acc_ev_drop_desc(acc_ev_drop_desc),
       .acc_ev_drop_spec_busy(acc_ev_drop_spec_busy),
-      .con_ev_abort(con_ev_abort),
-      .con_ev_dup_ack(con_ev_dup_ack)
+      .con_ev_aborts(con_ev_aborts),
+      .con_ev_dup_acks(con_ev_dup_acks)
   );
 
   assign or_gate_enable = or_gate_enable_q;

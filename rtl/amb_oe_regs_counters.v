@@ -6,7 +6,7 @@ module amb_oe_regs_counters (
     cnt_clear,
     cnt_index,
     cnt_value,
-    otx_ev_frame,
+    otx_ev_frames,
     otx_ev_data,
     otx_ev_resend,
     otx_ev_control,
@@ -44,8 +44,8 @@ module amb_oe_regs_counters (
     acc_ev_drop_buffer,
     acc_ev_drop_desc,
     acc_ev_drop_spec_busy,
-    con_ev_abort,
-    con_ev_dup_ack
+    con_ev_aborts,
+    con_ev_dup_acks
 );
 
   `include "amb_oe_defs.vh"
@@ -61,7 +61,7 @@ module amb_oe_regs_counters (
   input wire cnt_clear;
   input wire [CNT_INDEX_W-1:0] cnt_index;
   output wire [CNT_W-1:0] cnt_value;
-  input wire otx_ev_frame;
+  input wire otx_ev_frames;
   input wire otx_ev_data;
   input wire otx_ev_resend;
   input wire otx_ev_control;
@@ -99,8 +99,8 @@ module amb_oe_regs_counters (
   input wire acc_ev_drop_buffer;
   input wire acc_ev_drop_desc;
   input wire acc_ev_drop_spec_busy;
-  input wire con_ev_abort;
-  input wire con_ev_dup_ack;
+  input wire con_ev_aborts;
+  input wire con_ev_dup_acks;
 
   reg [CNT_W-1:0] cnt_q[0:AMB_OE_COUNTERS-1];
   wire [INC_W-1:0] cnt_inc[0:AMB_OE_COUNTERS-1];
@@ -111,7 +111,7 @@ module amb_oe_regs_counters (
       {2'b00, rxm_ev_init_drop};
 
   // Increments by index
-  assign cnt_inc[AMB_OE_CNT_TX_FRAMES] = {2'b00, otx_ev_frame};
+  assign cnt_inc[AMB_OE_CNT_TX_FRAMES] = {2'b00, otx_ev_frames};
   assign cnt_inc[AMB_OE_CNT_TX_DATA] = {2'b00, otx_ev_data};
   assign cnt_inc[AMB_OE_CNT_TX_RESEND] = {2'b00, otx_ev_resend};
   assign cnt_inc[AMB_OE_CNT_TX_CONTROL] = {2'b00, otx_ev_control};
@@ -144,8 +144,8 @@ module amb_oe_regs_counters (
   assign cnt_inc[AMB_OE_CNT_DROP_BUFFER] = {2'b00, acc_ev_drop_buffer};
   assign cnt_inc[AMB_OE_CNT_DROP_DESC] = {2'b00, acc_ev_drop_desc};
   assign cnt_inc[AMB_OE_CNT_DROP_SPEC_BUSY] = {2'b00, acc_ev_drop_spec_busy};
-  assign cnt_inc[AMB_OE_CNT_ABORTS] = {2'b00, con_ev_abort};
-  assign cnt_inc[AMB_OE_CNT_DUP_ACKS] = {2'b00, con_ev_dup_ack};
+  assign cnt_inc[AMB_OE_CNT_ABORTS] = {2'b00, con_ev_aborts};
+  assign cnt_inc[AMB_OE_CNT_DUP_ACKS] = {2'b00, con_ev_dup_acks};
 
   genvar cnt_g;
   generate

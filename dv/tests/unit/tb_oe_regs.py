@@ -48,15 +48,15 @@ CLOSING, TIME_WAIT_ST, CLOSE_WAIT, LAST_ACK = 5, 6, 7, 8
 WRITE, READ, OPEN, CLOSE, ABORT = 1, 2, 3, 4, 5
 
 # Counter inputs by index; RX_MAC_FAIL counts every receive MAC failure reason
-EVENTS = ["otx_ev_frame", "otx_ev_data", "otx_ev_resend", "otx_ev_control", "otx_ev_raw",
+EVENTS = ["otx_ev_frames", "otx_ev_data", "otx_ev_resend", "otx_ev_control", "otx_ev_raw",
           "otx_ev_poisoned", "con_ev_rto", "con_ev_fast_retransmit", "acc_ev_cancelled",
           "acc_ev_resolve_timeout", "acc_ev_gate_reject", "acc_ev_gate_ignored",
           "acc_ev_underrun", "acc_ev_sum_mismatch", "rxm_ev_ok", None, "prs_ev_ip_csum",
           "prs_ev_tcp_csum", "prs_ev_fragment", "prs_ev_malformed", None, None,
           "rcv_ev_segments", "rcv_ev_out_of_order", "rcv_ev_duplicate", "con_ev_ack_unsent",
           "con_ev_rst_drop", "con_ev_syn_drop", "acc_ev_drop_state", "acc_ev_drop_length",
-          "acc_ev_drop_buffer", "acc_ev_drop_desc", "acc_ev_drop_spec_busy", "con_ev_abort",
-          "con_ev_dup_ack"]
+          "acc_ev_drop_buffer", "acc_ev_drop_desc", "acc_ev_drop_spec_busy", "con_ev_aborts",
+          "con_ev_dup_acks"]
 MAC_FAILS = ["rxm_ev_preamble_err", "rxm_ev_abort", "rxm_ev_runt", "rxm_ev_oversize",
              "rxm_ev_fcs_err", "rxm_ev_init_drop"]
 CNT_RX_MAC_FAIL, CNT_RX_RAW, CNT_RX_RAW_DROP = 15, 20, 21
@@ -640,7 +640,7 @@ async def raw_transmit(dut):
     expected = []
     pushed = 2
     for index, (length, words) in enumerate(frames):
-        bench.raw_pop_rate = 1.0 if index % 2 == 0 else 0.7
+        bench.raw_pop_rate = 0.7 if index in (1, 2) else 1.0
         if index >= pushed:
             for word in words:
                 await bench.write_ok(RAW_TX_DATA, word)
@@ -762,10 +762,10 @@ async def counters(dut):
         assert got == expected[index], "counter %d: %d, expected %d" % (index, got, expected[index])
 
     # A clear wins over an event in the same cycle
-    bench.levels["otx_ev_frame"] = 1
+    bench.levels["otx_ev_frames"] = 1
     await bench.write_ok(CNT_CLEAR, 0)
     await bench.cyc()
-    bench.levels["otx_ev_frame"] = 0
+    bench.levels["otx_ev_frames"] = 0
     assert await bench.read_ok(CNT_BASE) == 1
     assert all([await bench.read_ok(CNT_BASE + 4 * i) == 0 for i in range(1, 35)])
 
