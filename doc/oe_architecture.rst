@@ -192,9 +192,10 @@ register map: ``otx_ev_frames``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_co
 ``RX_FRAMES`` counts ``rxm_ev_ok`` of the receive MAC, and ``RX_MAC_FAIL`` every one of its
 failure pulses. ``RX_RAW`` and ``RX_RAW_DROP`` are counted inside the unit.
 
-``or_init_done`` rises one cycle after both ``acc_init_done`` and ``rcv_init_done`` are high,
-which the accept and receive units raise once their descriptor and segment store sweeps
-are done. The peer MSS of the live state is taken from ``con_peer_mss`` [c] (16 bits).
+``or_init_done`` rises one cycle after both ``acc_init_done`` and ``rcv_init_done`` are high.
+The receive unit raises ``rcv_init_done`` once its segment store sweep is done. The accept
+unit has no sweep, so the top ties ``acc_init_done`` high. The peer MSS of the live state
+is taken from ``con_peer_mss`` [c] (16 bits).
 
 The raw transmit FIFO keeps its words in two banks by word parity, so ``or_raw_rdata``
 can be popped once a cycle while the host writes. ``or_raw_pending`` stays high until the
