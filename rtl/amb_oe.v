@@ -62,7 +62,6 @@ module amb_oe (
   input wire clk;
   input wire rst_n;
 
-
   // XGMII
   input wire [AMB_OE_DATA_W-1:0] xgmii_rxd;
   input wire [AMB_OE_BE_W-1:0] xgmii_rxc;
@@ -197,7 +196,7 @@ module amb_oe (
   wire rcv_ev_duplicate;
   wire rcv_init_done;
 
-  // Delivery to the consumer outputs
+  // Delivery outputs
   wire dlv_rxb_rd_en;
   wire [AMB_OE_RXB_AW-1:0] dlv_rxb_rd_row;
   wire dlv_rseg_rd_en;
@@ -206,7 +205,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*(AMB_OE_RXB_AW+1)-1:0] dlv_row_head;
   wire [AMB_OE_CONNS-1:0] dlv_conn_idle;
 
-  // Message admission, descriptors and reports outputs
+  // Admission outputs
   wire acc_hmsg_rd_en;
   wire [AMB_OE_HMSG_AW-1:0] acc_hmsg_rd_addr;
   wire acc_hmsg_taken;
@@ -255,7 +254,7 @@ module amb_oe (
   wire acc_ev_underrun;
   wire acc_ev_sum_mismatch;
 
-  // Connection state outputs
+  // Connection outputs
   wire [AMB_OE_CONNS*AMB_OE_STATE_W-1:0] con_state;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_snd_una;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_snd_ptr;
@@ -292,7 +291,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_rto;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Frame choice outputs
+  // Scheduler outputs
   wire sch_frm_valid;
   wire [AMB_OE_KIND_W-1:0] sch_frm_kind;
   wire [AMB_OE_CONN_W-1:0] sch_frm_conn;
@@ -338,7 +337,7 @@ module amb_oe (
   wire otx_ev_raw;
   wire otx_ev_poisoned;
 
-  // Host registers outputs
+  // Host register outputs
   wire or_init_done;
   wire or_gate_enable;
   wire [AMB_OE_LEN_W-1:0] or_max_frame;
@@ -382,7 +381,6 @@ module amb_oe (
   wire [AMB_OE_DATA_W-1:0] or_raw_rdata;
 
   // Reset synchronizer
-
   amb_reset_sync u_reset_sync (
       .clk(clk),
       .rst_n(rst_n),
@@ -391,7 +389,6 @@ module amb_oe (
 
   // Receive MAC, reused. Frames up to the largest tagged frame are taken whatever the
   // transmit MAX_FRAME, and its timestamps are not used.
-
   amb_rx_mac u_rx_mac (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -424,7 +421,6 @@ module amb_oe (
   );
 
   // Parser
-
   amb_oe_parser u_parser (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -467,7 +463,6 @@ module amb_oe (
   );
 
   // Receive
-
   amb_oe_receive u_receive (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -525,7 +520,6 @@ module amb_oe (
   );
 
   // Delivery to the consumer
-
   amb_oe_deliver u_deliver (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -553,7 +547,6 @@ module amb_oe (
   );
 
   // Message admission, descriptors and reports
-
   amb_oe_accept u_accept (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -666,7 +659,6 @@ module amb_oe (
   );
 
   // Connection state
-
   amb_oe_conn u_conn (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -751,7 +743,6 @@ module amb_oe (
   );
 
   // Frame choice
-
   amb_oe_sched u_sched (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -821,7 +812,6 @@ module amb_oe (
   );
 
   // Transmitter
-
   amb_oe_tx u_tx (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -880,7 +870,6 @@ module amb_oe (
   );
 
   // Host registers
-
   amb_oe_regs u_regs (
       .clk(clk),
       .rst_n(rst_n_sync),
