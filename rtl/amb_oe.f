@@ -14,6 +14,7 @@ rtl/amb_oe_gate_queue.v
 rtl/amb_oe_accept.v
 rtl/amb_oe_conn.v
 rtl/amb_oe_sched.v
+rtl/amb_oe_tx_payload.v
 rtl/amb_oe_tx_xgmii.v
 rtl/amb_oe_tx.v
 rtl/amb_oe_regs_fifo.v

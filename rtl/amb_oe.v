@@ -276,7 +276,6 @@ module amb_oe (
   wire [AMB_OE_CONN_W-1:0] con_open_conn;
   wire con_abort_valid;
   wire [AMB_OE_CONN_W-1:0] con_abort_conn;
-  wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_timer;
   wire [AMB_OE_CONNS*AMB_OE_RETRY_W-1:0] con_retries;
   wire con_ev_rto;
   wire con_ev_fast_retransmit;
@@ -288,8 +287,9 @@ module amb_oe (
   wire con_irq_state;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_fin_seq;
-  wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_rto;
+  wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_timer;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_rto;
 
   // Scheduler outputs
   wire sch_frm_valid;
@@ -930,7 +930,8 @@ module amb_oe (
       .rcv_wnd(rcv_wnd),
       .con_irs(con_irs),
       .con_peer_mss(con_peer_mss),
-      .con_timer(con_timer),
+      // LIVE word 10 is the connection's timeout, not the running count
+      .con_timer(con_rto),
       .con_retries(con_retries),
       .con_irq_state(con_irq_state),
       .con_abort_valid(con_abort_valid),
