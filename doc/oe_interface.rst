@@ -75,9 +75,9 @@ Reset and initialization
 ``rst_n`` resets the whole engine, which is one clock domain. It passes through the reset
 synchronizer, so the engine leaves reset on the second edge after ``rst_n`` rises. Every
 register takes its reset value, every connection is CLOSED with the equal-split regions,
-and every counter is zero. RAM contents are not reset. The engine then sweeps its
-descriptor and segment stores, which takes at most 1,100 cycles, and sets
-``STATUS.INIT_DONE``.
+and every counter is zero. RAM contents are not reset, and no RAM word is read before it
+has been written, so the stores need no sweep. ``STATUS.INIT_DONE`` is set at most 1,100
+cycles after reset (a few cycles in this design).
 
 APB works from the first cycle after reset. Until ``INIT_DONE`` the datapath ports take
 nothing: ``msg_ready`` is low, resolve beats and gate rejects are ignored, received frames
@@ -128,7 +128,9 @@ arrived. Payload word k (from 0) of a message whose first beat is taken at edge 
 taken by edge n + 1 + k + 8 (``AMB_OE_MSG_SLACK``). A word taken later, or a payload whose
 ones'-complement sum differs from ``msg_sum``, makes the frame on the wire leave poisoned
 (``UNDERRUN`` or ``SUM_MISMATCH`` counted) if the frame has started, and the message stays
-in the stream: it is resent from the buffer with the computed sum. A first beat that
+in the stream: it is resent from the buffer with the computed sum. A frame built with the
+supplied sum leaves poisoned for a wrong sum whenever the difference is found, also when
+the frame starts after the message is whole. A first beat that
 arrives before the previous message's last payload beat ends that message early: its
 missing bytes are zero and it counts as an underrun.
 
@@ -425,7 +427,9 @@ A tick is ``TICK_PERIOD`` cycles. Each connection has one timer, armed for its s
   for ``PERSIST_TIME`` ticks;
 - TIME_WAIT, for ``TIME_WAIT`` ticks.
 
-A timer expires within one tick after its programmed count of ticks. A retransmission
+A timer expires within one tick and 40 cycles after its programmed count of ticks,
+because a scanner visits one connection a cycle and an expiry that meets another event
+of its connection waits for the next visit. A retransmission
 timeout sets SND.PTR back to the message holding SND.UNA (or back to the SYN or FIN),
 doubles the timeout up to ``RTO_MAX``, counts ``RTO`` and adds one retry. When the retry count
 reaches ``RETRY_LIMIT`` the connection is aborted instead. A persist timeout sends a probe
