@@ -56,7 +56,7 @@ def unit_files():
     units = {}
     for path in sorted((ROOT / "rtl").glob("amb_*.v")):
         name = path.stem[len("amb_"):]
-        if name in ("t2t", "rg"):
+        if name in ("t2t", "rg", "oe"):
             continue
         units.setdefault(name, []).append(path)
     return units
