@@ -595,9 +595,9 @@ Counters
 
 Each counter counts once per event. Counters with a message count once per message.
 
-=====  ===================  ===================================================================
+=====  ===================  =====================================================================
 Index  Name                 Counts
-=====  ===================  ===================================================================
+=====  ===================  =====================================================================
 0      ``TX_FRAMES``        every frame sent, raw frames included
 1      ``TX_DATA``          first transmissions of messages
 2      ``TX_RESEND``        data frames that resend a message
@@ -626,10 +626,11 @@ Index  Name                 Counts
 25     ``RX_ACK_UNSENT``    segments acknowledging data not sent
 26     ``RX_RST_DROP``      RSTs not taken
 27     ``RX_SYN_DROP``      SYNs not taken
-28-32  ``DROP_*``           messages dropped at the first beat, one counter per reason in order
+28-32  ``DROP_*``           messages dropped at the first beat, one per reason in encoding order:
+                            ``STATE``, ``LENGTH``, ``BUFFER``, ``DESC``, ``SPEC_BUSY``
 33     ``ABORTS``           connections aborted
 34     ``DUP_ACKS``         duplicate acknowledgements received
-=====  ===================  ===================================================================
+=====  ===================  =====================================================================
 
 Errors
 ------
