@@ -265,6 +265,7 @@ class Conn:
         self.state_edge = 0
         self.abort_edge = None
         self.fast_retransmit_due = False
+        self.controls = []
 
     # Entry fields
     @property
@@ -738,7 +739,7 @@ class OeModel:
             return 1
         data = b"".join(w.to_bytes(4, "little") for w in self.hmsg_words)[:length]
         self.hmsg_words = []
-        m = self.first_beat(edge, conn, length, tag, payload=data, host=True)
+        self.first_beat(edge, conn, length, tag, payload=data, host=True)
         self.host_outstanding = [x for x in self.host_outstanding if x.reason is None]
         return 0
 
@@ -814,10 +815,11 @@ class OeModel:
 
     # Transmit frames seen on the wire
     def find_conn(self, ip_dst, dport, sport):
-        for c in self.conns:
-            if (c.peer_ip, c.peer_port, c.local_port) == (ip_dst, dport, sport):
-                return c
-        return None
+        """The connection a transmitted frame belongs to, an open one first."""
+        found = [c for c in self.conns
+                 if (c.peer_ip, c.peer_port, c.local_port) == (ip_dst, dport, sport)]
+        active = [c for c in found if c.state != CLOSED or c.rst_due]
+        return (active or found or [None])[0]
 
     def expected_stream(self, conn):
         """The byte stream the peer must have, from ISS + 1: every message not removed."""
@@ -1025,6 +1027,7 @@ class OeModel:
 
     def tx_control_frame(self, c, kind, seq, start):
         problems = []
+        c.controls.append((kind, seq, start))
         self.count("TX_FRAMES")
         self.count("TX_CONTROL")
         if kind == "SYN":

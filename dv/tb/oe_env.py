@@ -112,42 +112,50 @@ class OeEnv:
             await RisingEdge(self.dut.clk)
 
     async def reset(self, hold=4, wait_init=True):
-        """Pulse rst_n. The engine leaves reset on the second edge after it rises."""
+        await self.assert_reset(hold)
+        await self.release_reset()
+        if wait_init:
+            await self.wait_init()
+
+    async def assert_reset(self, hold=4):
+        """Drop rst_n mid-cycle and check that the transmit port goes idle at once."""
         dut = self.dut
         await RisingEdge(dut.clk)
         start = cycle_now()
         cut = self.monitor.current
+        await Timer(CLK_PERIOD_PS // 4, unit="ps")
         dut.rst_n.value = 0
         self.in_reset = True
+        self.resets.append((start, None))
         await Timer(1, unit="ps")
-        await ReadOnly()
         if (int(dut.xgmii_txd.value), int(dut.xgmii_txc.value)) != (0x07070707, 0xF):
-            self.error("transmit word not idle in reset")
+            self.error("transmit word not idle once rst_n fell")
         if cut is not None:
-            data = bytes(cut.raw[7:])
-            self.cut_frames.append((cut.start_cycle, data))
+            self.cut_frames.append((cut.start_cycle, bytes(cut.raw[7:])))
         self.monitor.enabled = False
+        self.events = []
+        self.driver.queue.clear()
         await self.cycles(hold)
+
+    async def release_reset(self):
+        """Raise rst_n and return at the edge the engine leaves reset, in the cycle where
+        a first APB setup phase can be driven."""
+        dut = self.dut
         dut.rst_n.value = 1
         release = cycle_now()
-        self.resets.append((start, release + 2))
-        self.events = []
+        self.resets[-1] = (self.resets[-1][0], release + 2)
         self.model.reset(release + 2)
         for peer in self.peers.values():
             peer.reset()
         self.reports = [r for r in self.reports if r["done"]]
-        self.bursts = []
         self.current_burst = None
-        self.driver.queue.clear()
-        await RisingEdge(dut.clk)
-        await ReadOnly()
         self.monitor.current = None
         self.monitor.gap = None
         self.monitor.enabled = True
         await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
         self.in_reset = False
-        if wait_init:
-            await self.wait_init()
+        return release
 
     async def wait_init(self):
         """Poll STATUS until INIT_DONE, which must come within the sweep's bound."""
@@ -197,8 +205,8 @@ class OeEnv:
         raise AssertionError("model event never applied")
 
     # Registers, each checked against the model at its access edge
-    async def reg_write(self, addr, value, expect_err=None):
-        err, edge = await self.apb.write_timed(addr, value)
+    async def reg_write(self, addr, value, expect_err=None, setup_now=False):
+        _, err, edge = await self.apb._transfer(addr, True, value & MASK32, setup_now)
         pending = self.at(edge, HOST, self._check_write, addr, value, err, expect_err)
         await self.settle(pending)
         return err
@@ -212,8 +220,8 @@ class OeEnv:
                 addr, want, expect_err))
         return want
 
-    async def reg_read(self, addr, expect_err=None):
-        value, err, edge = await self.apb._transfer(addr, False, 0)
+    async def reg_read(self, addr, expect_err=None, setup_now=False):
+        value, err, edge = await self.apb._transfer(addr, False, 0, setup_now)
         pending = self.at(edge, HOST, self._check_read, addr, value, err, expect_err)
         await self.settle(pending)
         return value
@@ -376,8 +384,11 @@ class OeEnv:
             if reject is not None:
                 self._reject_taken(taken, *reject)
                 self._drive_reject(None)
+            planned_late = None
+            if timing == "late" and late_word is not None and late_word < M.words_of(length):
+                planned_late = taken + 1 + late_word + M.SLACK + late_by
             pending = self.at(taken, FIRST_BEAT, self._admit, conn, length, tag, payload,
-                              spec, group, supply_sum, sum_value)
+                              spec, group, supply_sum, sum_value, planned_late)
             pending.taken = taken
 
             # Payload words, word k due by edge taken + 1 + k + SLACK
@@ -408,14 +419,17 @@ class OeEnv:
                     stop_after is not None and stop_after < words)
         return pending
 
-    def _admit(self, edge, conn, length, tag, payload, spec, group, supply_sum, sum_value):
-        return self.model.first_beat(edge, conn, length, tag, payload, spec, group,
-                                     supply_sum, sum_value)
+    def _admit(self, edge, conn, length, tag, payload, spec, group, supply_sum, sum_value,
+               planned_late):
+        m = self.model.first_beat(edge, conn, length, tag, payload, spec, group, supply_sum,
+                                  sum_value)
+        m.late_edge = planned_late
+        return m
 
     def _payload_done(self, edge, pending, payload, late_edge, early):
         m = pending.value
         if m is not None and m.admitted:
-            self.model.payload_done(m, payload, late_edge, early)
+            self.model.payload_done(m, payload, m.late_edge or late_edge, early)
 
     async def messages(self, items, **common):
         """Drive several messages back to back; items are dicts of message arguments."""
@@ -632,7 +646,7 @@ class OeEnv:
     async def _rx_done(self, rx, peer, out):
         await rx.done.wait()
         edge = rx.term_cycle + 1
-        if any(start <= edge <= end for start, end in self.resets):
+        if any(start <= edge and (end is None or edge <= end) for start, end in self.resets):
             return
         if peer is not None and out is not None:
             peer.frame_sent(out, edge)
@@ -643,6 +657,44 @@ class OeEnv:
         await rx.done.wait()
         await self.cycles(3)
         return await self.settle(rx.result)
+
+    async def reported(self, pendings, limit=6000):
+        """Wait until the reports of every message in pendings were taken and checked."""
+        for pending in pendings:
+            await self.settle(pending)
+        await self.wait_for(lambda: all(p.value.reported_edge is not None for p in pendings),
+                            "reports of %d messages" % len(pendings), limit)
+        await self.cycles(REPORT_LAG + 4)
+        return [p.value for p in pendings]
+
+    async def tx_idle(self, cycles=32, limit=4000):
+        """Wait until the transmit port has been between frames for cycles cycles."""
+        quiet = 0
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            quiet = quiet + 1 if self.monitor.current is None else 0
+            if quiet >= cycles:
+                return
+        raise AssertionError("transmit port never went quiet")
+
+    async def time_wait_end(self, conn):
+        """Poll the state of a connection in TIME_WAIT until the timer closes it."""
+        low, high = self.model.time_wait_bounds(conn)
+        await self.reg_write(REG["CONN_SEL"], conn)
+        await self.until(low - 4)
+        while True:
+            value, err, edge = await self.apb._transfer(REG["LIVE"], False, 0)
+            if value == M.CLOSED:
+                break
+            if value != M.TIME_WAIT:
+                self.error("conn %d in state %d waiting for TIME_WAIT to end" % (conn, value))
+                return
+            if edge > high:
+                self.error("conn %d still in TIME_WAIT at edge %d, bound %d" % (conn, edge, high))
+                return
+        if edge < low:
+            self.error("conn %d left TIME_WAIT at edge %d, before %d" % (conn, edge, low))
+        await self.settle(self.at(edge, TIMER, lambda e: self.model.time_wait_done(e, conn)))
 
     # Waiting and the checks at the end of every test
     async def drain(self, limit=8000):

@@ -271,6 +271,8 @@ class Peer:
 
     def due(self, edge):
         """Frames to put on the pins now, in order."""
+        if self.state in ("closed", "listen"):
+            self.ack_due = None
         if self.ack_due is not None and edge >= self.ack_due and self.rcv_nxt is not None:
             self._queue(edge, "A", self.snd_nxt, what="ACK")
         self._push(edge)

@@ -174,3 +174,13 @@ def run_rg_top(test_module, testcase, seed, delay=14):
     return run(name="rg_top", toplevel="amb_rg", sources=read_filelist("amb_rg"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
                parameters={"DELAY": delay}, build_args=["--timing"])
+
+
+def run_oe_top(test_module, testcase, seed):
+    """Run one cocotb case on the order-entry engine top."""
+    names = ["amb_rx_mac_chk.sv", "amb_tx_mac_chk.sv", "amb_fifo_chk.sv"]
+    checkers = sorted(p.name for p in SVA.glob("amb_oe_*.sv")) + \
+        [name for name in names if (SVA / name).exists()]
+    return run(name="oe_top", toplevel="amb_oe", sources=read_filelist("amb_oe"),
+               test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
+               build_args=["--timing"])

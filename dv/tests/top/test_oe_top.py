@@ -1,0 +1,40 @@
+"""Order-entry engine top-level tests on Verilator."""
+
+import sys
+from pathlib import Path
+
+import pytest
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(HERE))
+
+from tb.runner import run_oe_top  # noqa: E402
+
+CASES = [
+    ("handshake_and_one_message", 1),
+    ("latency", 2),
+    ("drops_of_every_reason", 3),
+    ("speculative_commit_and_cancel", 4),
+    ("resolve_with_the_first_beat", 5),
+    ("group_reused_at_once", 6),
+    ("one_ack_ends_64_messages", 7),
+    ("receive_overlap_and_out_of_order", 8),
+    ("close_and_peer_fin", 9),
+    ("abort_with_messages_outstanding", 10),
+    ("retransmission_after_timeout", 11),
+    ("host_message_and_report", 12),
+    ("raw_frames_both_ways", 13),
+    ("register_defaults_and_refusals", 14),
+    ("reset_in_mid_traffic", 15),
+    ("access_in_the_first_cycle_after_reset", 16),
+    ("gate_reject_rewinds", 17),
+    ("late_payload_and_wrong_sum", 18),
+    ("zero_window_and_probe", 19),
+]
+
+
+@pytest.mark.parametrize("testcase,seed", CASES)
+def test_oe_basic(testcase, seed):
+    run_oe_top("tb_oe_basic", testcase, seed)
