@@ -1217,7 +1217,7 @@ class OeModel:
                     c.rx_stream += data
                     c.rcv_nxt = seq_add(c.rcv_nxt, len(data))
                     c.rcv_history.append((edge, c.rcv_nxt))
-                    c.rows_history.append((edge, c.rx_rows_used))
+                    c.rows_history.append((edge, rows_of(len(data)), 1))
                     self.count("RX_SEGMENTS")
                     result = "data"
 
@@ -1227,6 +1227,7 @@ class OeModel:
             c.rcv_nxt = seq_add(c.rcv_nxt, 1)
             c.rcv_history.append((edge, c.rcv_nxt))
             c.rx_pending.append(Segment(c.rcv_nxt, b"", True, edge))
+            c.rows_history.append((edge, 0, 1))
             if c.state == ESTABLISHED:
                 self.set_state(c, CLOSE_WAIT, edge)
             elif c.state == FIN_WAIT_1:
@@ -1269,7 +1270,7 @@ class OeModel:
             c.rx_eos = True
         else:
             c.delivered += data
-        c.rows_history.append((edge, c.rx_rows_used))
+        c.rows_history.append((edge, -segment.rows, -1))
         if segment.eos != eos:
             return ["conn %d burst eos %d, model segment eos %d" % (conn, eos, segment.eos)]
         if segment.data != bytes(data):
@@ -1277,15 +1278,20 @@ class OeModel:
                                                            segment.data.hex())]
         return []
 
-    def rcv_wnd_bounds(self, c, start, span=64):
-        """The receive windows a frame formed near edge start may carry."""
+    def rcv_wnd_bounds(self, c, start, span=256):
+        """The receive windows a frame formed near edge start may carry. The engine may
+        free a delivered segment's rows some cycles after its last beat."""
         rows = c.region("RXB")[1]
-        used = [u for e, u in c.rows_history if start - span <= e <= start]
-        before = [u for e, u in c.rows_history if e < start - span]
-        used += before[-1:] or [0]
-        low = 0 if len(c.rx_pending) >= c.region("RSEG")[1] - 1 else \
-            min(65535, 8 * (rows - max(used)))
-        return max(0, low - 8 * 16), min(65535, 8 * rows)
+        used = sum(rows_delta for e, rows_delta, _ in c.rows_history if e <= start)
+        freed = -sum(rows_delta for e, rows_delta, _ in c.rows_history
+                     if start - span < e <= start and rows_delta < 0)
+        segments = sum(count for e, _, count in c.rows_history if e <= start)
+        recent = -sum(count for e, _, count in c.rows_history
+                      if start - span < e <= start and count < 0)
+        low = 8 * (rows - used - freed)
+        if segments + recent >= c.region("RSEG")[1] - 1:
+            low = 0
+        return max(0, min(65535, low)), min(65535, 8 * rows)
 
     def rcv_nxt_values(self, c, start, span=64):
         values = {v for e, v in c.rcv_history if start - span <= e <= start + 2}

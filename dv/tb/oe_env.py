@@ -340,7 +340,8 @@ class OeEnv:
             if condition():
                 return
             await RisingEdge(self.dut.clk)
-        raise AssertionError("%s: not reached in %d cycles" % (what, limit))
+        raise AssertionError("%s: not reached in %d cycles%s" % (
+            what, limit, "".join("\n" + e for e in self.errors[:20])))
 
     # Message port
     async def message(self, conn, payload, tag=0, spec=False, group=0, supply_sum=True,

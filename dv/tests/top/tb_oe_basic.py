@@ -97,8 +97,8 @@ async def drops_of_every_reason(dut):
     big = [await env.message(0, payload(400, k), tag=7 + k) for k in range(2)]
     no_rows = await env.message(0, payload(300), tag=9)
     last = await env.message(0, payload(8), tag=10)
-    no_desc = await env.message(0, payload(8), tag=11)
-    taken = no_desc.taken
+    await env.message(0, payload(8), tag=11)
+    no_desc = env.model.messages[-1]
     for _ in range(3):
         await RisingEdge(dut.clk)
     await ReadOnly()
@@ -110,10 +110,10 @@ async def drops_of_every_reason(dut):
     assert int(dut.msg_ready.value) == 0, "msg_ready came back with the reports held"
     await RisingEdge(dut.clk)
     env.rep_ready_prob = 0.7
-    reasons = [p.value.reason for p in (busy, no_rows, no_desc)]
+    reasons = [busy.value.reason, no_rows.value.reason, no_desc.reason]
     assert reasons == [M.DROP_SPEC_BUSY, M.DROP_BUFFER, M.DROP_DESC], reasons
-    await env.reported([spec, busy, no_rows, last, no_desc] + big)
-    assert cycle_now() > taken
+    await env.reported([spec, busy, no_rows, last] + big)
+    await env.wait_for(lambda: no_desc.reported_edge is not None, "last drop report")
     assert peer.errors == []
     await env.finish()
 
@@ -246,7 +246,7 @@ async def close_and_peer_fin(dut):
     await env.reported([first, late])
     assert late.value.reason == M.DROP_STATE
     await env.wait_for(lambda: c0.state == M.FIN_WAIT_2, "FIN_WAIT_2")
-    assert dut.irq.value == 1, "no state interrupt"
+    assert int(dut.irq.value) == 1, "no state interrupt"
     await env.reg_write(REG["IRQ_STATUS"], 1)
     ours.send(b"", fin=True)
     await env.wait_for(lambda: c0.state == M.TIME_WAIT, "TIME_WAIT")
@@ -446,12 +446,13 @@ async def register_defaults_and_refusals(dut):
 async def reset_in_mid_traffic(dut):
     env = await start_env(dut, seed=15)
     peer, = await opened(env, ack_delay=4000)
-    sent = await env.message(0, payload(1400), tag=1)
+    task = cocotb.start_soon(env.message(0, payload(1400), tag=1))
     await env.wait_for(lambda: env.monitor.current is not None, "frame on the wire", 100)
     await env.cycles(60)
     await env.assert_reset()
     await env.release_reset()
     await env.wait_init()
+    sent = await task
     assert env.cut_frames, "no frame was cut by the reset"
     start, data = env.cut_frames[-1]
     assert fcs_state(data) != "good" and len(data) < 1400, "cut frame of %d bytes" % len(data)
@@ -498,7 +499,8 @@ async def gate_reject_rewinds(dut):
     rejected = []
 
     def gate(frame, body):
-        if target and tcp_seq(body) == target[0] and not rejected:
+        data = body[47] == 0x18 if body[12:14] == b"\x08\x00" else False
+        if data and target and tcp_seq(body) == target[0] and not rejected:
             rejected.append(frame)
             return True
         return False
