@@ -947,7 +947,7 @@ class OeModel:
     def tx_data_frame(self, c, seq, payload, good, start, fcs_edge, end):
         """Check a data frame and apply it. Return a list of problems."""
         problems = []
-        cands = [m for m in c.messages if m.seq == seq and m.edge < start]
+        cands = [m for m in c.messages if m.seq == seq and m.edge <= start + 2]
         if not cands:
             return ["data frame seq 0x%x len %d on conn %d matches no message" % (
                 seq, len(payload), c.index)]

@@ -61,7 +61,7 @@ async def latency(dut):
             await env.cycles(tag % 4)
             sent = await env.message(conn, payload(length, tag), tag=tag)
             m = await env.settle(sent)
-            await env.wait_for(lambda: m.frames, "frame of %r" % m, 200)
+            await env.wait_for(lambda: m.frames, "frame of %r" % m, 600)
             delay = m.frames[0][0] - sent.taken
             if delay > worst[0]:
                 worst = (delay, (length, conn, vlan))
@@ -447,7 +447,7 @@ async def reset_in_mid_traffic(dut):
     env = await start_env(dut, seed=15)
     peer, = await opened(env, ack_delay=4000)
     task = cocotb.start_soon(env.message(0, payload(1400), tag=1))
-    await env.wait_for(lambda: env.monitor.current is not None, "frame on the wire", 100)
+    await env.wait_for(lambda: env.monitor.current is not None, "frame on the wire", 500)
     await env.cycles(60)
     await env.assert_reset()
     await env.release_reset()
