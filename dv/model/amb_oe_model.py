@@ -75,6 +75,7 @@ DROP_QUEUE = DEFS["AMB_OE_DROP_REP_DEPTH"]
 HREP_DEPTH = DEFS["AMB_OE_HREP_DEPTH"]
 GATE_QUEUE = DEFS["AMB_OE_GATE_QUEUE"]
 RAW_RX_BYTES = 2048
+HEADER_CYCLES = 16
 IRQ_STATE = 1 << REGMAP["AMB_OE_IRQ_STATE"]
 IRQ_ABORT = 1 << REGMAP["AMB_OE_IRQ_ABORT"]
 IRQ_RAW_RX = 1 << REGMAP["AMB_OE_IRQ_RAW_RX"]
@@ -1282,10 +1283,11 @@ class OeModel:
         """The receive windows a frame formed near edge start may carry. The engine may
         free a delivered segment's rows some cycles after its last beat."""
         rows = c.region("RXB")[1]
-        used = sum(rows_delta for e, rows_delta, _ in c.rows_history if e <= start)
+        formed = start + HEADER_CYCLES
+        used = sum(rows_delta for e, rows_delta, _ in c.rows_history if e <= formed)
         freed = -sum(rows_delta for e, rows_delta, _ in c.rows_history
                      if start - span < e <= start and rows_delta < 0)
-        segments = sum(count for e, _, count in c.rows_history if e <= start)
+        segments = sum(count for e, _, count in c.rows_history if e <= formed)
         recent = -sum(count for e, _, count in c.rows_history
                       if start - span < e <= start and count < 0)
         low = 8 * (rows - used - freed)
@@ -1294,7 +1296,9 @@ class OeModel:
         return max(0, min(65535, low)), min(65535, 8 * rows)
 
     def rcv_nxt_values(self, c, start, span=64):
-        values = {v for e, v in c.rcv_history if start - span <= e <= start + 2}
+        """RCV.NXT as it stood at some edge from a little before the frame to the cycle its
+        acknowledgement field went out."""
+        values = {v for e, v in c.rcv_history if start - span <= e <= start + HEADER_CYCLES}
         before = [v for e, v in c.rcv_history if e < start - span]
         if before:
             values.add(before[-1])
