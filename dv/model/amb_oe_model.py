@@ -964,6 +964,12 @@ class OeModel:
         if len(payload) != m.length:
             problems.append("data frame of %r has %d bytes" % (m, len(payload)))
         first = not m.frames
+        if first:
+            behind = [x for x in c.held if x.live and x.number < m.number
+                      and (not x.frames or x.resend_due)]
+            if behind:
+                problems.append("%r sent before %r, which is ahead of it in the stream" % (
+                    m, behind[0]))
         m.frames.append((start, fcs_edge, good))
 
         # What the FCS must be
@@ -975,7 +981,7 @@ class OeModel:
                 problems.append("%r started at edge %d, after its removal at %d" % (
                     m, start, n))
             want = "poisoned" if fcs_edge >= n + 3 else "either"
-        elif m.spec and (m.resolve_edge is None or m.resolve_edge >= fcs_edge):
+        elif m.spec and (m.resolve_edge is None or m.resolve_edge > fcs_edge):
             problems.append("%r sent its FCS at edge %d unresolved" % (m, fcs_edge))
         elif cut_through and m.late_edge is not None and start < m.late_edge:
             want = "poisoned"

@@ -223,7 +223,7 @@ class Peer:
         self.owe_ack(edge, now=True)
 
     def right_edge_before(self, start):
-        edges = [value for done, value in self.right_edges if done is not None and done < start]
+        edges = [value for done, value in self.right_edges if done is not None and done <= start]
         best = None
         for value in edges:
             if best is None or seq_lt(best, value):
