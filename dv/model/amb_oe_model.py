@@ -326,7 +326,7 @@ class Conn:
 
     def message_at(self, seq):
         """The live message holding sequence number seq."""
-        for m in self.held:
+        for m in self.messages:
             if m.live and seq_le(m.seq, seq) and seq_lt(seq, m.end_seq):
                 return m
         return None
@@ -601,7 +601,7 @@ class OeModel:
         return True
 
     def abort(self, c, edge, send_rst):
-        for m in list(c.held):
+        for m in c.messages:
             if m.live:
                 self._end(m, ABORTED, edge)
         c.group = None
@@ -669,7 +669,7 @@ class OeModel:
         for c in self.conns:
             if c.group != group:
                 continue
-            group_msgs = [m for m in c.held if m.live and m.spec and m.group == group
+            group_msgs = [m for m in c.messages if m.live and m.spec and m.group == group
                           and not m.resolved]
             c.group = None
             if commit:
@@ -687,7 +687,7 @@ class OeModel:
         for c in self.conns:
             if c.group != group:
                 continue
-            group_msgs = [m for m in c.held if m.live and m.spec and m.group == group
+            group_msgs = [m for m in c.messages if m.live and m.spec and m.group == group
                           and not m.resolved]
             c.group = None
             self._remove(c, group_msgs, RESOLVE_TIMEOUT, edge)
@@ -726,7 +726,7 @@ class OeModel:
             return "ignored"
         m = match.message
         c = self.conns[m.conn]
-        behind = [x for x in c.held if x.live and x.number >= m.number]
+        behind = [x for x in c.messages if x.live and x.number >= m.number]
         c.group = None
         self._remove(c, behind, BEHIND_REJECT, edge, first_reason=GATE_REJECTED)
         self.count("GATE_REJECT")
@@ -1005,10 +1005,12 @@ class OeModel:
         self.count("TX_DATA" if first else "TX_RESEND")
         if not good:
             self.count("TX_POISONED")
-        if not first and good and not m.resend_due and m.live:
+        # A resend that does not continue from SND.PTR is a rewind, by a third duplicate
+        # acknowledgement when one is due and by a timeout otherwise
+        if not first and m.live and not m.resend_due and seq != c.snd_ptr:
             if c.fast_retransmit_due:
                 c.fast_retransmit_due = False
-            elif seq_le(m.seq, c.snd_una) and seq_lt(c.snd_una, m.end_seq):
+            else:
                 self.timeout_seen(c, start)
         if good:
             m.resend_due = False
@@ -1183,7 +1185,7 @@ class OeModel:
                 c.rto = self.regs["RTO_INIT"]
                 c.retries = 0
                 c.dup_count = 0
-                for m in c.held:
+                for m in c.messages:
                     if m.live and seq_le(m.end_seq, ack):
                         self._end(m, ACKED, edge)
                 if seq_lt(c.snd_ptr, ack):
@@ -1292,10 +1294,10 @@ class OeModel:
         formed = start + HEADER_CYCLES
         used = sum(rows_delta for e, rows_delta, _ in c.rows_history if e <= formed)
         freed = -sum(rows_delta for e, rows_delta, _ in c.rows_history
-                     if start - span < e <= start and rows_delta < 0)
+                     if start - span < e <= formed and rows_delta < 0)
         segments = sum(count for e, _, count in c.rows_history if e <= formed)
         recent = -sum(count for e, _, count in c.rows_history
-                      if start - span < e <= start and count < 0)
+                      if start - span < e <= formed and count < 0)
         low = 8 * (rows - used - freed)
         if segments + recent >= c.region("RSEG")[1] - 1:
             low = 0

@@ -388,6 +388,8 @@ class OeEnv:
             planned_late = None
             if timing == "late" and late_word is not None and late_word < M.words_of(length):
                 planned_late = taken + 1 + late_word + M.SLACK + late_by
+            if stop_after is not None and stop_after < M.words_of(length):
+                planned_late = taken + 1 + stop_after
             pending = self.at(taken, FIRST_BEAT, self._admit, conn, length, tag, payload,
                               spec, group, supply_sum, sum_value, planned_late)
             pending.taken = taken
@@ -590,6 +592,8 @@ class OeEnv:
     def _tx_frame_seen(self, frame):
         if self.in_reset:
             return
+        frame.start_cycle = int(frame.start_cycle)
+        frame.end_cycle = int(frame.end_cycle)
         for problem in frame.errors:
             self.error("frame from edge %d: %s" % (frame.start_cycle, problem))
         raw = bytes(frame.raw)
@@ -646,7 +650,7 @@ class OeEnv:
 
     async def _rx_done(self, rx, peer, out):
         await rx.done.wait()
-        edge = rx.term_cycle + 1
+        edge = int(rx.term_cycle) + 1
         if any(start <= edge and (end is None or edge <= end) for start, end in self.resets):
             return
         if peer is not None and out is not None:

@@ -328,7 +328,10 @@ class Peer:
         return frame
 
     def rst(self, edge):
-        return self._queue(edge, "R", self.snd_nxt, what="RST")
+        frame = self._queue(edge, "R", self.snd_nxt, what="RST")
+        self.state = "closed"
+        self.ack_due = None
+        return frame
 
     def raw(self, edge, flags, seq, payload=b"", ack=None, window=None):
         """A segment with any fields, outside the peer's own sequence state."""

@@ -422,7 +422,9 @@ def test_duplicate_acks_and_fast_retransmit():
     ack_segment(b, 0, c.snd_una, window=4000)
     assert b.model.counters["DUP_ACKS"] == 3
     assert b.send(0, ms[0]) == [] and b.model.counters["RTO"] == 0
-    assert b.model.counters["TX_RESEND"] == 1
+    # The rest follow from SND.PTR as backlog, with no timeout
+    assert b.send(0, ms[1]) == [] and b.model.counters["RTO"] == 0
+    assert b.model.counters["TX_RESEND"] == 2
 
 
 def test_window_taken_by_wl1_and_wl2():

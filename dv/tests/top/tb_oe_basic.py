@@ -561,3 +561,115 @@ async def zero_window_and_probe(dut):
     m, = await env.reported([waiting])
     assert m.reason == M.ACKED
     await env.finish()
+
+
+@cocotb.test()
+async def resolve_timeout(dut):
+    """An unresolved frame that reaches MAX_FRAME leaves poisoned and cancels its group on
+    every connection."""
+    env = await start_env(dut, seed=20)
+    await opened(env, conns=(0, 1))
+    await env.reg_write(REG["MAX_FRAME"], 200)
+    first = await env.message(0, payload(30), tag=1, spec=True, group=6)
+    other = await env.message(1, payload(30, 1), tag=2, spec=True, group=6)
+    a, b = await env.reported([first, other])
+    assert a.reason == b.reason == M.RESOLVE_TIMEOUT, (a, b)
+    cut = [f for f in env.tx_frames if f.start_cycle == a.frames[0][0]]
+    assert cut and len(cut[0].raw) - 7 == 200, "poisoned frame of %d bytes" % (
+        len(cut[0].raw) - 7)
+    again = await env.message(0, payload(20, 2), tag=3)
+    c, = await env.reported([again])
+    assert c.reason == M.ACKED and c.seq == a.seq
+    assert env.model.counters["RESOLVE_TIMEOUT"] == 2
+    await env.finish()
+
+
+def corrupt(frame, offset, data, ip_checksum=True):
+    """Overwrite bytes of a frame with its FCS and refresh the IPv4 checksum and FCS."""
+    body = bytearray(frame[:-4])
+    body[offset:offset + len(data)] = data
+    if ip_checksum:
+        body[24:26] = b"\0\0"
+        body[24:26] = (~M.oc_sum(bytes(body[14:34])) & 0xFFFF).to_bytes(2, "big")
+    return with_fcs(bytes(body))
+
+
+@cocotb.test()
+async def receive_checks_and_stray_segments(dut):
+    env = await start_env(dut, seed=21)
+    peer, other = await opened(env, conns=(0, 1))
+    peer.manual = True
+    data = payload(40, 9)
+    peer.send(data)
+    good = peer.segment(cycle_now(), 0, 40)
+    peer.outbox.remove(good)
+    frame = good.data
+    bad_fcs = bytes(frame[:-4]) + bytes(4)
+    cases = [
+        (bad_fcs, "mac"),
+        (corrupt(frame, 24, b"\x12\x34", ip_checksum=False), "ip"),
+        (corrupt(frame, 20, b"\x20\x00"), "fragment"),
+        (corrupt(frame, 46, b"\x40"), "malformed"),
+        (corrupt(frame, 60, b"\xff"), "tcp"),
+    ]
+    for data_bytes, want in cases:
+        got = await env.rx_wait(env.send_frame(data_bytes))
+        assert got == want, "%s check gave %s" % (want, got)
+    c = env.model.conns[0]
+    assert not c.rx_pending and not c.delivered
+
+    # Stray segments on a synchronized connection
+    strays = (lambda: peer.raw(cycle_now(), "R", seq_add(c.rcv_nxt, 5), ack=0),
+              lambda: peer.raw(cycle_now(), "SA", c.rcv_nxt),
+              lambda: peer.raw(cycle_now(), "A", c.rcv_nxt, ack=seq_add(c.snd_max, 100)))
+    for build in strays:
+        out = build()
+        peer.outbox.remove(out)
+        await env.rx_wait(env.send_frame(out.data, peer=peer, out=out))
+    for name in ("RX_RST_DROP", "RX_SYN_DROP", "RX_ACK_UNSENT"):
+        assert env.model.counters[name] == 1, name
+    assert c.state == M.ESTABLISHED
+    await env.rx_wait(env.send_frame(frame))
+    await env.wait_for(lambda: bytes(c.delivered) == data, "delivery after the errors", 500)
+
+    # An acceptable RST aborts without an RST of ours
+    other.ack_delay = 10000
+    held = await env.message(1, payload(16), tag=7)
+    await env.wait_for(lambda: held.value.frames, "frame on conn 1")
+    await env.cycles(4)
+    other.rst(cycle_now())
+    m, = await env.reported([held])
+    assert m.reason == M.ABORTED
+    await env.cycles(100)
+    assert not [x for x in env.model.conns[1].controls if x[0] == "RST"], "RST sent"
+    await env.finish()
+
+
+@cocotb.test()
+async def fast_retransmit(dut):
+    env = await start_env(dut, seed=22)
+    peer, = await opened(env, ack_delay=4)
+    target = env.model.conns[0].snd_nxt
+    peer.drop_plan.append(lambda seq, data, flags: seq == target and data)
+    sent = [await env.message(0, payload(40, k), tag=k) for k in range(5)]
+    msgs = await env.reported(sent)
+    assert all(m.reason == M.ACKED for m in msgs)
+    assert len(msgs[0].frames) == 2, msgs[0].frames
+    counters = env.model.counters
+    assert counters["FAST_RETRANSMIT"] == 1 and counters["RTO"] == 0, counters
+    assert counters["DUP_ACKS"] >= 3
+    await env.finish()
+
+
+@cocotb.test()
+async def message_ended_early(dut):
+    """A first beat before the last payload beat ends the message with zero bytes."""
+    env = await start_env(dut, seed=23)
+    peer, = await opened(env)
+    short = await env.message(0, payload(40, 4), tag=1, stop_after=4)
+    follow = await env.message(0, payload(12, 5), tag=2)
+    a, b = await env.reported([short, follow])
+    assert a.reason == b.reason == M.ACKED
+    assert a.payload == payload(40, 4)[:16] + bytes(24)
+    assert bytes(peer.stream) == a.payload + b.payload
+    await env.finish()

@@ -32,6 +32,10 @@ CASES = [
     ("gate_reject_rewinds", 17),
     ("late_payload_and_wrong_sum", 18),
     ("zero_window_and_probe", 19),
+    ("resolve_timeout", 20),
+    ("receive_checks_and_stray_segments", 21),
+    ("fast_retransmit", 22),
+    ("message_ended_early", 23),
 ]
 
 
