@@ -42,3 +42,7 @@ CASES = [
 @pytest.mark.parametrize("testcase,seed", CASES)
 def test_oe_basic(testcase, seed):
     run_oe_top("tb_oe_basic", testcase, seed)
+
+
+def test_oe_random():
+    run_oe_top("tb_oe_random", "random_traffic", 31)
