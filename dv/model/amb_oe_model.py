@@ -574,9 +574,10 @@ class OeModel:
         if cmd == CMD_OPEN:
             if c.state != CLOSED:
                 return True
-            entry = c.entry
+            # Reports and received data of an earlier life are still owed
+            kept = (c.entry, c.held, c.messages, c.rx_pending, c.delivered, c.rows_history)
             c.clear_live()
-            c.entry = entry
+            c.entry, c.held, c.messages, c.rx_pending, c.delivered, c.rows_history = kept
             c.snd_una = c.snd_max = c.iss
             c.snd_nxt = c.snd_ptr = seq_add(c.iss, 1)
             c.rto = self.regs["RTO_INIT"]
@@ -826,7 +827,9 @@ class OeModel:
         """The byte stream the peer must have, from ISS + 1: every message not removed."""
         c = self.conns[conn]
         out = bytearray()
-        for m in sorted((m for m in c.messages if m.admitted and not m.removed),
+        since = getattr(c, "open_edge", 0)
+        for m in sorted((m for m in c.messages if m.admitted and not m.removed
+                         and m.edge >= since),
                         key=lambda m: seq_diff(m.seq, c.iss)):
             out += m.payload
         return bytes(out)
@@ -834,8 +837,10 @@ class OeModel:
     def stream_message(self, conn, seq, payload):
         """The message a good segment must be: whole, not removed, with its payload."""
         c = self.conns[conn]
+        since = getattr(c, "open_edge", 0)
         for m in reversed(c.messages):
-            if m.admitted and m.seq == seq and not m.removed and m.payload == payload:
+            if m.admitted and m.seq == seq and not m.removed and m.payload == payload \
+                    and m.edge >= since:
                 return m
         return None
 
