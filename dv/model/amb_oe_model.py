@@ -97,16 +97,16 @@ REGION_BASE_BITS = {"TXB": 13, "MDESC": 10, "RXB": 13, "RSEG": 9}
 CONFIG = {
     "CTRL": (0x1, 0, None, None),
     "IRQ_MASK": (0xF, 0, None, None),
-    "MAX_FRAME": (0x7FF, 1522, 64, 1522),
-    "MSS": (0x7FF, 1460, 64, 1460),
-    "TICK_PERIOD": (0xFFFF, 312, 1, None),
-    "RTO_INIT": (0xFFFF, 200, 1, None),
-    "RTO_MAX": (0xFFFF, 6400, None, None),
-    "RETRY_LIMIT": (0xF, 8, 1, None),
-    "PERSIST_TIME": (0xFFFF, 200, 1, None),
-    "TIME_WAIT": (0xFFFF, 1000, 1, None),
-    "GATE_WINDOW": (0xFF, 64, None, None),
-    "WAIT_BOUND": (0xFFF, 256, None, None),
+    "MAX_FRAME": (0x7FF, REGMAP["AMB_OE_MAX_FRAME_RESET"], 64, DEFS["AMB_OE_MAX_FRAME_LIMIT"]),
+    "MSS": (0x7FF, REGMAP["AMB_OE_MSS_RESET"], 64, MSS_MAX),
+    "TICK_PERIOD": (0xFFFF, REGMAP["AMB_OE_TICK_PERIOD_RESET"], 1, None),
+    "RTO_INIT": (0xFFFF, REGMAP["AMB_OE_RTO_INIT_RESET"], 1, None),
+    "RTO_MAX": (0xFFFF, REGMAP["AMB_OE_RTO_MAX_RESET"], None, None),
+    "RETRY_LIMIT": (0xF, REGMAP["AMB_OE_RETRY_LIMIT_RESET"], 1, None),
+    "PERSIST_TIME": (0xFFFF, REGMAP["AMB_OE_PERSIST_TIME_RESET"], 1, None),
+    "TIME_WAIT": (0xFFFF, REGMAP["AMB_OE_TIME_WAIT_RESET"], 1, None),
+    "GATE_WINDOW": (0xFF, REGMAP["AMB_OE_GATE_WINDOW_RESET"], None, None),
+    "WAIT_BOUND": (0xFFF, REGMAP["AMB_OE_WAIT_BOUND_RESET"], None, None),
     "LOCAL_MAC_LO": (MASK32, 0, None, None),
     "LOCAL_MAC_HI": (0xFFFF, 0, None, None),
     "LOCAL_IP": (MASK32, 0, None, None),
@@ -264,6 +264,7 @@ class Conn:
         self.rows_history = []
         self.edge_history = []
         self.state_edge = 0
+        self.open_edge = 0
         self.abort_edge = None
         self.fast_retransmit_due = False
         self.controls = []
@@ -827,7 +828,7 @@ class OeModel:
         """The byte stream the peer must have, from ISS + 1: every message not removed."""
         c = self.conns[conn]
         out = bytearray()
-        since = getattr(c, "open_edge", 0)
+        since = c.open_edge
         for m in sorted((m for m in c.messages if m.admitted and not m.removed
                          and m.edge >= since),
                         key=lambda m: seq_diff(m.seq, c.iss)):
@@ -837,7 +838,7 @@ class OeModel:
     def stream_message(self, conn, seq, payload):
         """The message a good segment must be: whole, not removed, with its payload."""
         c = self.conns[conn]
-        since = getattr(c, "open_edge", 0)
+        since = c.open_edge
         for m in reversed(c.messages):
             if m.admitted and m.seq == seq and not m.removed and m.payload == payload \
                     and m.edge >= since:
