@@ -439,6 +439,9 @@ async def register_defaults_and_refusals(dut):
     for conn in range(M.CONNS):
         await env.live(conn, 0)
     await env.check_counters()
+    assert env.model.counters["TX_CONTROL"] == 1, "the SYN of conn 3 not counted"
+    await env.reg_write(REG["CNT_CLEAR"], 0)
+    await env.check_counters()
     await env.finish(drain=False)
 
 
@@ -672,4 +675,23 @@ async def message_ended_early(dut):
     assert a.reason == b.reason == M.ACKED
     assert a.payload == payload(40, 4)[:16] + bytes(24)
     assert bytes(peer.stream) == a.payload + b.payload
+    await env.finish()
+
+
+@cocotb.test()
+async def simultaneous_close(dut):
+    """Both ends close at once, through CLOSING or FIN_WAIT_2, and TIME_WAIT ends it."""
+    env = await start_env(dut, seed=24, watchdog_cycles=30000)
+    await env.setup()
+    await env.reg_write(REG["TICK_PERIOD"], 4)
+    await env.reg_write(REG["TIME_WAIT"], 20)
+    peer = await env.open(0, ack_delay=200)
+    sent = await env.message(0, payload(24), tag=1)
+    await env.reported([sent])
+    await env.command(0, M.CMD_CLOSE)
+    peer.send(b"", fin=True)
+    c = env.model.conns[0]
+    await env.wait_for(lambda: c.state == M.TIME_WAIT, "TIME_WAIT", 2000)
+    await env.time_wait_end(0)
+    assert peer.fin_received
     await env.finish()

@@ -36,6 +36,7 @@ CASES = [
     ("receive_checks_and_stray_segments", 21),
     ("fast_retransmit", 22),
     ("message_ended_early", 23),
+    ("simultaneous_close", 24),
 ]
 
 
