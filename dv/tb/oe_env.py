@@ -310,8 +310,7 @@ class OeEnv:
 
     async def write_entry(self, conn, words, expect_err=0):
         for index, word in enumerate(words):
-            if self.model.stage[index] != word:
-                await self.reg_write(REG["CONN_STAGE"] + 4 * index, word)
+            await self.reg_write(REG["CONN_STAGE"] + 4 * index, word)
         return await self.command(conn, M.CMD_WRITE, expect_err=expect_err)
 
     def peer(self, conn, **kwargs):
