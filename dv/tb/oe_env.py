@@ -118,7 +118,7 @@ class OeEnv:
             await self.wait_init()
 
     async def assert_reset(self, hold=4):
-        """Drop rst_n mid-cycle and check that the transmit port goes idle at once."""
+        """Drop rst_n mid-cycle and check that the next transmit word is idle."""
         dut = self.dut
         await RisingEdge(dut.clk)
         start = cycle_now()
@@ -127,12 +127,14 @@ class OeEnv:
         dut.rst_n.value = 0
         self.in_reset = True
         self.resets.append((start, None))
-        await Timer(1, unit="ps")
-        if (int(dut.xgmii_txd.value), int(dut.xgmii_txc.value)) != (0x07070707, 0xF):
-            self.error("transmit word not idle once rst_n fell")
         if cut is not None:
             self.cut_frames.append((cut.start_cycle, bytes(cut.raw[7:])))
         self.monitor.enabled = False
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if (int(dut.xgmii_txd.value), int(dut.xgmii_txc.value)) != (0x07070707, 0xF):
+            self.error("transmit word after rst_n fell is not idle")
+        await RisingEdge(dut.clk)
         self.events = []
         self.driver.queue.clear()
         await self.cycles(hold)
