@@ -695,3 +695,34 @@ async def simultaneous_close(dut):
     await env.time_wait_end(0)
     assert peer.fin_received
     await env.finish()
+
+
+@cocotb.test()
+async def window_update_after_delivery(dut):
+    """A receive window that grows back to the send limit as the consumer drains is
+    advertised at once, without data to carry it."""
+    env = await start_env(dut, seed=25)
+    await env.setup()
+    regions = list(env.model.conns[0].entry[6:])
+    regions[2] = 0 | (3 << 16)          # 8 receive rows, a 64 byte window
+    peer = await env.open(0, regions=regions, mss=40)
+    env.cons_ready_prob = 0.0
+    peer.send(payload(56, 3))
+    c = env.model.conns[0]
+    await env.wait_for(lambda: len(c.rx_stream) == 56, "56 bytes received", 1000)
+    await env.cycles(100)
+    assert c.rcv_wnd() == 8, c.rcv_wnd()
+    frames = len(env.tx_frames)
+    env.cons_ready_prob = 1.0
+    await env.wait_for(lambda: len(c.delivered) == 56, "delivery", 500)
+    delivered = cycle_now()
+
+    def window_of(frame):
+        body = bytes(frame.raw[7:-4])
+        return struct.unpack_from("!H", body, 14 + 20 + 14)[0]
+
+    await env.wait_for(lambda: any(window_of(f) == 64 for f in env.tx_frames[frames:]),
+                       "window update", 400)
+    update = next(f for f in env.tx_frames[frames:] if window_of(f) == 64)
+    assert update.start_cycle >= delivered - 8
+    await env.finish()

@@ -37,6 +37,7 @@ CASES = [
     ("fast_retransmit", 22),
     ("message_ended_early", 23),
     ("simultaneous_close", 24),
+    ("window_update_after_delivery", 25),
 ]
 
 
