@@ -671,3 +671,57 @@ def test_vlan_frames_check_the_tag():
     assert b.send(0, m) == []
     b.peer_frames(0)
     assert m.reason == M.ACKED
+
+
+def test_host_report_queue_limit():
+    b = Bench()
+    b.open(0, window=65535)
+    results = []
+    for tag in range(16):
+        b.write(REG["HMSG_DATA"], tag)
+        results.append(b.write(REG["HMSG_SEND"], 4 | (tag << 16)))
+    assert results == [0] * 15 + [1]
+    value, _ = b.read(REG["HREP_STATUS"])
+    assert value == 15 << 8
+
+
+def test_raw_receive_fifo_drops_what_does_not_fit():
+    b = Bench()
+    frame = with_fcs(pad(bytes(Ether(dst=mac_text(LOCAL_MAC), src="02:00:00:00:00:99",
+                                      type=0x0806) / Raw(bytes(486)))))
+    results = [b.model.rx_frame(b.step(), frame) for _ in range(5)]
+    assert results == ["raw"] * 4 + ["raw drop"]
+    assert b.model.counters["RX_RAW_DROP"] == 1
+
+
+def test_abort_then_open_keeps_the_owed_reports():
+    b = Bench()
+    b.open(0)
+    m = b.message(0, payload(10), tag=4)
+    b.command(0, M.CMD_ABORT)
+    assert b.command(0, M.CMD_WRITE) == 1      # its report is still owed
+    assert b.command(0, M.CMD_OPEN) == 0 and m.reason == M.ABORTED
+    assert b.report(0, 4, M.ABORTED) == []
+
+
+def test_interrupt_levels_follow_the_mask():
+    b = Bench()
+    b.open(0)
+    assert b.model.irq_value() & M.IRQ_STATE and not b.model.irq_level()
+    b.write(REG["IRQ_MASK"], M.IRQ_STATE)
+    assert b.model.irq_level() == 1
+    b.write(REG["IRQ_STATUS"], M.IRQ_STATE)
+    assert b.model.irq_level() == 0
+    b.write(REG["IRQ_STATUS"], M.IRQ_RAW_RX | M.IRQ_HOST_REPORT)
+    assert b.read(REG["IRQ_STATUS"])[0] == 0
+
+
+def test_time_wait_bounds_follow_the_tick():
+    b = Bench()
+    b.write(REG["TICK_PERIOD"], 10)
+    b.write(REG["TIME_WAIT"], 7)
+    b.open(0)
+    c = b.model.conns[0]
+    c.state, c.state_edge = M.TIME_WAIT, 5000
+    low, high = b.model.time_wait_bounds(0)
+    assert low == 5070 and 5080 <= high <= 5090
