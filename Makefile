@@ -7,6 +7,7 @@ export TMPDIR ?= /tmp
 
 RTL_TOP := rtl/amb_t2t.f
 RG_TOP := rtl/amb_rg.f
+OE_TOP := rtl/amb_oe.f
 JOBS ?= $(shell nproc)
 export JOBS
 MUTANT_ARGS ?= run
@@ -15,7 +16,7 @@ PYTEST := $(PY) -m pytest -q -p no:cacheprovider -n $(JOBS)
 # A test run with AMB_COVERAGE=1 leaves its coverage data and this stamp for make coverage
 COVERAGE_DONE := build/coverage/complete
 
-.PHONY: all setup lint test elab mutants formal coverage synth synth-rg pnr clean
+.PHONY: all setup lint test elab mutants formal coverage synth synth-rg synth-oe pnr clean
 
 all: lint elab test
 
@@ -29,10 +30,12 @@ $(VENV)/.stamp: dv/requirements.txt
 lint:
 	sh scripts/lint.sh $(RTL_TOP)
 	sh scripts/lint.sh $(RG_TOP)
+	sh scripts/lint.sh $(OE_TOP)
 
 elab:
 	sh scripts/elab.sh $(RTL_TOP)
 	sh scripts/elab.sh $(RG_TOP)
+	sh scripts/elab.sh $(OE_TOP)
 
 test: setup
 	rm -f build/test-results.xml
@@ -49,6 +52,9 @@ synth:
 
 synth-rg:
 	$(MAKE) -C syn synth-rg
+
+synth-oe:
+	$(MAKE) -C syn synth-oe
 
 pnr:
 	$(MAKE) -C syn pnr
@@ -68,6 +74,14 @@ coverage: setup
 
 clean:
 	rm -rf build
+
+# Murphi models of the order-entry engine's protocol, kept out of CI
+MODELS := dv/murphi/oe_messages.m dv/murphi/oe_pipeline.m
+
+.PHONY: model
+
+model:
+	sh scripts/murphi.sh $(MODELS)
 
 # Gate-level checks of the whole block synthesized at the layout sizes, kept out of the
 # test command. The netlist is made or brought up to date first.

@@ -32,24 +32,24 @@ Units
     xgmii_rxd --> amb_rx_mac --> amb_oe_parser --> amb_oe_receive --> RX buffer --> amb_oe_deliver --> cons_*
                                      +--> raw frames --> amb_oe_regs
 
-=====================  ========  ====================================================================
-Module                 Prefix    Job
-=====================  ========  ====================================================================
-``amb_rx_mac``         ``rxm_``  reused: XGMII decode, CRC-32, one verdict per frame
-``amb_oe_parser``      ``prs_``  Ethernet, 802.1Q, IPv4, TCP with both checksums and the MSS
-                                 option, connection match, payload realigned to lane 0, raw frames
-``amb_oe_receive``     ``rcv_``  in-order acceptance, RX buffer and segment descriptor RAMs,
-                                 commit at the verdict, segment events, receive windows
-``amb_oe_deliver``     ``dlv_``  consumer port, round robin over connections, freed space
-``amb_oe_accept``      ``acc_``  admission, TX buffer and message descriptors, payload sum, groups,
-                                 rewinds, gate frame queue, report walker, host message copy
-``amb_oe_conn``        ``con_``  connection state machine, sequence variables, timers, events
-``amb_oe_sched``       ``sch_``  frame choice at every boundary, admission queue, header fields
-``amb_oe_tx``          ``otx_``  header build, both checksums, payload rotation, hold, poison
-``amb_tx_mac``         ``tx_``   reused where its interface fits, otherwise ``amb_oe_tx`` drives XGMII
-``amb_oe_regs``        ``or_``   APB, configuration, connection entries, commands, host message
-                                 staging, host reports, raw FIFOs, counters, interrupt
-=====================  ========  ====================================================================
+==================  ========  =====================================================================
+Module              Prefix    Job
+==================  ========  =====================================================================
+``amb_rx_mac``      ``rxm_``  reused: XGMII decode, CRC-32, one verdict per frame
+``amb_oe_parser``   ``prs_``  Ethernet, 802.1Q, IPv4, TCP with both checksums and the MSS
+                              option, connection match, payload realigned to lane 0, raw frames
+``amb_oe_receive``  ``rcv_``  in-order acceptance, RX buffer and segment descriptor RAMs,
+                              commit at the verdict, segment events, receive windows
+``amb_oe_deliver``  ``dlv_``  consumer port, round robin over connections, freed space
+``amb_oe_accept``   ``acc_``  admission, TX buffer and message descriptors, payload sum, groups,
+                              rewinds, gate frame queue, report walker, host message copy
+``amb_oe_conn``     ``con_``  connection state machine, sequence variables, timers, events
+``amb_oe_sched``    ``sch_``  frame choice at every boundary, admission queue, header fields
+``amb_oe_tx``       ``otx_``  header build, both checksums, payload rotation, hold, poison
+``amb_tx_mac``      ``tx_``   reused where its interface fits, otherwise ``amb_oe_tx`` drives XGMII
+``amb_oe_regs``     ``or_``   APB, configuration, connection entries, commands, host message
+                              staging, host reports, raw FIFOs, counters, interrupt
+==================  ========  =====================================================================
 
 Every unit output comes from a flop, a RAM or logic fed only by the unit's own flops and
 RAMs, except where a table row below says otherwise. Per-connection values cross between
@@ -65,19 +65,19 @@ port serves the writer and the reader at 4 bytes a cycle each. A writer keeps th
 is filling in flops and writes whole rows, and a reader that asks for that row gets it
 from the flops.
 
-==============================  ====================  ================  =====================================
-RAM                             Words x bits          Owner             Users
-==============================  ====================  ================  =====================================
-TX buffer                       8,192 x 64            ``amb_oe_accept`` writes from the message port and the
-                                                                        host copy, reads for ``amb_oe_tx``
-message descriptors             1,024 x ~100          ``amb_oe_accept`` admission, sum write-back, reads for
-                                                                        ``amb_oe_sched`` and the walker
-RX buffer                       8,192 x 64            ``amb_oe_receive`` writes from the parser, reads for
-                                                                        ``amb_oe_deliver``
-segment descriptors             512 x 24              ``amb_oe_receive`` commit writes, reads for ``amb_oe_deliver``
-host message staging            512 x 32              ``amb_oe_regs``   APB writes, reads for ``amb_oe_accept``
-raw transmit and receive FIFOs  512 x 32 each         ``amb_oe_regs``   APB, ``amb_oe_tx``, ``amb_oe_parser``
-==============================  ====================  ================  =====================================
+==============================  =============  ==================  ===========================================
+RAM                             Words x bits   Owner               Users
+==============================  =============  ==================  ===========================================
+TX buffer                       8,192 x 64     ``amb_oe_accept``   writes from the message port and the
+                                                                   host copy, reads for ``amb_oe_tx``
+message descriptors             1,024 x ~100   ``amb_oe_accept``   admission, sum write-back, reads for
+                                                                   ``amb_oe_sched`` and the walker
+RX buffer                       8,192 x 64     ``amb_oe_receive``  writes from the parser, reads for
+                                                                   ``amb_oe_deliver``
+segment descriptors             512 x 25       ``amb_oe_receive``  commit writes, reads for ``amb_oe_deliver``
+host message staging            512 x 32       ``amb_oe_regs``     APB writes, reads for ``amb_oe_accept``
+raw transmit and receive FIFOs  512 x 32 each  ``amb_oe_regs``     APB, ``amb_oe_tx``, ``amb_oe_parser``
+==============================  =============  ==================  ===========================================
 
 Per-descriptor state that events change in bulk (live or removed, final reason, resolved,
 first good frame sent) is held in flops in ``amb_oe_accept``, so that an event that ends
@@ -88,15 +88,15 @@ Cut-through budget
 
 A first beat taken at edge n leaves its /S/ on ``xgmii_txd`` after edge n + 4:
 
-=====  ====================================================================================
+=====  ===========================================================
 Edge   Registered
-=====  ====================================================================================
+=====  ===========================================================
 n      ``amb_oe_accept`` takes the first beat into its input flops
 n + 1  admission decided, ``acc_adm_*`` valid
 n + 2  ``amb_oe_sched`` has chosen the frame, ``sch_frm_*`` valid
 n + 3  ``amb_oe_tx`` first output stage
 n + 4  /S/ in the ``xgmii_txd`` flops
-=====  ====================================================================================
+=====  ===========================================================
 
 Every header field, the TCP checksum included, is known from the first beat. The TCP
 checksum is due in word 14 after /S/, and the payload's first byte in word 15 lane 2,
@@ -125,14 +125,38 @@ sit in its descriptor ring in sequence order, and a removed message keeps its pl
 its report is taken, so the scheduler steps ``PTR.DESC`` over a removed descriptor (or one
 already acknowledged after a go-back) with a skip event and sends nothing for it.
 
-- A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1.
-- A rewind moves SND.PTR back to the new SND.NXT and ``PTR.DESC`` to the ring tail when
-  SND.PTR was beyond the new SND.NXT.
+- A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1,
+  but SND.PTR only forward and ``PTR.DESC`` only while it still equals d. SND.MAX follows
+  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped index.
+- A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
+  SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
+  rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
+  poisoned.
 - A go-back (timeout, fast retransmit) sets ``PTR.DESC`` to the walker's head for the
   connection (``acc_head``) and SND.PTR to SND.UNA, and the scheduler skips forward over
-  acknowledged and removed descriptors.
+  acknowledged and removed descriptors. Descriptor indices carry a wrap bit, and
+  ``amb_oe_conn`` takes a ``PTR.DESC`` that is behind ``acc_head`` as ``acc_head``.
 - A data frame that left poisoned by the engine itself (underrun or sum mismatch) sets
-  SND.PTR and ``PTR.DESC`` back to that message, when the message is still live.
+  SND.PTR and ``PTR.DESC`` back to that message when the message is still live and starts
+  at or after SND.UNA as it stands after that cycle's segment event.
+
+The pipeline model (Protocol models in the interface specification) found each of these
+conditions as a counterexample to the plain rules, and also fixed these:
+
+- ``acc_adm_valid`` is raised only for a message that is still live at the end of its
+  admission cycle, and ``acc_desc_live`` is registered from the live bit after that
+  cycle's events, so a message removed while its admission or read is in flight is never
+  picked.
+- The scheduler reads a descriptor only when no transmit event of the connection is on
+  its way to ``amb_oe_conn``, uses the data only while ``PTR.DESC`` still equals the index it
+  read, and skips only a removed or acknowledged descriptor inside the ring, never a free
+  slot.
+- ``amb_oe_tx`` takes an abort from ``amb_oe_conn`` directly, so a frame on the wire is poisoned
+  in the cycle of the abort, and a gate queue entry's live bit includes the removals of
+  the cycle it is written in.
+- ``amb_oe_accept`` sends one rewind a cycle to ``amb_oe_conn``, the lower one when a cancel and
+  a gate reject meet.
+- The walker decides ``ACKED`` from the registered ``con_snd_una``.
 
 Unit ports
 ----------
@@ -142,207 +166,400 @@ Names below are the output names. Vectors marked [c] are per connection, flatten
 ``amb_oe_regs`` outputs (configuration, all flops)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=============================================  ======  ===========================================
-Signal                                         Width   Meaning
-=============================================  ======  ===========================================
-``or_init_done``                               1       RAM sweeps of every unit done
-``or_gate_enable``                             1       ``CTRL.GATE_ENABLE``
-``or_max_frame``, ``or_mss``                   11      registers of the same names
-``or_tick``                                    1       one-cycle pulse every ``TICK_PERIOD`` cycles
-``or_rto_init``, ``or_rto_max``                16      ticks
+=============================================  =======  =======================================================
+Signal                                         Width    Meaning
+=============================================  =======  =======================================================
+``or_init_done``                               1        RAM sweeps of every unit done
+``or_gate_enable``                             1        ``CTRL.GATE_ENABLE``
+``or_max_frame``, ``or_mss``                   11       registers of the same names
+``or_tick``                                    1        one-cycle pulse every ``TICK_PERIOD`` cycles
+``or_rto_init``, ``or_rto_max``                16       ticks
 ``or_retry_limit``                             4
-``or_persist_time``, ``or_time_wait``          16      ticks
-``or_gate_window``                             8       cycles
-``or_wait_bound``                              12      cycles
-``or_local_mac``, ``or_local_ip``              48, 32  byte 0 of the MAC in bits 7:0, IP as in the register
+``or_persist_time``, ``or_time_wait``          16       ticks
+``or_gate_window``                             8        cycles
+``or_wait_bound``                              12       cycles
+``or_local_mac``, ``or_local_ip``              48, 32   byte 0 of the MAC in bits 7:0, IP as in the register
 ``or_peer_ip`` [c]                             32
 ``or_peer_port``, ``or_local_port`` [c]        16
 ``or_peer_mac`` [c]                            48
 ``or_vlan_en`` [c], ``or_tci`` [c]             1, 16
-``or_session`` [c]                             5       gate session
+``or_session`` [c]                             5        gate session
 ``or_iss`` [c]                                 32
-``or_txb_base`` [c], ``or_txb_log2`` [c]       13, 4   TX buffer region
-``or_mdesc_base`` [c], ``or_mdesc_log2`` [c]   10, 4   descriptor region
-``or_rxb_base`` [c], ``or_rxb_log2`` [c]       13, 4   RX buffer region
-``or_rseg_base`` [c], ``or_rseg_log2`` [c]     9, 4    segment descriptor region
-``or_cmd_valid``, ``or_cmd``, ``or_cmd_conn``  1, 3, 4 OPEN, CLOSE or ABORT, already checked against the state
-``or_hmsg_valid``, ``or_hmsg_conn``,           1, 4,   a host send, held until ``acc_hmsg_taken``
+``or_txb_base`` [c], ``or_txb_log2`` [c]       13, 4    TX buffer region
+``or_mdesc_base`` [c], ``or_mdesc_log2`` [c]   10, 4    descriptor region
+``or_rxb_base`` [c], ``or_rxb_log2`` [c]       13, 4    RX buffer region
+``or_rseg_base`` [c], ``or_rseg_log2`` [c]     9, 4     segment descriptor region
+``or_cmd_valid``, ``or_cmd``, ``or_cmd_conn``  1, 3, 4  OPEN, CLOSE or ABORT, already checked against the state
+``or_hmsg_valid``, ``or_hmsg_conn``,           1, 4,    a host send, held until ``acc_hmsg_taken``
 ``or_hmsg_len``, ``or_hmsg_tag``               11, 16
-``or_hmsg_rdata``                              32      staging word, one cycle after ``acc_hmsg_rd_en``
-``or_raw_pending``, ``or_raw_len``             1, 11   a raw frame waits
-``or_raw_rdata``                               32      head word of the raw transmit FIFO
-=============================================  ======  ===========================================
+``or_hmsg_rdata``                              32       staging word, one cycle after ``acc_hmsg_rd_en``
+``or_raw_pending``, ``or_raw_len``             1, 11    a raw frame waits
+``or_raw_rdata``                               32       head word of the raw transmit FIFO
+=============================================  =======  =======================================================
 
 ``amb_oe_regs`` takes every ``*_ev_*`` pulse of the other units as a counter increment of
 one, and the host report bundle ``acc_hrep_*``. It checks a command against
 ``con_state``, ``acc_conn_idle`` and ``dlv_conn_idle`` before it raises ``or_cmd_valid``.
+The check uses the state of the APB setup cycle, and ``or_cmd_valid`` is a one-cycle pulse
+two cycles later, so a segment event in between can leave a CLOSE or ABORT that no longer
+applies.
+
+The counter pulses are taken under these names, one per counter in the order of the
+register map: ``otx_ev_frames``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_control``,
+``otx_ev_raw``, ``otx_ev_poisoned``, ``con_ev_rto``, ``con_ev_fast_retransmit``,
+``acc_ev_cancelled``, ``acc_ev_resolve_timeout``, ``acc_ev_gate_reject``,
+``acc_ev_gate_ignored``, ``acc_ev_underrun``, ``acc_ev_sum_mismatch``, ``prs_ev_ip_csum``,
+``prs_ev_tcp_csum``, ``prs_ev_fragment``, ``prs_ev_malformed``, ``rcv_ev_segments``,
+``rcv_ev_out_of_order``, ``rcv_ev_duplicate``, ``con_ev_ack_unsent``, ``con_ev_rst_drop``,
+``con_ev_syn_drop``, ``acc_ev_drop_state``, ``acc_ev_drop_length``, ``acc_ev_drop_buffer``,
+``acc_ev_drop_desc``, ``acc_ev_drop_spec_busy``, ``con_ev_aborts`` and ``con_ev_dup_acks``.
+``RX_FRAMES`` counts ``rxm_ev_ok`` of the receive MAC, and ``RX_MAC_FAIL`` every one of its
+failure pulses. ``RX_RAW`` and ``RX_RAW_DROP`` are counted inside the unit.
+
+``or_init_done`` rises one cycle after both ``acc_init_done`` and ``rcv_init_done`` are high.
+The receive unit raises ``rcv_init_done`` once its segment store sweep is done. The accept
+unit has no sweep, so the top ties ``acc_init_done`` high. The peer MSS of the live state
+is taken from ``con_peer_mss`` [c] (16 bits).
+
+The raw transmit FIFO keeps its words in two banks by word parity, so ``or_raw_rdata``
+can be popped once a cycle while the host writes. ``or_raw_pending`` stays high until the
+frame's last word has been popped, and a new ``RAW_TX_SEND`` is refused until then. The
+raw receive FIFO writes ``prs_raw_data`` as it arrives and keeps or rolls back the frame at
+``prs_raw_end``. A word with ``prs_raw_sof`` starts a new frame at the last kept one, and
+``prs_raw_end`` may come with the frame's last word or after it.
 
 ``amb_oe_parser`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=================================================  ======  ===============================================
-Signal                                             Width   Meaning
-=================================================  ======  ===============================================
-``prs_hdr_valid``                                  1       one pulse per matched TCP frame, once its TCP
-                                                           header and options are in
-``prs_conn``, ``prs_seq``, ``prs_ack``             4,32,32 with ``prs_hdr_valid``
-``prs_flags``, ``prs_wnd``                         6, 16
-``prs_mss_valid``, ``prs_mss``                     1, 16   MSS option, on a SYN only
-``prs_len``                                        11      payload length from the IPv4 total length
-``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be`` 1,32,4 payload words realigned to lane 0, padding
-                                                           removed, ``be`` contiguous from lane 0
-``prs_end_valid``, ``prs_end_pass``                1, 1    one per ``prs_hdr_valid``, after its payload:
-                                                           MAC verdict, IPv4 and TCP checks all passed
-``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof`` 1,32,1 every frame's bytes without the FCS, as they
-                                                           arrive, lane 0 first
-``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``, 1,1,2, the frame's end: keep it in the raw FIFO or
-``prs_raw_len``                                    11      roll it back
-``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,           1 each  counter pulses
+====================================================  =======  =============================================
+Signal                                                Width    Meaning
+====================================================  =======  =============================================
+``prs_hdr_valid``                                     1        one pulse per matched TCP frame, once its TCP
+                                                               header and options are in
+``prs_conn``, ``prs_seq``, ``prs_ack``                4,32,32  with ``prs_hdr_valid``
+``prs_flags``, ``prs_wnd``                            6, 16
+``prs_mss_valid``, ``prs_mss``                        1, 16    MSS option, on a SYN only
+``prs_len``                                           11       payload length from the IPv4 total length
+``prs_pay_valid``, ``prs_pay_data``, ``prs_pay_be``   1,32,4   payload words realigned to lane 0, padding
+                                                               removed, ``be`` contiguous from lane 0
+``prs_end_valid``, ``prs_end_pass``                   1, 1     one per ``prs_hdr_valid``, after its payload:
+                                                               MAC verdict, IPv4 and TCP checks all passed
+``prs_raw_valid``, ``prs_raw_data``, ``prs_raw_sof``  1,32,1   every frame's bytes without the FCS, as they
+                                                               arrive, lane 0 first
+``prs_raw_end``, ``prs_raw_keep``, ``prs_raw_kind``,  1,1,2,   the frame's end: keep it in the raw FIFO or
+``prs_raw_len``                                       11       roll it back
+``prs_ev_ip_csum``, ``prs_ev_tcp_csum``,              1 each   counter pulses
 ``prs_ev_fragment``, ``prs_ev_malformed``
-=================================================  ======  ===============================================
+====================================================  =======  =============================================
 
 ``amb_oe_receive`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=====================================================  ======  =============================================
-Signal                                                 Width   Meaning
-=====================================================  ======  =============================================
-``rcv_ev_valid``, ``rcv_ev_conn``                      1, 4    one event per passed matched segment at its end
-``rcv_ev_seq``, ``rcv_ev_ack``, ``rcv_ev_flags``,      32,32,  the segment's header fields
-``rcv_ev_wnd``, ``rcv_ev_mss_valid``, ``rcv_ev_mss``   6,16,
-                                                       1,16
-``rcv_ev_len``                                         11      payload length
-``rcv_ev_taken``                                       11      bytes committed, RCV.NXT moves by this
-``rcv_ev_data``                                        2       0 no data, 1 in order, 2 out of order,
-                                                               3 wholly old
-``rcv_ev_fin``                                         1       FIN in order and taken
-``rcv_ev_drop``                                        1       segment dropped whole (ACK after SND.MAX, RST
-                                                               or SYN on a synchronized connection)
-``rcv_wnd`` [c]                                        16      RCV.WND
-``rcv_wnd_open``, ``rcv_wnd_open_conn``                1, 4    a window update is owed
-``rcv_seg_tail`` [c]                                   9       committed segment ring tails
-``rcv_rxb_rdata``, ``rcv_rseg_rdata``                  64, 24  read data for ``amb_oe_deliver``
-``rcv_phase``                                          1       1 in a buffer read cycle
-``rcv_ev_segments``, ``rcv_ev_out_of_order``,          1 each  counter pulses
+====================================================  ======  ===============================================
+Signal                                                Width   Meaning
+====================================================  ======  ===============================================
+``rcv_ev_valid``, ``rcv_ev_conn``                     1, 4    one event per passed matched segment at its end
+``rcv_ev_seq``, ``rcv_ev_ack``, ``rcv_ev_flags``,     32,32,  the segment's header fields
+``rcv_ev_wnd``, ``rcv_ev_mss_valid``, ``rcv_ev_mss``  6,16,
+                                                      1,16
+``rcv_ev_len``                                        11      payload length
+``rcv_ev_taken``                                      11      bytes committed, RCV.NXT moves by this
+``rcv_ev_data``                                       2       0 no data, 1 in order, 2 out of order,
+                                                              3 wholly old
+``rcv_ev_fin``                                        1       FIN in order and taken
+``rcv_ev_drop``                                       1       segment dropped whole (ACK after SND.MAX, RST
+                                                              or SYN on a synchronized connection)
+``rcv_wnd`` [c]                                       16      RCV.WND
+``rcv_wnd_open``, ``rcv_wnd_open_conn``               1, 4    a window update is owed
+``rcv_seg_tail`` [c]                                  10      committed segment ring tails, counted
+                                                              modulo 1,024
+``rcv_rxb_rdata``, ``rcv_rseg_rdata``                 64, 25  read data for ``amb_oe_deliver``
+``rcv_phase``                                         1       1 in a buffer read cycle
+``rcv_init_done``                                     1       the unit is ready, for ``or_init_done``
+``rcv_ev_segments``, ``rcv_ev_out_of_order``,         1 each  counter pulses
 ``rcv_ev_duplicate``
-=====================================================  ======  =============================================
+====================================================  ======  ===============================================
 
-A segment descriptor holds the first row, the byte count and a FIN flag. The receive unit
-reads ``con_state``, ``con_rcv_nxt``, ``con_snd_una`` and ``con_snd_max`` at the segment's header to
-decide what it takes. Frames of one connection are at least 21 cycles apart, and
+A segment descriptor holds the first row, the byte count and a FIN flag (bits 12:0, 23:13
+and 24, so the descriptor RAM is 25 bits wide). Ring tails and heads are counters with one
+bit more than a region's index, so that a full region is told from an empty one, and an
+index is the region's base with the counter's low bits. The receive unit reads
+``con_state``, ``con_rcv_nxt`` and ``con_snd_max`` at the segment's header to decide what it
+takes, and ``con_send_limit`` for window updates. Its event leaves 3 cycles after
+``prs_end_valid``. Frames of one connection are at least 21 cycles apart, and
 ``amb_oe_conn`` applies a segment event within 3 cycles, so the next header of the
 connection always sees the previous segment applied. An assertion checks this.
 
 ``amb_oe_deliver`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========================================  ======  ===============================================
-Signal                                     Width   Meaning
-=========================================  ======  ===============================================
-``cons_*``                                 -       the consumer port
-``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``      1, 13   RX buffer read, in a read cycle
-``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``    1, 9    segment descriptor read, in a read cycle
-``dlv_seg_head`` [c], ``dlv_row_head`` [c] 9, 13   freed up to here
-``dlv_conn_idle`` [c]                      1       nothing committed and undelivered
-=========================================  ======  ===============================================
+==========================================  ======  ========================================
+Signal                                      Width   Meaning
+==========================================  ======  ========================================
+``cons_*``                                  -       the consumer port
+``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``       1, 13   RX buffer read, in a read cycle
+``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``     1, 9    segment descriptor read, in a read cycle
+``dlv_seg_head`` [c], ``dlv_row_head`` [c]  10, 14  freed up to here, counters as the tails
+``dlv_conn_idle`` [c]                       1       nothing committed and undelivered
+==========================================  ======  ========================================
 
 ``amb_oe_accept`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-=======================================================  =========  ==============================================
-Signal                                                   Width      Meaning
-=======================================================  =========  ==============================================
-``msg_ready``, ``rep_*``                                 -          ports
-``acc_snd_nxt`` [c]                                      32         SND.NXT
-``acc_head`` [c]                                         10         oldest descriptor not yet reported
-``acc_conn_idle`` [c]                                    1          no descriptor of the connection outstanding
-``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,   1,4,10,    an admission, edge n + 1 for a first beat at
-``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,       32,11,16,  edge n. ``ready`` is set for a cut-through
-``acc_adm_row``, ``acc_adm_ready``                       13, 1      message
-``acc_ready_valid``, ``acc_ready_desc``                  1, 10      a message without a supplied sum is now ready
-``acc_rewind_valid``, ``acc_rewind_conn``,               1,4,32,10  SND.NXT moved back, ``desc`` is the ring tail
-``acc_rewind_seq``, ``acc_rewind_desc``
-``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``, 1,1,32,    descriptor read data, exactly 2 cycles after
-``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,    11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum until
-``acc_desc_ready``, ``acc_desc_sent``                    1, 1       the first good frame, then the computed one
-``acc_txb_rvalid``, ``acc_txb_rdata``                    1, 64      TX buffer row, in request order, 2 or 3 cycles
-                                                                    after ``otx_txb_rd`` (at most one a 2 cycles)
-``acc_wire_hold``, ``acc_wire_poison``                   1, 3       for ``otx_wire_desc``: group unresolved, and the
-                                                                    poison reason (0 none) as it stands
-``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                 1, 9       host staging read
-``acc_hmsg_taken``                                       1          the host message has been copied
-``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``, 1,4,16,4   a host message's report
+========================================================  =========  ===============================================
+Signal                                                    Width      Meaning
+========================================================  =========  ===============================================
+``msg_ready``, ``rep_*``                                  -          ports
+``acc_snd_nxt`` [c]                                       32         SND.NXT, moved in the cycle the event applies
+``acc_head`` [c]                                          10         oldest descriptor whose report is not yet taken
+``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
+``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
+``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n. ``sum`` is the supplied sum. ``ready``
+``acc_adm_row``, ``acc_adm_ready``                        13, 1      is set for a cut-through message that no event
+                                                                     of the same cycle removed
+``acc_ready_valid``, ``acc_ready_desc``                   1, 10      a live message without a supplied sum is now
+                                                                     whole: every row written, sum known
+``acc_rewind_valid``, ``acc_rewind_conn``,                1,4,32,10  SND.NXT moved back, ``seq`` and ``desc`` (the
+``acc_rewind_seq``, ``acc_rewind_desc``                              ring tail) as they stood at the rewind, see
+                                                                     Rewinds
+``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``,  1,1,32,    descriptor read data, exactly 2 cycles after
+``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,     11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum
+``acc_desc_ready``, ``acc_desc_sent``                     1, 1       until the computed one is known, then the
+                                                                     computed one. ``ready``: whole, or cut-through
+                                                                     and not late. ``sent``: a frame of it has been
+                                                                     on the wire
+``acc_txb_rvalid``, ``acc_txb_rdata``                     1, 64      TX buffer row, in request order, 2 or 3 cycles
+                                                                     after ``otx_txb_rd`` (at most one a 2 cycles),
+                                                                     payload byte 8r + j in bits 8j+7:8j
+``acc_wire_hold``, ``acc_wire_poison``                    1, 3       for ``otx_wire_desc`` one cycle earlier: group
+                                                                     unresolved, and the poison reason (0 none) as
+                                                                     it stands
+``acc_hmsg_rd_en``, ``acc_hmsg_rd_addr``                  1, 9       host staging read, from address 0 up
+``acc_hmsg_taken``                                        1          the host message has been copied or dropped
+``acc_hrep_valid``, ``acc_hrep_conn``, ``acc_hrep_tag``,  1,4,16,4   a host message's report, or its drop report
 ``acc_hrep_reason``
-``acc_ev_*``                                             1 each     counter pulses: the five drops, cancelled,
-                                                                    resolve timeout, gate reject, gate ignored,
-                                                                    underrun, sum mismatch
-=======================================================  =========  ==============================================
+``acc_ev_*``                                              1 each     counter pulses: the five drops, cancelled,
+                                                                     resolve timeout, gate reject, gate ignored,
+                                                                     underrun, sum mismatch
+========================================================  =========  ===============================================
 
-Reports of removed messages count ``CANCELLED`` and ``RESOLVE_TIMEOUT`` when the walker issues
-them, so ``acc_ev_cancelled`` is one pulse a cycle at most.
+The report walker issues one report a cycle, connections taken round robin, and one every 2
+cycles from a single connection. Reports of removed messages count ``CANCELLED`` and
+``RESOLVE_TIMEOUT`` when the walker issues them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
+pulse when ``otx_end_*`` reports a data frame with that poison reason. A gate reject with
+``gate_rej_tcp`` low, or with the gate disabled, is not counted. A reject that matches the first
+good frame of a message whose first sequence number is before SND.UNA is stale, because the
+peer has taken the message, and counts in ``GATE_IGNORED``.
+
+A first beat, a resolve and a gate reject taken at edge n are applied at edge n + 1, together
+with ``con_abort_*``, ``con_open_*`` and ``otx_timeout_*`` that are high in the cycle before
+edge n + 1. A gate reject taken at edge n matches a frame whose ``otx_end_*`` was taken at
+edge e when e <= n < e + ``GATE_WINDOW``, with ``GATE_WINDOW`` as it stood at edge e.
+
+A message's rows follow each other in its connection's region and wrap at the region's end,
+so a reader steps from row r to base + ((r - base + 1) mod size), with the base and size of
+the connection's ``TXB`` region. The transmitter
+must drop ``otx_wire_valid`` between two frames of one descriptor, because a frame counts as
+started before its message was whole (and can then be poisoned for ``UNDERRUN`` or
+``SUM_MISMATCH``) only when it starts while the last word is still missing. A message ended
+early by the next first beat counts as late, its missing rows are zeroed in write cycles the
+message port leaves free, and it becomes whole when they are written.
+
+An abort reports ``ACKED`` for a message whose end was at or before SND.UNA when the abort
+arrived, and ``ABORTED`` for the other outstanding ones.
+
+Rewinds
+^^^^^^^
+
+A cancel can rewind many connections in one cycle. SND.NXT on ``acc_snd_nxt`` moves at once,
+and each rewound connection keeps one waiting rewind (sequence number and ring tail). A second
+rewind of a connection whose rewind still waits is merged into it, keeping the one with the
+earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
+taken round robin. A rewind is merged in the cycle after it was applied, so it reaches
+``amb_oe_conn`` at most 17 cycles after the last rewind merged into it.
+An OPEN of the connection drops its waiting rewind. ``amb_oe_conn`` must therefore allow
+SND.NXT below SND.PTR for those cycles.
 
 ``amb_oe_conn`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-===============================================  ======  ================================================
-Signal                                           Width   Meaning
-===============================================  ======  ================================================
-``con_state`` [c]                                4       connection state
-``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` 32     send variables
-[c]
-``con_snd_wnd`` [c]                              16      peer's window
-``con_ptr_desc`` [c]                             10      ``PTR.DESC``
-``con_rcv_nxt`` [c], ``con_irs`` [c]             32
-``con_send_limit`` [c]                           11      min(1,460, peer MSS)
-``con_fin_seq`` [c]                              32      sequence number of our FIN
-``con_due_syn``, ``con_due_fin``, ``con_due_rst``,  1 [c] owed segments without data, cleared by the
-``con_due_ack``, ``con_due_dupack``,                      transmit event that sends them
+=====================================================  ======  ===================================================
+Signal                                                 Width   Meaning
+=====================================================  ======  ===================================================
+``con_state`` [c]                                      4       connection state
+``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` [c]  32      send variables
+``con_snd_wnd`` [c]                                    16      peer's window
+``con_ptr_desc`` [c]                                   10      ``PTR.DESC``
+``con_rcv_nxt`` [c], ``con_irs`` [c]                   32
+``con_peer_mss`` [c]                                   16      peer MSS, 536 until the SYN-ACK, for the live state
+``con_send_limit`` [c]                                 11      min(1,460, peer MSS)
+``con_fin_seq`` [c]                                    32      sequence number of our FIN, once sent
+``con_due_syn``, ``con_due_fin``, ``con_due_rst``,     1 [c]   owed segments without data, cleared by the
+``con_due_ack``, ``con_due_dupack``,                           transmit event that sends them
 ``con_due_wupd``, ``con_due_probe``
-``con_open_valid``, ``con_open_conn``            1, 4    OPEN applied, SND.NXT = ISS + 1
-``con_abort_valid``, ``con_abort_conn``          1, 4    abort applied
-``con_timer`` [c], ``con_retries`` [c]           16, 4   for the live state words
-``con_rto`` [c]                                  16      current timeout
-``con_ev_*``                                     1 each  counter pulses: RTO, fast retransmit, aborts,
-                                                         RST drop, SYN drop, ACK unsent, dup acks
-``con_irq_state``                                1       a connection changed state
-===============================================  ======  ================================================
+``con_open_valid``, ``con_open_conn``                  1, 4    OPEN applied, SND.NXT = ISS + 1
+``con_abort_valid``, ``con_abort_conn``                1, 4    abort applied, one a cycle
+``con_timer`` [c], ``con_retries`` [c]                 16, 4   for the live state words
+``con_rto`` [c]                                        16      current timeout
+``con_ev_rto``, ``con_ev_fast_retransmit``,            1 each  counter pulses
+``con_ev_aborts``, ``con_ev_rst_drop``,
+``con_ev_syn_drop``, ``con_ev_ack_unsent``,
+``con_ev_dup_acks``
+``con_irq_state``                                      1       a connection changed state
+=====================================================  ======  ===================================================
+
+Every output is a flop. An event applied at edge n shows in the state vectors after edge n,
+and ``con_open_valid``, the counter pulses and ``con_irq_state`` are high for the cycle after
+edge n. Aborts of different connections can meet in one cycle, so they wait in a vector of
+pending flags and leave lowest connection first, one a cycle. The connection is CLOSED at
+once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was applied.
+
+After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
+``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
+only when its descriptor is still ``PTR.DESC``, so an event of a message removed in the same
+cycle changes nothing, and it never leaves SND.PTR before an SND.UNA that an acknowledgement
+of the same cycle moved. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when SND.PTR is
+at or beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the tail is then
+removed or already sent. A frame end poisoned for an underrun or a sum mismatch takes
+SND.PTR back when its sequence number is at or after SND.UNA, before SND.NXT and before
+SND.PTR.
+
+The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
+nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. The timer
+follows the state one cycle late. A timer expires on the first tick after its count has
+reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any
+other event of its connection in a cycle waits for the scanner's next visit, so the expiry
+never depends on the rest of the cycle's events. The retry limit is checked at the timeout,
+and a timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends
+happen first. That timeout is not counted in ``RTO``.
+
+The duplicate count goes back to zero on a new acknowledgement and on an acknowledgement
+equal to SND.UNA that is not a duplicate. A segment with a FIN that is not taken owes an
+acknowledgement. Every segment we send clears an owed acknowledgement and window update, and
+only an ACK frame clears an owed duplicate acknowledgement. A flag raised in the cycle that
+a transmit event arrives is kept, because the frame's header was formed before it. Only an
+owed RST survives the move to CLOSED, and OPEN clears it.
+
+The connection unit takes these inputs beside those named in the tables of other units:
+``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
+and every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-=========================================================  ==========  ============================================
-Signal                                                     Width       Meaning
-=========================================================  ==========  ============================================
-``sch_frm_valid``                                          1           a frame is chosen, edge n + 2 at best
-``sch_frm_kind``, ``sch_frm_conn``                         4, 4        frame kind, connection
-``sch_frm_seq``, ``sch_frm_ack``, ``sch_frm_wnd``,         32,32,16,6  header fields as they stand now
+===================================================  ==========  =================================================
+Signal                                               Width       Meaning
+===================================================  ==========  =================================================
+``sch_frm_valid``                                    1           a frame is chosen, edge n + 2 at best
+``sch_frm_kind``, ``sch_frm_conn``                   4, 4        frame kind, connection
+``sch_frm_seq``, ``sch_frm_ack``, ``sch_frm_wnd``,   32,32,16,6  header fields as they stand now
 ``sch_frm_flags``
-``sch_frm_desc``, ``sch_frm_len``, ``sch_frm_sum``,        10,11,16,   data frames: descriptor, payload length, sum,
-``sch_frm_row``, ``sch_frm_first``                         13, 1       first row, first transmission
-``sch_desc_rd``, ``sch_desc_idx``                          1, 10       descriptor read
-``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,        1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
-``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,           32,11,10,1  or a skip of ``PTR.DESC``
+``sch_frm_desc``, ``sch_frm_len``, ``sch_frm_sum``,  10,11,16,   data frames: descriptor, payload length, sum,
+``sch_frm_row``, ``sch_frm_first``                   13, 1       first row, first transmission
+``sch_desc_rd``, ``sch_desc_idx``                    1, 10       descriptor read
+``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,  1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
+``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,     32,11,10,1  or a skip of ``PTR.DESC``
 ``sch_ev_skip``
-=========================================================  ==========  ============================================
+===================================================  ==========  =================================================
+
+``sch_frm_valid`` is high for one cycle, and a frame is chosen only in a cycle where
+``otx_idle`` is high and ``sch_frm_valid`` is low, so ``amb_oe_tx`` must hold ``otx_idle``
+low from the cycle after ``sch_frm_valid`` until it can take the next frame. A raw frame has
+connection 0 and ``sch_frm_len`` set to ``or_raw_len``, and is chosen once for each rise of
+``or_raw_pending``. A SYN has acknowledgement number 0. Within one connection, class 3 sends
+an RST first, then a SYN, a FIN, a probe and an ACK, and one ACK settles an owed
+acknowledgement, duplicate acknowledgement and window update together.
+
+The admission queue holds 16 messages, and an admission that finds it full goes to the
+backlog class. ``WAIT_BOUND`` is kept by one counter of the cycles in which a frame of class
+2, 3 or 4 is ready and none is chosen.
+
+``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
+``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for
+control segments), and ``sch_ev_desc`` is the data frame's descriptor. A skip has
+``sch_ev_skip`` set, ``sch_ev_kind`` NONE and the skipped descriptor in ``sch_ev_desc``, and
+never meets a frame event.
+
+At most one descriptor read is in flight, and the unit expects ``acc_desc_valid`` exactly two
+cycles after ``sch_desc_rd``. A connection's state is not used in the cycle that a transmit
+event of ours or an ``acc_rewind_valid`` on it is pending, because ``amb_oe_conn`` has not yet
+applied it. A rewind also takes the connection's entries out of the admission queue, so
+they go to the backlog class and are read again before they are sent.
+
+The scheduler takes ``acc_group_open`` [c] (1 bit, a group is open on the connection, from
+``amb_oe_accept`` flops) to hold a FIN back, beside the inputs named in the other tables.
 
 ``amb_oe_tx`` outputs
 ~~~~~~~~~~~~~~~~~~~~~
 
-=================================================  ==========  ===============================================
-Signal                                             Width       Meaning
-=================================================  ==========  ===============================================
-``xgmii_txd``, ``xgmii_txc``                       32, 4       port
-``otx_idle``                                       1           a frame may be chosen this cycle
-``otx_txb_rd``, ``otx_txb_row``                    1, 13       TX buffer read
-``otx_wire_valid``, ``otx_wire_desc``              1, 10       a data frame of this descriptor is on the wire
-``otx_raw_pop``                                    1           take the raw FIFO's head word
-``otx_end_valid``, ``otx_end_conn``,               1,4,4,      a frame's last FCS byte has left: kind, data
-``otx_end_kind``, ``otx_end_desc``, ``otx_end_seq``, 10,32,3,1 descriptor, sequence number, poison reason,
-``otx_end_poison``, ``otx_end_first``                          first transmission
-``otx_timeout_valid``, ``otx_timeout_desc``        1, 10       a frame reached ``MAX_FRAME`` unresolved
-``otx_ev_*``                                       1 each      counter pulses: frames, data, resend, control,
-                                                               raw, poisoned
-=================================================  ==========  ===============================================
+===========================================  ======  ==============================================
+Signal                                       Width   Meaning
+===========================================  ======  ==============================================
+``xgmii_txd``, ``xgmii_txc``                 32, 4   port
+``otx_idle``                                 1       a frame may be chosen this cycle
+``otx_txb_rd``, ``otx_txb_row``              1, 13   TX buffer read
+``otx_wire_valid``, ``otx_wire_desc``        1, 10   a data frame of this descriptor is on the wire
+``otx_raw_pop``                              1       the raw FIFO's head word is taken at this edge
+``otx_end_valid``                            1       a frame's last FCS byte has left
+``otx_end_conn``, ``otx_end_kind``           4, 4    with ``otx_end_valid``
+``otx_end_desc``, ``otx_end_seq``            10, 32  data descriptor, sequence number
+``otx_end_poison``                           3       poison reason, 0 for a good FCS
+``otx_end_first``                            1       ``sch_frm_first`` of the frame
+``otx_timeout_valid``, ``otx_timeout_desc``  1, 10   a frame reached ``MAX_FRAME`` unresolved
+``otx_ev_frames``, ``otx_ev_data``,          1 each  counter pulses with ``otx_end_valid``: every
+``otx_ev_resend``, ``otx_ev_control``,               frame, data frames with and without
+``otx_ev_raw``, ``otx_ev_poisoned``                  ``first``, kinds ACK to RST, raw, poisoned
+===========================================  ======  ==============================================
+
+``amb_oe_tx`` drives XGMII itself. We do not reuse ``amb_tx_mac``, because it caps a held
+frame at a fixed 1,518 bytes where this engine ends it at the ``MAX_FRAME`` register and
+must report the timeout and the poison reason, and it fetches host frames from its own
+buffer over the table bus rather than from the raw FIFO.
+
+Besides the scheduler's command, the unit reads the connection's entry fields
+(``or_peer_mac``, ``or_peer_ip``, ``or_peer_port``, ``or_local_port``, ``or_vlan_en``,
+``or_tci`` and ``or_txb_log2``) and ``or_local_mac``, ``or_local_ip``, ``or_mss``,
+``or_max_frame`` and ``or_raw_len``, all captured when the command is taken. A message's
+rows wrap inside its connection's TX buffer region, which is why ``or_txb_log2`` is needed.
+``sch_frm_len`` and ``sch_frm_sum`` count only for kinds DATA and RESEND, and kind SYN gets
+data offset 6 and the MSS option. The flags are sent as given.
+
+The timing below counts from edge t, the edge at which ``sch_frm_valid`` and ``otx_idle``
+are both high and the command is taken (t = n + 3 in the cut-through budget).
+
+========================  =====================================================================
+Event                     Edge
+========================  =====================================================================
+``otx_idle`` falls        t. It rises with the word that holds /T/ when /T/ is in lane 0 and
+                          one edge later otherwise, so a command taken two edges after the
+                          rise gives the shortest gap (12 to 15 bytes). The scheduler never
+                          raises ``sch_frm_valid`` in two cycles in a row.
+/S/ in ``xgmii_txd``      t + 1, then the preamble word, then frame word k at t + 3 + k
+``otx_wire_valid`` high   t up to the edge that registers the FCS decision
+``otx_txb_rd`` for row r  t + 9 + 2r, or t + 10 + 2r behind a VLAN tag. A cut-through row must
+                          be complete by the edge after that, three cycles after its payload
+                          deadline. ``acc_txb_rdata`` is taken 2 or 3 cycles later into a
+                          two-row queue
+``otx_raw_pop``           high in the cycles ending at t + 2 to t + 1 + ceil(``or_raw_len``/4),
+                          one head word taken at each of those edges, so ``amb_oe_regs`` must
+                          show the next word in the following cycle
+FCS decision              at the edge that registers the word where the content ends. The
+                          word goes out one edge later with the FCS from its end lane
+========================  =====================================================================
+
+At the decision, ``acc_wire_hold`` and ``acc_wire_poison`` are sampled. For a data frame whose
+content (packet and padding to 60 bytes) ends with ``acc_wire_hold`` high, the words that
+follow are zero, and the decision is taken again at each word. The first word seen with
+``acc_wire_hold`` low carries the whole FCS from lane 0, so a hold that falls at edge m
+starts the FCS on ``xgmii_txd`` at edge m + 2. A frame still held when its content reaches
+``MAX_FRAME`` - 4 bytes ends there, or at once when the packet alone is that long, with a
+poisoned FCS and ``otx_timeout_valid`` registered with the decision, one edge before the FCS
+word leaves. The FCS is poisoned whenever the sampled ``acc_wire_poison`` is not 0, and
+``otx_end_poison`` carries that reason, or ``POISON_TIMEOUT`` for a timeout when it is 0.
+Frames of other kinds never hold and never poison.
+
+``otx_end_valid`` and the ``otx_ev_*`` pulses are registered with the word that carries the
+last FCS byte. That is the /T/ word, or the word before it when /T/ is in lane 0.
 
 Unit boundaries
 ---------------

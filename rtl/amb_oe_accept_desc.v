@@ -1,0 +1,320 @@
+// Per-descriptor state of the accept unit, held in flops.
+// Every event that ends or changes many messages at once (resolve, resolve timeout, gate
+// rewind, abort) is applied to all 1,024 descriptors in one cycle, in the order admission,
+// resolve, gate rewind, timeout, abort, so that the first event to end a message fixes its
+// reason. The lookups are plain multiplexers on the flops, and the wire status for the
+// transmitter is registered here.
+module amb_oe_accept_desc (
+    input wire clk,
+    input wire rst_n,
+
+    // Admission
+    input wire dadm_valid,
+    input wire [9:0] dadm_desc,
+    input wire dadm_spec,
+    input wire [3:0] dadm_group,
+    input wire dadm_cut,
+
+    // Resolve
+    input wire drs_valid,
+    input wire [3:0] drs_group,
+    input wire drs_commit,
+
+    // Resolve timeout, decided here
+    input wire otx_timeout_valid,
+    input wire [9:0] otx_timeout_desc,
+    output wire dto_hit,
+    output wire [3:0] dto_group,
+
+    // Gate rewind of [dgr_desc, dgr_tail) in one region
+    input wire dgr_valid,
+    input wire [9:0] dgr_desc,
+    input wire [9:0] dgr_tail,
+    input wire [9:0] dgr_base,
+    input wire [9:0] dgr_mask,
+
+    // Abort of one region
+    input wire dab_valid,
+    input wire [9:0] dab_base,
+    input wire [9:0] dab_mask,
+
+    // Frees, a taken report and a host report
+    input wire dfr_valid,
+    input wire [9:0] dfr_desc,
+    input wire dhf_valid,
+    input wire [9:0] dhf_desc,
+
+    // Payload events
+    input wire dlt_valid,
+    input wire [9:0] dlt_desc,
+    input wire dsb_valid,
+    input wire [9:0] dsb_desc,
+    input wire ddn_valid,
+    input wire [9:0] ddn_desc,
+
+    // Transmitter
+    input wire otx_end_valid,
+    input wire [3:0] otx_end_kind,
+    input wire [9:0] otx_end_desc,
+    input wire [2:0] otx_end_poison,
+    input wire otx_wire_valid,
+    input wire [9:0] otx_wire_desc,
+    output reg acc_wire_hold,
+    output reg [2:0] acc_wire_poison,
+
+    // Lookups
+    input wire [9:0] lk_gate_desc,
+    output wire lk_gate_live,
+    output wire lk_end_good,
+    output wire lk_end_live,
+    input wire [9:0] lk_walk_desc,
+    output wire lk_walk_live,
+    output wire [3:0] lk_walk_reason,
+    input wire [9:0] lk_sched_desc,
+    output wire lk_sched_live,
+    output wire lk_sched_ready,
+    output wire lk_sched_sent,
+    output wire lk_sched_done,
+    input wire [9:0] lk_ready_desc,
+    output wire lk_ready_live,
+    output wire lk_ready_cut
+);
+
+  `include "amb_oe_defs.vh"
+
+  localparam integer N = AMB_OE_MDESC;
+
+  // Final reasons as stored, 0 while live
+  localparam [2:0] END_CANCELLED = 3'd1;
+  localparam [2:0] END_TIMEOUT = 3'd2;
+  localparam [2:0] END_GATE = 3'd3;
+  localparam [2:0] END_BEHIND = 3'd4;
+  localparam [2:0] END_ABORTED = 3'd5;
+
+  localparam [N-1:0] ONES = {N{1'b1}};
+  localparam [N-1:0] ONE = {{(N - 1) {1'b0}}, 1'b1};
+
+  function [N-1:0] decode;
+    input [9:0] index;
+    input enable;
+    begin
+      decode = enable ? (ONE << index) : {N{1'b0}};
+    end
+  endfunction
+
+  // Descriptors [base, base + mask]
+  function [N-1:0] region;
+    input [9:0] base;
+    input [9:0] mask;
+    reg [10:0] first;
+    reg [10:0] past;
+    begin
+      first  = {1'b0, base & ~mask};
+      past   = first + {1'b0, mask} + 11'd1;
+      region = (ONES << first) & ~(ONES << past);
+    end
+  endfunction
+
+  // One bit per descriptor, the reason and group as bit planes
+  reg [N-1:0] occ_q;
+  reg [N-1:0] spec_q;
+  reg [N-1:0] good_q;
+  reg [N-1:0] late_q;
+  reg [N-1:0] sumbad_q;
+  reg [N-1:0] done_q;
+  reg [N-1:0] sent_q;
+  reg [N-1:0] cut_q;
+  reg [N-1:0] reason_q[0:2];
+  reg [N-1:0] group_q[0:3];
+
+  wire [N-1:0] live = occ_q & ~(reason_q[0] | reason_q[1] | reason_q[2]);
+  wire [N-1:0] occ = occ_q;
+  wire [N-1:0] spec = spec_q;
+  wire [N-1:0] good = good_q;
+  wire [N-1:0] late = late_q;
+  wire [N-1:0] sumbad = sumbad_q;
+  wire [N-1:0] done = done_q;
+  wire [N-1:0] sent = sent_q;
+  wire [N-1:0] cut = cut_q;
+
+  function [2:0] reason_at;
+    input [9:0] index;
+    begin
+      reason_at = {reason_q[2][index], reason_q[1][index], reason_q[0][index]};
+    end
+  endfunction
+
+  // Timeout: a live unresolved message whose group is not resolved in this cycle
+  wire [3:0] to_group = {
+    group_q[3][otx_timeout_desc],
+    group_q[2][otx_timeout_desc],
+    group_q[1][otx_timeout_desc],
+    group_q[0][otx_timeout_desc]
+  };
+  assign dto_hit = otx_timeout_valid && live[otx_timeout_desc] && spec[otx_timeout_desc] &&
+      !(drs_valid && drs_group == to_group);
+  assign dto_group = to_group;
+
+  wire end_data = otx_end_valid &&
+      (otx_end_kind == AMB_OE_KIND_DATA || otx_end_kind == AMB_OE_KIND_RESEND);
+
+  // Admission first
+  wire [N-1:0] adm = decode(dadm_desc, dadm_valid);
+  wire [N-1:0] occ_a = occ_q | adm;
+  wire [N-1:0] reason_a[0:2];
+  wire [N-1:0] group_a[0:3];
+  assign reason_a[0] = reason_q[0] & ~adm;
+  assign reason_a[1] = reason_q[1] & ~adm;
+  assign reason_a[2] = reason_q[2] & ~adm;
+  assign group_a[0]  = (group_q[0] & ~adm) | (adm & {N{dadm_group[0]}});
+  assign group_a[1]  = (group_q[1] & ~adm) | (adm & {N{dadm_group[1]}});
+  assign group_a[2]  = (group_q[2] & ~adm) | (adm & {N{dadm_group[2]}});
+  assign group_a[3]  = (group_q[3] & ~adm) | (adm & {N{dadm_group[3]}});
+  wire [N-1:0] spec_a = (spec_q & ~adm) | (adm & {N{dadm_spec}});
+  wire [N-1:0] live_a = occ_a & ~(reason_a[0] | reason_a[1] | reason_a[2]);
+
+  function [N-1:0] in_group;
+    input [3:0] group;
+    begin
+      in_group = ~(group_a[0] ^ {N{group[0]}}) & ~(group_a[1] ^ {N{group[1]}}) &
+          ~(group_a[2] ^ {N{group[2]}}) & ~(group_a[3] ^ {N{group[3]}});
+    end
+  endfunction
+
+  // Resolve
+  wire [N-1:0] rs_hit = {N{drs_valid}} & live_a & spec_a & in_group(drs_group);
+  wire [N-1:0] rs_cancel = rs_hit & {N{!drs_commit}};
+  wire [N-1:0] live_r = live_a & ~rs_cancel;
+  wire [N-1:0] spec_r = spec_a & ~rs_hit;
+
+  // Gate rewind of the ring from the rejected descriptor to the tail
+  wire [N-1:0] ge_desc = ONES << dgr_desc;
+  wire [N-1:0] lt_tail = ~(ONES << dgr_tail);
+  wire gr_wrap = dgr_desc >= dgr_tail;
+  wire [N-1:0] gr_range = region(
+      dgr_base, dgr_mask
+  ) & (gr_wrap ? (ge_desc | lt_tail) : (ge_desc & lt_tail));
+  wire [N-1:0] gr_hit = {N{dgr_valid}} & live_r & gr_range;
+  wire [N-1:0] gr_first = decode(dgr_desc, 1'b1);
+  wire [N-1:0] live_g = live_r & ~gr_hit;
+
+  // Timeout, then abort
+  wire [N-1:0] to_hit = {N{dto_hit}} & live_g & spec_r & in_group(dto_group);
+  wire [N-1:0] live_t = live_g & ~to_hit;
+  wire [N-1:0] ab_hit = {N{dab_valid}} & live_t & region(dab_base, dab_mask);
+
+  wire [N-1:0] freed = decode(dfr_desc, dfr_valid) | decode(dhf_desc, dhf_valid);
+  wire [N-1:0] good_set = decode(otx_end_desc, end_data && otx_end_poison == AMB_OE_POISON_NONE);
+
+  // Every hit needs the descriptor live after the events before it, so at most one is set
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_q <= {N{1'b0}};
+      spec_q <= {N{1'b0}};
+      good_q <= {N{1'b0}};
+      late_q <= {N{1'b0}};
+      sumbad_q <= {N{1'b0}};
+      done_q <= {N{1'b0}};
+      sent_q <= {N{1'b0}};
+      cut_q <= {N{1'b0}};
+      reason_q[0] <= {N{1'b0}};
+      reason_q[1] <= {N{1'b0}};
+      reason_q[2] <= {N{1'b0}};
+      group_q[0] <= {N{1'b0}};
+      group_q[1] <= {N{1'b0}};
+      group_q[2] <= {N{1'b0}};
+      group_q[3] <= {N{1'b0}};
+    end else begin
+      occ_q <= occ_a & ~freed;
+      reason_q[0] <= reason_a[0] | rs_cancel | (gr_hit & gr_first) | ab_hit;
+      reason_q[1] <= reason_a[1] | to_hit | (gr_hit & gr_first);
+      reason_q[2] <= reason_a[2] | (gr_hit & ~gr_first) | ab_hit;
+      spec_q <= spec_r & ~gr_hit & ~to_hit & ~ab_hit;
+      group_q[0] <= group_a[0];
+      group_q[1] <= group_a[1];
+      group_q[2] <= group_a[2];
+      group_q[3] <= group_a[3];
+      good_q <= (good_q | good_set) & ~adm;
+      late_q <= (late_q | decode(dlt_desc, dlt_valid)) & ~adm;
+      sumbad_q <= (sumbad_q | decode(dsb_desc, dsb_valid)) & ~adm;
+      done_q <= (done_q | decode(ddn_desc, ddn_valid)) & ~adm;
+      sent_q <= (sent_q | decode(otx_wire_desc, otx_wire_valid)) & ~adm;
+      cut_q <= (cut_q & ~adm) | (adm & {N{dadm_cut}});
+    end
+  end
+
+  // Lookups
+  function [3:0] port_reason;
+    input [2:0] stored;
+    begin
+      case (stored)
+        END_CANCELLED: port_reason = AMB_OE_RSN_CANCELLED;
+        END_TIMEOUT: port_reason = AMB_OE_RSN_RESOLVE_TIMEOUT;
+        END_GATE: port_reason = AMB_OE_RSN_GATE_REJECTED;
+        END_BEHIND: port_reason = AMB_OE_RSN_BEHIND_REJECT;
+        END_ABORTED: port_reason = AMB_OE_RSN_ABORTED;
+        default: port_reason = AMB_OE_RSN_ACKED;
+      endcase
+    end
+  endfunction
+
+  assign lk_gate_live = live[lk_gate_desc];
+  assign lk_end_good = good[otx_end_desc];
+  assign lk_end_live = live[otx_end_desc];
+  assign lk_walk_live = live[lk_walk_desc];
+  assign lk_walk_reason = port_reason(reason_at(lk_walk_desc));
+  assign lk_sched_live = live[lk_sched_desc];
+  assign lk_sched_ready = done[lk_sched_desc] || (cut[lk_sched_desc] && !late[lk_sched_desc]);
+  assign lk_sched_sent = sent[lk_sched_desc];
+  assign lk_sched_done = done[lk_sched_desc];
+  assign lk_ready_live = live[lk_ready_desc];
+  assign lk_ready_cut = cut[lk_ready_desc];
+
+  // Wire status. Only a frame that started before its message was whole is poisoned for a
+  // late word or a wrong supplied sum, because a frame started later reads whole rows.
+  reg wire_valid_q;
+  reg [9:0] wire_desc_q;
+  reg wire_early_q;
+  wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
+  wire wire_early = wire_new ? !done[otx_wire_desc] : wire_early_q;
+  wire [2:0] wire_reason = reason_at(otx_wire_desc);
+
+  reg [2:0] wire_poison_d;
+  always @(*) begin
+    wire_poison_d = AMB_OE_POISON_NONE;
+    if (!occ[otx_wire_desc]) begin
+      wire_poison_d = AMB_OE_POISON_REMOVED;
+    end else begin
+      case (wire_reason)
+        END_CANCELLED: wire_poison_d = AMB_OE_POISON_CANCEL;
+        END_TIMEOUT: wire_poison_d = AMB_OE_POISON_TIMEOUT;
+        END_GATE, END_BEHIND: wire_poison_d = AMB_OE_POISON_REMOVED;
+        END_ABORTED: wire_poison_d = AMB_OE_POISON_ABORT;
+        default: begin
+          if (wire_early && late[otx_wire_desc]) begin
+            wire_poison_d = AMB_OE_POISON_UNDERRUN;
+          end else if (wire_early && sumbad[otx_wire_desc]) begin
+            wire_poison_d = AMB_OE_POISON_SUM;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_valid_q <= 1'b0;
+      wire_desc_q <= 10'd0;
+      wire_early_q <= 1'b0;
+      acc_wire_hold <= 1'b0;
+      acc_wire_poison <= AMB_OE_POISON_NONE;
+    end else begin
+      wire_valid_q <= otx_wire_valid;
+      wire_desc_q <= otx_wire_desc;
+      wire_early_q <= wire_early;
+      acc_wire_hold <= otx_wire_valid && live[otx_wire_desc] && spec[otx_wire_desc];
+      acc_wire_poison <= otx_wire_valid ? wire_poison_d : AMB_OE_POISON_NONE;
+    end
+  end
+
+endmodule
