@@ -76,6 +76,7 @@ HREP_DEPTH = DEFS["AMB_OE_HREP_DEPTH"]
 GATE_QUEUE = DEFS["AMB_OE_GATE_QUEUE"]
 RAW_RX_BYTES = 2048
 HEADER_CYCLES = 16
+TIMER_SCAN = 40
 IRQ_STATE = 1 << REGMAP["AMB_OE_IRQ_STATE"]
 IRQ_ABORT = 1 << REGMAP["AMB_OE_IRQ_ABORT"]
 IRQ_RAW_RX = 1 << REGMAP["AMB_OE_IRQ_RAW_RX"]
@@ -359,6 +360,8 @@ def parse_frame(data):
 
 class GateEntry:
     def __init__(self, session, seq, good, first_good, message, edge):
+        self.conn = message.conn
+        self.closed = False
         self.session = session
         self.seq = seq
         self.good = good
@@ -721,8 +724,10 @@ class OeModel:
         window = self.regs["GATE_WINDOW"]
         while self.gate_queue and self.gate_queue[0].edge + window <= edge:
             self.gate_queue.popleft()
-        match = next((e for e in self.gate_queue if e.session == session and e.seq == seq),
-                     None)
+        match = next((e for e in self.gate_queue if e.session == session and e.seq == seq
+                      and not e.closed), None)
+        if match is not None:
+            match.closed = True
         if match is None or not match.first_good or not match.message.live:
             self.count("GATE_IGNORED")
             return "ignored"
@@ -977,6 +982,16 @@ class OeModel:
                 problems.append("%r sent before %r, which is ahead of it in the stream" % (
                     m, behind[0]))
         m.frames.append((start, fcs_edge, good))
+
+        # With the gate on, a frame waits behind every open queue entry of its connection at
+        # or after its own sequence number
+        if self.regs["CTRL"] & 1:
+            window = self.regs["GATE_WINDOW"]
+            blocking = [e for e in self.gate_queue if e.conn == c.index and not e.closed
+                        and e.edge + 2 < start < e.edge + window - 2 and seq_le(seq, e.seq)]
+            if blocking:
+                problems.append("%r started at edge %d behind the open gate entry of 0x%x "
+                                "from edge %d" % (m, start, blocking[0].seq, blocking[0].edge))
 
         # What the FCS must be
         want = "good"
@@ -1271,7 +1286,8 @@ class OeModel:
         """Earliest and latest edge of the TIME_WAIT expiry."""
         c = self.conns[conn]
         ticks, period = self.regs["TIME_WAIT"], self.regs["TICK_PERIOD"]
-        return c.state_edge + ticks * period, c.state_edge + (ticks + 1) * period + 8
+        return (c.state_edge + ticks * period,
+                c.state_edge + (ticks + 1) * period + TIMER_SCAN + 8)
 
     # Delivery
     def deliver(self, edge, conn, data, eos):

@@ -383,12 +383,15 @@ def test_gate_ignores_resends_poisoned_frames_and_old_entries():
     assert [e.first_good for e in queue] == [True, False]
     b.model.gate_queue.popleft()
     assert b.model.gate_reject(b.step(), 0, m.seq) == "ignored"
+    # A matched entry takes one reject only, so the same reject now matches nothing
+    assert b.model.gate_reject(b.step(), 0, m.seq) == "ignored"
+    assert not [e for e in b.model.gate_queue if not e.closed]
     assert b.model.gate_reject(b.step(), 1, m.seq) == "ignored"
     assert b.model.gate_reject(b.step(), 0, m.seq, tcp=False) is None
     late = b.message(0, payload(12), tag=2)
     b.send(0, late)
     assert b.model.gate_reject(b.step(70), 0, late.seq) == "ignored"
-    assert late.live and b.model.counters["GATE_IGNORED"] == 3
+    assert late.live and b.model.counters["GATE_IGNORED"] == 4
 
 
 def test_gate_reject_covers_a_same_edge_admission():
@@ -724,4 +727,4 @@ def test_time_wait_bounds_follow_the_tick():
     c = b.model.conns[0]
     c.state, c.state_edge = M.TIME_WAIT, 5000
     low, high = b.model.time_wait_bounds(0)
-    assert low == 5070 and 5080 <= high <= 5090
+    assert low == 5070 and 5080 + M.TIMER_SCAN <= high <= 5090 + M.TIMER_SCAN

@@ -311,7 +311,7 @@ async def retransmission_after_timeout(dut):
     m, = await env.reported([lost])
     assert m.reason == M.ACKED and len(m.frames) == 2, m.frames
     gap = m.frames[1][0] - m.frames[0][0]
-    low, high = rto * period - period, (rto + 1) * period + 60
+    low, high = rto * period - period, (rto + 1) * period + M.TIMER_SCAN + 60
     assert low <= gap <= high, "resend %d cycles after the first frame, not %d to %d" % (
         gap, low, high)
     assert peer.dropped and env.model.counters["RTO"] == 1
