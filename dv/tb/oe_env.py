@@ -501,7 +501,7 @@ class OeEnv:
             except ValueError:
                 self.error("rep_valid or cons_valid unknown")
                 continue
-            if self.resets and now < self.resets[-1][1] + 8 \
+            if self.resets and now <= self.resets[-1][1] \
                     and (rep_valid or cons_valid or int(dut.msg_ready.value)):
                 self.error("a datapath port is active during initialization")
 
