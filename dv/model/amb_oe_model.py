@@ -411,7 +411,7 @@ class OeModel:
         addr &= 0xFFFC
         value &= MASK32
         name = self.reg_name(addr)
-        if name is None or name in READ_ONLY or name.startswith(("LIVE", "CNT")):
+        if name is None or name in READ_ONLY or re.fullmatch(r"(LIVE|CNT)\d+", name):
             return 1
         if name in CONFIG:
             mask, _, low, high = CONFIG[name]
@@ -479,7 +479,7 @@ class OeModel:
         if name == "STATUS":
             busy = self.cmd_busy_until is not None and edge <= self.cmd_busy_until
             mask = 0x1 if busy else 0x3
-            if self.reset_edge + 8 <= edge < self.init_bound:
+            if edge < self.init_bound:
                 mask &= ~1
             done = edge >= self.init_bound or edge >= self.init_done_edge
             return int(done) | (int(busy) << 1), 0, mask
@@ -917,8 +917,10 @@ class OeModel:
                 problems.append("%s: %d bytes for a %d byte packet" % (where, frame_len, total))
             held = [m for m in c.messages if m.spec and m.seq == seq and m.live
                     and (m.resolve_edge is None or m.resolve_edge >= fcs_edge - 1)]
+            # The frame reaches MAX_FRAME with its last FCS byte, in the FCS's first or
+            # second word
             if held and frame_len == self.regs["MAX_FRAME"] and not good:
-                self.resolve_timeout(fcs_edge, held[-1].group)
+                self.resolve_timeout(fcs_edge + 1, held[-1].group)
             right = self.right_edge(c, start)
             end_seq = seq_add(seq, len(payload))
             if right is not None and seq_lt(right, end_seq):
