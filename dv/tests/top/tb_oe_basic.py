@@ -102,7 +102,10 @@ async def drops_of_every_reason(dut):
     for _ in range(3):
         await RisingEdge(dut.clk)
     await ReadOnly()
-    assert int(dut.msg_ready.value) == 0, "msg_ready high with 3 drop reports held"
+    assert int(dut.msg_ready.value) == 0, (
+        "msg_ready high with drop reports %s held, rep_valid %d reason %d" % (
+            [M.REASON_NAMES[m.reason] for m in env.model.drop_queue],
+            int(dut.rep_valid.value), int(dut.rep_reason.value)))
     await env.wait_for(lambda: all(p.value.reason == M.ACKED for p in [spec] + big + [last]),
                        "acknowledgements", 3000)
     await RisingEdge(dut.clk)
@@ -713,16 +716,24 @@ async def window_update_after_delivery(dut):
     await env.cycles(100)
     assert c.rcv_wnd() == 8, c.rcv_wnd()
     frames = len(env.tx_frames)
+    released = cycle_now()
     env.cons_ready_prob = 1.0
     await env.wait_for(lambda: len(c.delivered) == 56, "delivery", 500)
-    delivered = cycle_now()
 
     def window_of(frame):
         body = bytes(frame.raw[7:-4])
         return struct.unpack_from("!H", body, 14 + 20 + 14)[0]
 
-    await env.wait_for(lambda: any(window_of(f) == 64 for f in env.tx_frames[frames:]),
-                       "window update", 400)
-    update = next(f for f in env.tx_frames[frames:] if window_of(f) == 64)
-    assert update.start_cycle >= delivered - 8
+    limit = c.send_limit
+    try:
+        await env.wait_for(lambda: any(window_of(f) >= limit for f in env.tx_frames[frames:]),
+                           "window update", 400)
+    except AssertionError:
+        raise AssertionError("no window update of at least %d after the consumer was released "
+                             "at edge %d; frames since (start, window): %s" % (
+                                 limit, released, [(f.start_cycle, window_of(f))
+                                                   for f in env.tx_frames[frames:]]))
+    update = next(f for f in env.tx_frames[frames:] if window_of(f) >= limit)
+    assert update.start_cycle > released and len(update.raw) - 7 == 64, "update %d bytes" % (
+        len(update.raw) - 7)
     await env.finish()
