@@ -102,15 +102,16 @@ async def drops_of_every_reason(dut):
     for _ in range(3):
         await RisingEdge(dut.clk)
     await ReadOnly()
-    assert int(dut.msg_ready.value) == 0, (
-        "msg_ready high with drop reports %s held, rep_valid %d reason %d" % (
+    if int(dut.msg_ready.value) != 0:
+        env.error("msg_ready high with drop reports %s held, rep_valid %d reason %d" % (
             [M.REASON_NAMES[m.reason] for m in env.model.drop_queue],
             int(dut.rep_valid.value), int(dut.rep_reason.value)))
     await env.wait_for(lambda: all(p.value.reason == M.ACKED for p in [spec] + big + [last]),
                        "acknowledgements", 3000)
     await RisingEdge(dut.clk)
     await ReadOnly()
-    assert int(dut.msg_ready.value) == 0, "msg_ready came back with the reports held"
+    if int(dut.msg_ready.value) != 0:
+        env.error("msg_ready high with the drop reports still held")
     await RisingEdge(dut.clk)
     env.rep_ready_prob = 0.7
     reasons = [busy.value.reason, no_rows.value.reason, no_desc.reason]
@@ -543,9 +544,18 @@ async def late_payload_and_wrong_sum(dut):
     stored = await env.message(0, payload(64, 3), tag=4, supply_sum=False, timing="random")
     msgs = await env.reported([late, wrong, inside, stored])
     assert [m.reason for m in msgs] == [M.ACKED] * 4
-    assert [len(m.frames) for m in msgs] == [2, 2, 1, 1], [m.frames for m in msgs]
-    assert env.model.counters["UNDERRUN"] == 1 and env.model.counters["SUM_MISMATCH"] == 1
-    assert peer.poisoned_seen == 2
+
+    # A wrong sum on an idle transmitter, where the frame starts before the message is whole
+    await env.tx_idle()
+    idle = await env.message(0, payload(64, 4), tag=5, sum_value=0x4321)
+    msgs += await env.reported([idle])
+    if [len(m.frames) for m in msgs] != [2, 2, 1, 1, 2]:
+        env.error("frames (start, FCS, good) per message: %s" % [m.frames for m in msgs])
+    for name, count in (("UNDERRUN", 1), ("SUM_MISMATCH", 2)):
+        if env.model.counters[name] != count:
+            env.error("%s %d, not %d" % (name, env.model.counters[name], count))
+    if peer.poisoned_seen != 3:
+        env.error("the peer saw %d poisoned frames, not 3" % peer.poisoned_seen)
     await env.finish()
 
 
