@@ -388,6 +388,7 @@ class OeModel:
         self.stage = [0] * 10
         self.conns = [Conn(c) for c in range(CONNS)]
         self.counters = dict.fromkeys(COUNTERS, 0)
+        self.possible = dict.fromkeys(COUNTERS, 0)
         self.irq_status = 0
         self.cmd_busy_until = None
         self.drop_queue = collections.deque()
@@ -428,6 +429,7 @@ class OeModel:
             return 0
         if name == "CNT_CLEAR":
             self.counters = dict.fromkeys(COUNTERS, 0)
+            self.possible = dict.fromkeys(COUNTERS, 0)
             return 0
         if name == "CONN_CMD":
             return self.command(edge, value & 0xF, (value >> 8) & 7)
@@ -490,7 +492,10 @@ class OeModel:
         if name.startswith("LIVE"):
             return self.live_word(edge, int(name[4:]))
         if name.startswith("CNT"):
-            return self.counters[COUNTERS[int(name[3:])]] & MASK32, 0, MASK32
+            counter = COUNTERS[int(name[3:])]
+            if self.possible[counter]:
+                return self.counters[counter] & MASK32, 0, 0
+            return self.counters[counter] & MASK32, 0, MASK32
         if name == "HMSG_STATUS":
             return len(self.hmsg_words), 0, 0x3FF
         if name == "HREP_POP":
@@ -1092,8 +1097,15 @@ class OeModel:
         return problems
 
     # Receive
-    def rx_frame(self, edge, data, mac_ok=True):
-        """Apply a received frame at the edge of its last word. Return what happened."""
+    def counter_range(self, name):
+        """Lowest and highest value a counter may read."""
+        low = self.counters[name]
+        return low, (low + self.possible[name]) & MASK32
+
+    def rx_frame(self, edge, data, mac_ok=True, airborne=()):
+        """Apply a received frame at the edge of its last word. Return what happened.
+        airborne names the connections that may have a data frame on the wire that the
+        model has not seen yet, so its SND.MAX may be behind the engine's."""
         if not self.ready(edge) or not mac_ok or len(data) < 64 or not fcs_ok(data):
             self.count("RX_MAC_FAIL")
             return "mac"
@@ -1152,7 +1164,8 @@ class OeModel:
                 mss = struct.unpack_from("!H", options, i + 2)[0]
             i += max(size, 2)
         flags = {name for bit, name in enumerate("FSRPAU") if flag_byte >> bit & 1}
-        return self.segment(edge, c, seq, ack, flags, window, tcp[offset:], mss)
+        return self.segment(edge, c, seq, ack, flags, window, tcp[offset:], mss,
+                            airborne=c.index in airborne)
 
     def _raw(self, body, kind):
         used = sum(4 * words_of(len(f.data)) for f in self.raw_rx)
@@ -1163,7 +1176,7 @@ class OeModel:
         self.count("RX_RAW")
         return "raw"
 
-    def segment(self, edge, c, seq, ack, flags, window, payload, mss=None):
+    def segment(self, edge, c, seq, ack, flags, window, payload, mss=None, airborne=False):
         """Apply a segment that passed every check to its connection."""
         if c.state == SYN_SENT:
             if {"S", "A"} <= flags and "R" not in flags and ack == seq_add(c.iss, 1):
@@ -1215,13 +1228,16 @@ class OeModel:
                     c.snd_ptr = ack
                 self._fin_acked(c, edge)
             elif ack == c.snd_una:
-                if not payload and "F" not in flags and window == c.snd_wnd \
-                        and seq_lt(c.snd_una, c.snd_max):
+                plain = not payload and "F" not in flags and window == c.snd_wnd
+                if plain and seq_lt(c.snd_una, c.snd_max):
                     self.count("DUP_ACKS")
                     c.dup_count += 1
                     if c.dup_count == 3:
                         self.count("FAST_RETRANSMIT")
                         c.fast_retransmit_due = True
+                elif plain and airborne:
+                    # The engine counts it if the frame on the wire already moved its SND.MAX
+                    self.possible["DUP_ACKS"] += 1
             if seq_le(c.snd_una, ack) and (seq_lt(c.wl1, seq) or
                                            (c.wl1 == seq and seq_le(c.wl2, ack))):
                 c.snd_wnd, c.wl1, c.wl2 = window, seq, ack

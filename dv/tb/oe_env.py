@@ -18,6 +18,9 @@ from tb.xgmii import CLK_PERIOD_PS, RxFrame, XgmiiDriver, XgmiiMonitor
 # Event priorities inside one edge, in the order of Events that meet
 FIRST_BEAT, RESOLVE, GATE, SEGMENT, TRANSMIT, TIMER, HOST, REPORT, CHECK = range(9)
 
+# A report taken at an edge frees its descriptor and rows for a first beat of that edge
+TAKE = -1
+
 LOCAL_MAC = bytes.fromhex("020000000a01")
 LOCAL_IP = 0x0A000002
 REPORT_LAG = 96
@@ -230,6 +233,12 @@ class OeEnv:
 
     def _check_read(self, edge, addr, value, err, expect_err):
         want, want_err, mask = self.model.reg_read(edge, addr)
+        index = (addr - REG["CNT_BASE"]) // 4
+        if not mask and 0 <= index < len(M.COUNTERS) and not err:
+            low, high = self.model.counter_range(M.COUNTERS[index])
+            if not low <= value <= high:
+                self.error("%s reads %d, model %d to %d" % (M.COUNTERS[index], value, low,
+                                                            high))
         if err != want_err:
             self.error("read 0x%03x: pslverr %d, model %d" % (addr, err, want_err))
         elif not err and (value & mask) != (want & mask):
@@ -513,7 +522,7 @@ class OeEnv:
                     self.error("report changed from %s to %s while held" % (held_rep[0], fields))
                 presented = held_rep[1] if held_rep is not None else now
                 if int(dut.rep_ready.value):
-                    self.at(now + 1, REPORT, self._report_taken, presented, *fields)
+                    self.at(now + 1, TAKE, self._report_taken, presented, *fields)
                     held_rep = None
                 else:
                     held_rep = (fields, presented)
@@ -657,7 +666,25 @@ class OeEnv:
         if peer is not None and out is not None:
             peer.frame_sent(out, edge)
         mac_ok = rx.abort_at is None and rx.preamble == xgmii.PREAMBLE
-        rx.result = self.at(edge, SEGMENT, lambda e: self.model.rx_frame(e, rx.data, mac_ok))
+        airborne = self._airborne(edge)
+        rx.result = self.at(edge, SEGMENT, lambda e: self.model.rx_frame(e, rx.data, mac_ok,
+                                                                         airborne))
+
+    def _airborne(self, edge):
+        """Connections whose data frame may be on the wire or just ended, unseen by the
+        model."""
+        found = set()
+        recent = [f for f in self.tx_frames[-4:] if f.end_cycle >= edge - 3]
+        bodies = [bytes(f.raw[7:]) for f in recent]
+        if self.monitor.current is not None:
+            bodies.append(bytes(self.monitor.current.raw[7:]))
+        for body in bodies:
+            peer = self._peer_of(body) if len(body) >= 42 else None
+            if peer is not None:
+                found.add(peer.conn)
+            elif len(body) < 42:
+                found.update(self.peers)
+        return found
 
     async def rx_wait(self, rx):
         await rx.done.wait()

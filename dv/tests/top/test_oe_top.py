@@ -46,5 +46,9 @@ def test_oe_basic(testcase, seed):
     run_oe_top("tb_oe_basic", testcase, seed)
 
 
-def test_oe_random():
-    run_oe_top("tb_oe_random", "random_traffic", 31)
+@pytest.mark.parametrize("testcase,seed", [
+    ("random_traffic", 31),
+    ("small_regions_and_backpressure", 2),
+])
+def test_oe_random(testcase, seed):
+    run_oe_top("tb_oe_random", testcase, seed)
