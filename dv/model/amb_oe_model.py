@@ -71,7 +71,6 @@ MSS_MAX = DEFS["AMB_OE_MSS_MAX"]
 DEFAULT_PEER_MSS = 536
 INIT_CYCLES = 1100
 CMD_CYCLES = 4
-DROP_QUEUE = DEFS["AMB_OE_DROP_REP_DEPTH"]
 HREP_DEPTH = DEFS["AMB_OE_HREP_DEPTH"]
 GATE_QUEUE = DEFS["AMB_OE_GATE_QUEUE"]
 RAW_RX_BYTES = 2048
@@ -401,7 +400,6 @@ class OeModel:
         self.raw_rx = collections.deque()
         self.gate_queue = collections.deque()
         self.messages = []
-        self.presented = []
         self.errors = []
 
     def ready(self, edge):
@@ -670,9 +668,6 @@ class OeModel:
         m.late_edge = late_edge
         m.early_end = early_end
 
-    def drop_room(self):
-        return DROP_QUEUE - len(self.drop_queue)
-
     # Resolves, timeouts and rewinds
     def resolve(self, edge, group, commit):
         covered = []
@@ -794,7 +789,6 @@ class OeModel:
             c.held.remove(m)
         m.reported_edge = edge
         m.presented_edge = presented
-        self.presented.append(m)
         return m
 
     def check_report(self, m, conn, tag, reason):

@@ -75,7 +75,6 @@ class OeEnv:
         self.in_reset = False
         self.msg_lock = Lock()
         self.gate_hold = {}
-        self.latencies = []
         self.checked_reports = 0
         self.checked_frames = 0
 
@@ -443,15 +442,6 @@ class OeEnv:
         m = pending.value
         if m is not None and m.admitted:
             self.model.payload_done(m, payload, m.late_edge or late_edge, early)
-
-    async def messages(self, items, **common):
-        """Drive several messages back to back; items are dicts of message arguments."""
-        out = []
-        for item in items:
-            args = dict(common)
-            args.update(item)
-            out.append(await self.message(**args))
-        return out
 
     # Resolves and gate rejects
     def _drive_resolve(self, group, commit=True):
