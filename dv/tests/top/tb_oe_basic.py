@@ -747,3 +747,41 @@ async def window_update_after_delivery(dut):
     assert update.start_cycle > released and len(update.raw) - 7 == 64, "update %d bytes" % (
         len(update.raw) - 7)
     await env.finish()
+
+
+@cocotb.test()
+async def gate_ignores_resends_and_poisoned_frames(dut):
+    """Rejects of a resend and of a frame the engine poisoned change nothing, and the first
+    good frame after a poisoned one is the one whose reject rewinds."""
+    env = await start_env(dut, seed=26, watchdog_cycles=30000)
+    await env.setup()
+    await env.reg_write(REG["CTRL"], 1)
+    await env.reg_write(REG["GATE_WINDOW"], 200)
+    await env.reg_write(REG["TICK_PERIOD"], 8)
+    await env.reg_write(REG["RTO_INIT"], 40)
+    peer = await env.open(0, session=5)
+
+    # A lost first frame, then a reject of its resend
+    target = env.model.conns[0].snd_nxt
+    peer.drop_plan.append(lambda seq, data, flags: seq == target and data)
+    lost = await env.message(0, payload(24), tag=1)
+    await env.wait_for(lambda: len(lost.value.frames) == 2, "resend", 2000)
+    await env.until(env.tx_frames[-1].end_cycle + 6)
+    assert await env.gate_reject(5, target) == "ignored"
+
+    # A poisoned first frame, then the good resend
+    late = await env.message(0, payload(64, 1), tag=2, timing="late", late_word=2,
+                             late_by=16)
+    m = late.value
+    await env.wait_for(lambda: len(m.frames) >= 1, "poisoned frame", 500)
+    await env.until(max(f.end_cycle for f in env.tx_frames) + 6)
+    assert not m.frames[0][2], "late frame left with a good FCS"
+    assert await env.gate_reject(5, m.seq) == "ignored"
+    env.gate_hold[0] = lambda frame, body: tcp_seq(body) == m.seq and body[47] == 0x18
+    await env.wait_for(lambda: len(m.frames) >= 2, "good resend", 1000)
+    await env.until(max(f.end_cycle for f in env.tx_frames) + 6)
+    assert await env.gate_reject(5, m.seq) == "rewind"
+    msgs = await env.reported([lost, late])
+    assert [x.reason for x in msgs] == [M.ACKED, M.GATE_REJECTED]
+    assert env.model.counters["GATE_IGNORED"] == 2 and env.model.counters["GATE_REJECT"] == 1
+    await env.finish()

@@ -38,6 +38,7 @@ CASES = [
     ("message_ended_early", 23),
     ("simultaneous_close", 24),
     ("window_update_after_delivery", 25),
+    ("gate_ignores_resends_and_poisoned_frames", 26),
 ]
 
 
