@@ -184,3 +184,17 @@ def run_oe_top(test_module, testcase, seed):
     return run(name="oe_top", toplevel="amb_oe", sources=read_filelist("amb_oe"),
                test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
                build_args=["--timing"])
+
+
+def run_oe_rg_top(test_module, testcase, seed, delay=14):
+    """Run one cocotb case on the engine and the risk gate joined by the system wrapper."""
+    names = ["amb_rx_mac_chk.sv", "amb_tx_mac_chk.sv", "amb_fifo_chk.sv"]
+    checkers = sorted(p.name for p in SVA.glob("amb_oe_*.sv")) + \
+        sorted(p.name for p in SVA.glob("amb_rg_*_chk.sv")) + ["amb_rg_cover.sv"] + \
+        [name for name in names if (SVA / name).exists()]
+    sources = list(dict.fromkeys(read_filelist("amb_oe") + read_filelist("amb_rg")))
+    sources.append(ROOT / "dv" / "tests" / "top" / "amb_oe_rg_tb.v")
+    os.environ["RG_DELAY"] = str(delay)
+    return run(name="oe_rg_top", toplevel="amb_oe_rg_tb", sources=sources,
+               test_module=test_module, testcase=testcase, seed=seed, checkers=checkers,
+               parameters={"RG_DELAY": delay}, build_args=["--timing"])
