@@ -167,6 +167,41 @@ async def wrong_sum_resend_rejected(dut):
 
 
 @cocotb.test()
+async def first_of_three_reuse_at_once(dut):
+    """As above on one connection alone, so nothing else fills the link after the rewind.
+    The second message is on the wire when the reject arrives and leaves poisoned, and the
+    message reusing the first one's numbers waits for that frame's queue entry."""
+    env, peers = await system(dut, seed=7, conns=(0,))
+    oe = env.oe
+
+    p0 = await oe.message(0, orders((FREE[0], BUY, 1)), tag=1)
+    await oe.reported([p0])
+    since = cycle_now()
+    r1 = await oe.message(0, orders(*[(FREE[0], BUY, 2)] * 3, (SMALL_QTY[0], BUY, 99)),
+                          tag=2)
+    r2 = await oe.message(0, orders((FREE[0], BUY, 3)), tag=3)
+    r3 = await oe.message(0, orders((FREE[0], BUY, 4)), tag=4)
+    first = await rewound(env, 0, since)
+    r4 = await oe.message(0, orders(*[(FREE[0], BUY, 5)] * 4), tag=5)
+    r5 = await oe.message(0, orders((FREE[0], BUY, 6)), tag=6)
+    msgs = await oe.reported([p0, r1, r2, r3, r4, r5])
+    assert [m.reason for m in msgs] == [
+        M.ACKED, M.GATE_REJECTED, M.BEHIND_REJECT, M.BEHIND_REJECT, M.ACKED, M.ACKED], \
+        [M.REASON_NAMES[m.reason] for m in msgs]
+    p0, r1, r2, r3, r4, r5 = msgs
+    assert r4.seq == r1.seq and r5.seq == r2.seq
+    assert r2.frames and not r2.frames[-1][2], "the second message was not on the wire"
+
+    # Every later reject came before the reusing messages started
+    later = [r for r in rejects_of(env, 0, since) if r["cycle"] > first["cycle"]]
+    assert later and all(r["result"].value == "ignored" for r in later), later
+    assert all(r["cycle"] < r4.frames[0][0] for r in later), (later, r4.frames)
+
+    await env.finish()
+    check_streams(env, peers, msgs)
+
+
+@cocotb.test()
 async def wrong_sum_behind_a_waiting_message(dut):
     """After a rewind the message reusing the sequence numbers waits for the gate queue, so
     a wrong-sum message admitted behind it has its whole payload before its first frame.
