@@ -243,7 +243,7 @@ class SystemEnv:
                               watchdog_cycles=watchdog_cycles)
         self.rg = LinkRgEnv(Renamed(dut, RG_PORTS), delay=delay)
         self.rejects = []
-        self.unmatched = []
+        self.reject_delays = []
 
     async def start(self):
         dut = self.dut
@@ -271,15 +271,15 @@ class SystemEnv:
                       "tcp": int(dut.rg_rej_tcp.value), "seq": int(dut.rg_rej_seq.value),
                       "reason": int(dut.rg_rej_reason.value)}
             record["result"] = self.oe.at(now + 1, GATE, self._reject, record)
-
             self.rejects.append(record)
 
     def _reject(self, edge, record):
         model = self.oe.model
         result = model.gate_reject(edge, record["session"], record["seq"], record["tcp"])
         record["match"] = model.last_match
+        if model.last_match is not None:
+            self.reject_delays.append(edge - model.last_match.edge)
         if result is not None and model.last_match is None:
-            self.unmatched.append(record)
             self.oe.error("gate reject of session %d seq 0x%x (%s) at edge %d matched no "
                           "queue entry" % (record["session"], record["seq"],
                                            RM.REASONS.get(record["reason"], "?"), edge))
@@ -298,6 +298,8 @@ class SystemEnv:
         except AssertionError as problem:
             errors.append(str(problem))
         self.log.info("engine data frames checked against the gate queue: %d, gate rejects "
-                      "taken: %d" % (self.oe.order_checked, len(self.rejects)))
+                      "taken: %d, at most %s cycles after their frame's end" % (
+                          self.oe.order_checked, len(self.rejects),
+                          max(self.reject_delays, default="-")))
         assert not errors, "\n".join(errors)
 
