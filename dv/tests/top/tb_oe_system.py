@@ -4,7 +4,7 @@ import cocotb
 
 from model import amb_oe_model as M
 from model import amb_rg_model as RM
-from model.amb_oe_model import REG, seq_add
+from model.amb_oe_model import REG
 from tb.oe_env import cycle_now, peer_ip
 from tb.oe_rg_env import SystemEnv
 from tb.rg_env import BUY, SELL, cancel, heartbeat, layout_session, open_limit, order
@@ -168,9 +168,10 @@ async def wrong_sum_resend_rejected(dut):
 
 @cocotb.test()
 async def first_of_three_reuse_at_once(dut):
-    """As above on one connection alone, so nothing else fills the link after the rewind.
-    The second message is on the wire when the reject arrives and leaves poisoned, and the
-    message reusing the first one's numbers waits for that frame's queue entry."""
+    """Three back-to-back messages on one connection alone, the first rejected, so nothing
+    else fills the link after the rewind. The second message is on the wire when the reject
+    arrives and leaves poisoned, and the message reusing the first one's numbers waits for
+    that frame's queue entry."""
     env, peers = await system(dut, seed=7, conns=(0,))
     oe = env.oe
 
