@@ -316,6 +316,47 @@ async def wrong_sum_resend_behind_a_charge(dut):
 
 
 @cocotb.test()
+async def speculative_orders_through_the_gate(dut):
+    """Speculative messages held on the wire until their group resolves: a committed group
+    whose first order the gate rejects rewinds both of its messages, and a cancelled group
+    on two connections leaves nothing at the peers or in the exposure."""
+    env, peers = await system(dut, seed=8, conns=(0, 1))
+    oe = env.oe
+
+    s1 = await oe.message(0, orders((FREE[0], BUY, 10)), tag=1, spec=True, group=1)
+    await oe.cycles(30)
+    await oe.resolve(1, True)
+    await oe.reported([s1])
+
+    since = cycle_now()
+    s2 = await oe.message(0, orders((SMALL_QTY[0], BUY, 100)), tag=2, spec=True, group=2)
+    s3 = await oe.message(0, orders((FREE[0], BUY, 5)), tag=3, spec=True, group=2)
+    await oe.cycles(20)
+    await oe.resolve(2, True)
+    await rewound(env, 0, since)
+
+    s4 = await oe.message(0, orders((FREE[0], BUY, 7)), tag=4, spec=True, group=3)
+    t1 = await oe.message(1, orders((FREE[0], SELL, 7)), tag=0x11, spec=True, group=3)
+    await oe.cycles(30)
+    await oe.resolve(3, False)
+    s5 = await oe.message(0, orders((FREE[0], BUY, 9)), tag=5)
+    t2 = await oe.message(1, orders((FREE[0], SELL, 2)), tag=0x12)
+    msgs = await oe.reported([s1, s2, s3, s4, t1, s5, t2])
+    assert [m.reason for m in msgs] == [
+        M.ACKED, M.GATE_REJECTED, M.BEHIND_REJECT, M.CANCELLED, M.CANCELLED, M.ACKED,
+        M.ACKED], [M.REASON_NAMES[m.reason] for m in msgs]
+    s1, s2, s3, s4, t1, s5, t2 = msgs
+    assert s4.seq == s2.seq and s5.seq == s4.seq and t2.seq == t1.seq
+    assert s2.frames and s2.frames[0][2] and len(s2.frames[0]) == 3
+    assert s4.frames and not any(f[2] for f in s4.frames), s4.frames
+
+    free = await env.rg.exposure(FREE[1])
+    assert (free.open_buy, free.open_sell) == (10 + 9, 2), free
+    await env.finish()
+    check_streams(env, peers, msgs)
+
+
+@cocotb.test()
 async def mixed_traffic(dut):
     """Random orders on three connections, some rejected by the gate and some with a wrong
     sum, at random spacing and with report backpressure."""
