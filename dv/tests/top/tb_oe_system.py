@@ -316,7 +316,7 @@ async def wrong_sum_resend_behind_a_charge(dut):
 
 
 @cocotb.test()
-async def speculative_orders_through_the_gate(dut):
+async def speculative_groups_behind_the_gate(dut):
     """Speculative messages held on the wire until their group resolves: a committed group
     whose first order the gate rejects rewinds both of its messages, and a cancelled group
     on two connections leaves nothing at the peers or in the exposure."""

@@ -21,7 +21,7 @@ from tb.runner import run_oe_rg_top  # noqa: E402
     ("mixed_traffic", 5),
     ("wrong_sum_resend_behind_a_charge", 6),
     ("first_of_three_reuse_at_once", 7),
-    ("speculative_orders_through_the_gate", 8),
+    ("speculative_groups_behind_the_gate", 8),
 ])
 def test_oe_system(testcase, seed):
     run_oe_rg_top("tb_oe_system", testcase, seed)
