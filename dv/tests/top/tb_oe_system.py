@@ -7,6 +7,7 @@ from model import amb_rg_model as RM
 from model.amb_oe_model import REG
 from tb.oe_env import cycle_now, peer_ip
 from tb.oe_rg_env import SystemEnv
+from model.amb_rg_model import LIMIT
 from tb.rg_env import BUY, SELL, cancel, heartbeat, layout_session, open_limit, order
 
 GATE_WINDOW = 48
@@ -36,7 +37,8 @@ def wrong_sum(payload):
     return (M.oc_sum(payload) + 1) & 0xFFFF or 1
 
 
-async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, watchdog_cycles=40000):
+async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, regs=(),
+                 watchdog_cycles=40000):
     env = SystemEnv(dut, seed=seed, watchdog_cycles=watchdog_cycles)
     await env.start()
     await env.rg.setup(sessions={conn: gate_session(conn) for conn in conns}, limits=LIMITS,
@@ -45,6 +47,8 @@ async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, watchdog_cycles
     await oe.setup()
     await oe.reg_write(REG["CTRL"], 1)
     await oe.reg_write(REG["GATE_WINDOW"], window)
+    for name, value in regs:
+        await oe.reg_write(REG[name], value)
     peers = [await oe.open(conn) for conn in conns]
     return env, peers
 
@@ -354,6 +358,67 @@ async def speculative_groups_behind_the_gate(dut):
     assert (free.open_buy, free.open_sell) == (10 + 9, 2), free
     await env.finish()
     check_streams(env, peers, msgs)
+
+
+@cocotb.test()
+async def retransmission_waits_for_the_first_frame(dut):
+    """The peer holds its acknowledgement past a short timeout, so the engine resends a
+    message whose first good frame is still in the gate queue. The resend waits for that
+    entry, and the gate takes it as a retransmission that charges nothing."""
+    window = 128
+    timers = (("TICK_PERIOD", 4), ("RTO_INIT", 16), ("RTO_MAX", 1000))
+    env, peers = await system(dut, seed=9, conns=(0,), window=window, regs=timers)
+    oe = env.oe
+    peer, = peers
+    peer.ack_delay = 400
+
+    m1 = await oe.message(0, orders((FREE[0], BUY, 12)), tag=1)
+    m1, = await oe.reported([m1])
+    assert m1.reason == M.ACKED and len(m1.frames) == 2, m1.frames
+    first, resend = m1.frames
+    assert first[2] and resend[2], m1.frames
+    assert oe.model.counters["RTO"] == 1
+
+    free = await env.rg.exposure(FREE[1])
+    assert free.open_buy == 12, free
+    await env.finish()
+    check_streams(env, peers, [m1])
+    assert env.rg.model.counter("TCP_RETRANS") == 1
+
+
+@cocotb.test()
+async def rejected_retransmission_keeps_the_message(dut):
+    """The instrument is restricted after a message's first frame has passed the gate, so
+    the gate rejects its retransmission. The retransmission waits for the first frame's
+    queue entry, the reject matches only the retransmission and changes nothing, and the
+    message the peer holds is acknowledged."""
+    window = 128
+    timers = (("TICK_PERIOD", 4), ("RTO_INIT", 16), ("RTO_MAX", 1000))
+    env, peers = await system(dut, seed=10, conns=(0,), window=window, regs=timers)
+    oe, rg = env.oe, env.rg
+    peer, = peers
+    peer.ack_delay = 400
+    restricted = open_limit(max_qty=50, enable=False)
+    await rg._stage(restricted.entry())
+
+    since = cycle_now()
+    m1 = await oe.message(0, orders((SMALL_QTY[0], BUY, 10)), tag=1)
+    await oe.wait_for(lambda: m1.value.frames, "the first frame", 200)
+    await oe.cycles(24)
+    assert not rejects_of(env, 0, since), "the gate rejected the first frame"
+    await rg.command(LIMIT, SMALL_QTY[1], True)
+
+    m1, = await oe.reported([m1])
+    assert m1.reason == M.ACKED, "the peer holds %r" % m1
+    found = rejects_of(env, 0, since)
+    assert found and all(r["reason"] == RM.R["RESTRICTED"] for r in found), found
+    assert [r["result"].value for r in found] == ["ignored"] * len(found), found
+    assert oe.model.counters["GATE_REJECT"] == 0
+
+    small_qty = await rg.exposure(SMALL_QTY[1])
+    assert small_qty.open_buy == 10, small_qty
+    await env.finish()
+    check_streams(env, peers, [m1])
 
 
 @cocotb.test()

@@ -22,6 +22,8 @@ from tb.runner import run_oe_rg_top  # noqa: E402
     ("wrong_sum_resend_behind_a_charge", 6),
     ("first_of_three_reuse_at_once", 7),
     ("speculative_groups_behind_the_gate", 8),
+    ("retransmission_waits_for_the_first_frame", 9),
+    ("rejected_retransmission_keeps_the_message", 10),
 ])
 def test_oe_system(testcase, seed):
     run_oe_rg_top("tb_oe_system", testcase, seed)
