@@ -182,7 +182,6 @@ class SystemOeEnv(OeEnv):
         if state == "wrong":
             self.error("gate output frame from edge %d has an FCS neither good nor inverted"
                        % frame.start_cycle)
-        frame.good = state == "good"
         peer = self._peer_of(whole[:-4])
         if peer is not None:
             peer.on_frame(frame.start_cycle, frame.end_cycle, whole)
@@ -222,8 +221,8 @@ class LinkRgEnv(RgEnv):
 
     def link_frame_seen(self, frame):
         raw = bytes(frame.raw)
-        rx = self.model.rx_frame(raw[7:], int(frame.start_cycle), preamble=raw[:7]
-                                 if len(raw) >= 7 else PREAMBLE)
+        preamble = raw[:7] if len(raw) >= 7 else PREAMBLE
+        rx = self.model.rx_frame(raw[7:], int(frame.start_cycle), preamble=preamble)
         rx.allowed_reasons = self.allowed_reasons
         rx.either = None
         self.awaiting_override.append(rx)
