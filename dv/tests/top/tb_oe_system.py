@@ -37,7 +37,7 @@ def wrong_sum(payload):
     return (M.oc_sum(payload) + 1) & 0xFFFF or 1
 
 
-async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, regs=(),
+async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, regs=(), vlans=None,
                  watchdog_cycles=40000):
     env = SystemEnv(dut, seed=seed, watchdog_cycles=watchdog_cycles)
     await env.start()
@@ -49,7 +49,7 @@ async def system(dut, seed, conns=(0, 1, 2), window=GATE_WINDOW, regs=(),
     await oe.reg_write(REG["GATE_WINDOW"], window)
     for name, value in regs:
         await oe.reg_write(REG[name], value)
-    peers = [await oe.open(conn) for conn in conns]
+    peers = [await oe.open(conn, vlan=(vlans or {}).get(conn)) for conn in conns]
     return env, peers
 
 
@@ -80,9 +80,10 @@ def check_streams(env, peers, messages):
 
 @cocotb.test()
 async def orders_through_the_gate(dut):
-    """Per-order and cumulative rejects on three connections, the messages behind a reject,
-    and a message reusing a rejected one's sequence numbers that the gate rejects again."""
-    env, peers = await system(dut, seed=1)
+    """Per-order and cumulative rejects on three connections, one of them VLAN tagged, the
+    messages behind a reject, and a message reusing a rejected one's sequence numbers that
+    the gate rejects again."""
+    env, peers = await system(dut, seed=1, vlans={1: 0x2123})
     oe = env.oe
 
     a0 = await oe.message(0, orders((FREE[0], BUY, 10)), tag=0x100)
