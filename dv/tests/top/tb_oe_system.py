@@ -423,6 +423,39 @@ async def rejected_retransmission_keeps_the_message(dut):
 
 
 @cocotb.test()
+async def abort_with_a_reject_in_flight(dut):
+    """The connection is aborted between a rejected frame's end and the gate's verdict, so
+    the reject finds the message ended and changes nothing. The RST and the new SYN pass the
+    gate, and the reopened connection's first message is checked as new."""
+    env, peers = await system(dut, seed=11, conns=(0,))
+    oe = env.oe
+
+    m0 = await oe.message(0, orders((FREE[0], BUY, 3)), tag=1)
+    await oe.reported([m0])
+    since = cycle_now()
+    m1 = await oe.message(0, orders((SMALL_QTY[0], BUY, 100)), tag=2)
+    await oe.wait_for(lambda: m1.value.frames, "the rejected frame", 200)
+    await oe.command(0, M.CMD_ABORT)
+    m0, m1 = await oe.reported([m0, m1])
+    assert m1.reason == M.ABORTED, m1
+    found = rejects_of(env, 0, since)
+    assert len(found) == 1 and found[0]["result"].value == "ignored", found
+    assert found[0]["cycle"] > oe.model.conns[0].abort_edge, "the reject came before the abort"
+    await oe.wait_for(lambda: peers[0].rst_received, "RST at the peer", 300)
+
+    peer = await oe.open(0)
+    m2 = await oe.message(0, orders((FREE[0], BUY, 4)), tag=3)
+    m2, = await oe.reported([m2])
+    assert m2.reason == M.ACKED and m2.seq == m0.seq, m2
+    assert oe.model.counters["GATE_IGNORED"] == 1 and oe.model.counters["GATE_REJECT"] == 0
+
+    free = await env.rg.exposure(FREE[1])
+    assert free.open_buy == 3 + 4, free
+    await env.finish()
+    check_streams(env, [peer], [m2])
+
+
+@cocotb.test()
 async def mixed_traffic(dut):
     """Random orders on three connections, some rejected by the gate and some with a wrong
     sum, at random spacing and with report backpressure."""
