@@ -253,6 +253,7 @@ async def throughput_send(dut):
     # one moves the right edge on by a byte so that none counts as a duplicate.
     running = True
     acks = []
+    last_window = {}
 
     async def acknowledge():
         turn = 0
@@ -265,6 +266,7 @@ async def throughput_send(dut):
             turn += 1
             window += 1
             out = peer.raw(cycle_now(), "A", peer.snd_nxt, ack=peer.rcv_nxt, window=window)
+            last_window[peer.conn] = window
             peer.outbox.remove(out)
             acks.append(env.send_frame(out.data, gap_words=2))
 
@@ -295,6 +297,13 @@ async def throughput_send(dut):
                outstanding_peak(messages)))
     if len(taken) != len(received):
         env.error("%d acknowledgements not applied" % (len(received) - len(taken)))
+
+    # The last acknowledgement of each peer set SND.UNA and SND.WND
+    for peer in peers:
+        live = await env.check_live(peer.conn)
+        if live[1] != live[3] or live[5] != last_window[peer.conn]:
+            env.error("conn %d: SND.UNA 0x%x, SND.NXT 0x%x, SND.WND %d, last window %d" % (
+                peer.conn, live[1], live[3], live[5], last_window[peer.conn]))
     for name in ("DROP_STATE", "DROP_LENGTH", "DROP_BUFFER", "DROP_DESC", "DROP_SPEC_BUSY",
                  "RX_MAC_FAIL", "TX_RESEND"):
         if await env.counter(name):
