@@ -436,3 +436,88 @@ task names are those of ``dv/formal/README.rst``.
        ``descriptor_write_inside_a_frame``, ``descriptor_writes_racing_other_rows``; unit
        ``rg_extract`` ``descriptor_row_merge``; ``test_rg_busy`` (509 cycles); ``make
        synth-rg`` (230,293 cells, +917.4 ps); ``make -C syn budgets-rg``
+
+Amber order-entry engine
+------------------------
+
+The order-entry engine plan (Amber order-entry engine architecture) was reviewed once by
+reading, for faults in ordinary operation, at limits, errors and mode changes, and
+against its budgets. Its send sequence rules were then model-checked in Murphi
+(``make model``), and the two rows found by the models follow the review's five. Test
+names are the cases of ``dv/tests/top/test_oe_top.py``, ``test_oe_perf.py`` and
+``test_oe_system.py`` (system, the engine through the Amber risk gate).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OE-1
+     - A peer acknowledges 5 us after each segment. One connection sending back-to-back
+       8-byte messages fills 64 fixed descriptors by cycle 1,376, so messages are dropped
+       and the wire idles 12% of the time. With 1,460-byte messages a fixed 4 KiB buffer
+       holds only two.
+     - High
+     - The four stores are shared, with a power-of-two region per connection that the
+       host sizes for its peer's round trip (equal split at reset).
+     - perf ``oe1_whole_store`` (440 messages at line rate, acknowledgements 20 us late,
+       none dropped); perf ``oe1_equal_split`` (the first drop at exactly 64 outstanding)
+   * - OE-2
+     - Group 5 is committed for a message on connection 2. The source reuses group 5 for
+       a speculative message on connection 7 and cancels it, but under a remembered
+       resolution the new message takes the old commit.
+     - High
+     - A resolve covers the group's messages admitted before it or in its cycle, and is
+       not remembered.
+     - ``group_reused_at_once``, ``resolve_with_the_first_beat``
+   * - OE-3
+     - One delayed acknowledgement ends 30 host messages and 30 reports reach a report
+       queue of 16. An ABORT with 64 outstanding does the same.
+     - High
+     - The ending event writes the final reason into the descriptor, a walker issues one
+       report a cycle and frees a descriptor only once its report is taken, and the
+       host's send is refused while its report queue could overfill.
+     - ``one_ack_ends_64_messages``, ``abort_with_messages_outstanding``,
+       ``host_message_and_report``
+   * - OE-4
+     - A message's first frame leaves poisoned (wrong supplied sum), so the gate's E does
+       not move. Its resend is new to the gate and is rejected, the reject is ignored,
+       and every resend is rejected until the connection aborts.
+     - High
+     - Each queued frame records whether it was the message's first good frame, and only
+       a reject of that frame rewinds.
+     - system ``wrong_sum_resend_rejected``, ``wrong_sum_resend_behind_a_charge``
+   * - OE-5
+     - Gate verdicts come 40 cycles after each frame. M1's reject rewinds the connection,
+       new messages reuse the sequence numbers, and M3's stale reject removes an order
+       that passed.
+     - High
+     - A queue of data frames in send order, each reject matched to its frame. Frames of
+       removed messages stay queued and absorb their own rejects.
+     - system ``first_of_three_rejected``, ``first_of_three_reuse_at_once``;
+       ``gate_reject_rewinds``
+   * - OE-6
+     - Found by the message model. The gate rejects a retransmission of a message whose
+       first good frame is still queued. The reject matches the older entry with the same
+       sequence number and rewinds a message the peer already holds. A resend after a
+       self-poisoned frame does the same when the gate gives no reject for the poisoned
+       frame.
+     - High
+     - A data frame does not start while an open queue entry of its connection has a
+       sequence number at or after its own, so every reject matches exactly one entry.
+     - ``make model``; system ``retransmission_waits_for_the_first_frame``,
+       ``rejected_retransmission_keeps_the_message``
+   * - OE-7
+     - Found by the pipeline model: ten cases where events meet on one connection and the
+       plain sender pointer rules fail, for example an admission cancelled in its own
+       cycle that the scheduler still picks, a go-back meeting the walker that leaves
+       ``PTR.DESC`` behind the ring head, and a self-poisoned resend meeting an
+       acknowledgement that moves SND.PTR below SND.UNA.
+     - High
+     - The rules of The sender pointer in the engine microarchitecture.
+     - ``make model``; ``resolve_timeout``, ``speculative_commit_and_cancel``,
+       ``random_traffic``
