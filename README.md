@@ -9,8 +9,8 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, five are routed with no
-violation at either corner and the other seven have not yet been routed to the end (see
+closed: of its twelve units, laid out alone at the layout sizes, six are routed with no
+violation at either corner and the other six have not yet been routed to the end (see
 Layout and Known issues).
 
 The repository also holds the first companion block, the Amber risk gate, which is
@@ -163,11 +163,14 @@ amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  
 amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00       30.82  0.00  0.00   20862         0    0  21617       0
 amb_instr_lookup  27.72  0.00  0.00       18.31  0.00  0.00       266.44  0.00  0.00       22.47  0.00  0.00    9316         0    0  11321       8
 amb_hdr_parser    66.35  0.00  0.00       31.97  0.00  0.00       141.84  0.00  0.00       30.83  0.00  0.00   20316         0    0  21263       0
+amb_commit_ctrl  204.81  0.00  0.00       36.14  0.00  0.00       297.62  0.00  0.00       40.37  0.00  0.00   12285         0    0  12846       0
 ```
 
 `amb_instr_lookup` and `amb_hdr_parser` were routed in a fourth run on the release RTL and
 budgets, beside other layouts and simulations, in 2 hours 12 minutes and 2 hours 25 minutes,
-with peaks of 6.3 GB and about 6.7 GB in detailed routing.
+with peaks of 6.3 GB and about 6.7 GB in detailed routing. `amb_commit_ctrl` was routed
+in a fifth run on the same RTL and budgets, beside another layout, a synthesis and many
+simulations, in 2 hours 20 minutes with a peak of 4.3 GB in detailed routing.
 
 The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
 now gone, is closed. The other units were stopped before the end of routing, because
@@ -181,7 +184,6 @@ with global routing parasitics:
 | `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
 | `amb_order_builder` | 20,686 | detailed routing, second pass, when the fourth run ended with the session | +107 | 0 |
 | `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
-| `amb_commit_ctrl` | 11,158 | detailed routing, first pass | +193 | 0 |
 | `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
 | `amb_table_access` | 5,134 | detailed routing, third pass (1,040 violations after the second), when the fourth run ended with the session | +61.5 | 0 |
 
@@ -241,7 +243,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` and `amb_hdr_parser` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other seven have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser` and `amb_commit_ctrl` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other six have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -251,7 +253,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and a later run routed `amb_instr_lookup` (+27.7 ps WC setup) and `amb_hdr_parser` (+66.4 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and later runs routed `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+66.4 ps) and `amb_commit_ctrl` (+204.8 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
@@ -397,3 +399,56 @@ with the same two-hour stop as `place-block`. It has not been run.
 | Gate budgets vary between syntheses | A second `make -C syn budgets-rg` on the final RTL moved most port budgets by under 300 ps, but split the `rr_kill_active` path between `amb_rg_regs` and `amb_rg_check` the other way round (484 and 2,716 ps became 2,301 and 899 ps), because each unit's own delay on a short path differs from run to run. The committed budgets are the first generation, which the gate layouts so far used. |
 | Two gate layouts predate the gate's current budgets | `amb_rg_delay` and `amb_rg_verdict` were laid out against the budgets generated before the descriptor table moved into RAM. The new budgets differ at most ports, so these two results are indicative until they are rerun. |
 | Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
+
+## Amber order-entry engine
+
+The Amber order-entry engine is the second companion block: a TCP engine that keeps up to
+16 connections from the chip to an exchange's order gateways over one 10GBASE-R port
+pair, at 312.5 MHz on ASAP7. Order sources hand it messages on the message port, and it
+sends each message as one TCP segment, cut-through, so the segment's /S/ leaves four
+cycles after the message's first beat. A source may start a message before it has decided
+that the message must go and resolve it later: a committed message stays in the byte
+stream, a cancelled one leaves with a poisoned FCS and gives its sequence numbers back.
+The engine retransmits, follows the peer's window, acknowledges, delivers received data in
+order to an on-chip consumer, and takes gate rejects from an Amber risk gate on its
+transmit path. It has its own top (`amb_oe`), file list (`rtl/amb_oe.f`), specification
+(`doc/oe_interface.rst`), microarchitecture (`doc/oe_architecture.rst`), register header
+(`sw/amb_oe_regs.h`), model (`dv/model/amb_oe_model.py`), TCP peer (`dv/tb/oe_peer.py`) and
+tests, and needs nothing from the other two blocks at run time. It reuses the receive MAC
+and the common wrappers unchanged. Its `VERSION` reads 0.1: the engine is not released.
+
+```
+ msg_*, res_* --> oe_accept --rows--> TX buffer           rep_* <-- oe_accept
+ gate_rej_* ---------^  |  ^ descriptors, groups, gate frame queue, report walker
+                        v  |
+ APB --> oe_regs --> oe_conn --state--> oe_sched --frame--> oe_tx --> xgmii_txd/txc
+                        ^                                    |
+                        +--------- segment events, frame ends+
+ xgmii_rxd/rxc --> rx_mac --> oe_parser --> oe_receive --> RX buffer --> oe_deliver --> cons_*
+                                  +--> frames of no connection --> oe_regs (raw receive FIFO)
+```
+
+### Features
+
+- Message port: admission or drop at the first beat with five drop reasons, per-connection
+  regions of a shared 64 KiB transmit buffer and 1,024 descriptors, the payload sum, the
+  payload deadline and cut-through sending from the first beat.
+- Speculative groups: 16 group numbers, one open group per connection, resolves that
+  cover every message admitted so far and are not remembered, cancels that give the
+  sequence numbers back, frames held with padding until their group resolves and
+  poisoned on a cancel or at the maximum frame length.
+- Gate rejects: a queue of data frames matched to rejects, rewinds of the rejected
+  message and those behind it, and a data frame held behind a queued frame of its
+  connection at or after its sequence number.
+- Reports: one final report per admitted message, from a walker that frees a descriptor
+  only when its report is taken, on the `rep_*` port or into the host report queue.
+- Connections: the nine TCP states, active open with the MSS option, go-back
+  retransmission with a doubling timeout and a retry limit, fast retransmit, persist
+  probes, TIME_WAIT, RFC 793 acknowledgement and window rules, OPEN, CLOSE and ABORT.
+- Scheduling of first transmissions, retransmissions, segments without data and raw
+  frames, with a wait bound.
+- Receive: Ethernet with one 802.1Q tag, IPv4 and TCP checks, connection match, in-order
+  acceptance with front trimming into a 64 KiB buffer, commit at the frame's verdict,
+  and a consumer port with one burst per segment and an end-of-stream beat.
+- Registers: APB, connection entries written whole while CLOSED, live state, host
+  messages, raw frames both ways, 35 counters and an interrupt.
