@@ -230,6 +230,10 @@ module amb_oe (
   wire [AMB_OE_CONN_W-1:0] acc_rewind_conn;
   wire [AMB_OE_SEQ_W-1:0] acc_rewind_seq;
   wire [AMB_OE_MDESC_AW-1:0] acc_rewind_desc;
+  wire [AMB_OE_CONNS-1:0] acc_rewind_wait;
+  wire [AMB_OE_CONNS-1:0] acc_gate_hold;
+  wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_gate_seq;
+  wire [AMB_OE_CONNS-1:0] acc_group_open;
   wire acc_desc_valid;
   wire acc_desc_live;
   wire [AMB_OE_SEQ_W-1:0] acc_desc_seq;
@@ -618,6 +622,10 @@ module amb_oe (
       .acc_rewind_conn(acc_rewind_conn),
       .acc_rewind_seq(acc_rewind_seq),
       .acc_rewind_desc(acc_rewind_desc),
+      .acc_rewind_wait(acc_rewind_wait),
+      .acc_gate_hold(acc_gate_hold),
+      .acc_gate_seq(acc_gate_seq),
+      .acc_group_open(acc_group_open),
       .sch_desc_rd(sch_desc_rd),
       .sch_desc_idx(sch_desc_idx),
       .acc_desc_valid(acc_desc_valid),
@@ -765,8 +773,7 @@ module amb_oe (
       .con_due_wupd(con_due_wupd),
       .con_due_probe(con_due_probe),
       .acc_snd_nxt(acc_snd_nxt),
-      // amb_oe_accept drives no group-open vector, so a FIN is not held back here
-      .acc_group_open({AMB_OE_CONNS{1'b0}}),
+      .acc_group_open(acc_group_open),
       .rcv_wnd(rcv_wnd),
       .acc_adm_valid(acc_adm_valid),
       .acc_adm_conn(acc_adm_conn),
@@ -780,6 +787,9 @@ module amb_oe (
       .acc_ready_desc(acc_ready_desc),
       .acc_rewind_valid(acc_rewind_valid),
       .acc_rewind_conn(acc_rewind_conn),
+      .acc_rewind_wait(acc_rewind_wait),
+      .acc_gate_hold(acc_gate_hold),
+      .acc_gate_seq(acc_gate_seq),
       .acc_desc_valid(acc_desc_valid),
       .acc_desc_live(acc_desc_live),
       .acc_desc_seq(acc_desc_seq),

@@ -86,6 +86,10 @@ module amb_oe_accept (
     output reg [3:0] acc_rewind_conn,
     output reg [31:0] acc_rewind_seq,
     output reg [9:0] acc_rewind_desc,
+    output wire [15:0] acc_rewind_wait,
+    output wire [15:0] acc_gate_hold,
+    output wire [511:0] acc_gate_seq,
+    output wire [15:0] acc_group_open,
 
     // Scheduler
     input wire sch_desc_rd,
@@ -178,8 +182,8 @@ module amb_oe_accept (
   reg [4:0] rj_session_q;
   reg [31:0] rj_seq_q;
 
-  wire [2:0] dq_count;
-  assign msg_ready = init_q && dq_count <= 3'd2;
+  wire [2:0] dq_held;
+  assign msg_ready = init_q && dq_held <= 3'd2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +250,7 @@ module amb_oe_accept (
   wire fh_copied;
 
   // Admission, source first then host
-  wire hm_go = !fb_valid_q && or_hmsg_valid && !hs_busy_q && !fh_busy && init_q && dq_count <= 3'd2;
+  wire hm_go = !fb_valid_q && or_hmsg_valid && !hs_busy_q && !fh_busy && init_q && dq_held <= 3'd2;
   wire a_valid = fb_valid_q || hm_go;
   wire a_host = !fb_valid_q;
   wire [3:0] a_conn = fb_valid_q ? fb_conn_q : or_hmsg_conn;
@@ -341,7 +345,8 @@ module amb_oe_accept (
       // Gate reject
       assign gr_on[g] = gr_go && gr_conn == g[3:0];
       assign open_g = open_r && !gr_on[g];
-      assign nxt_g = gr_on[g] ? gq_hit_seq : nxt_r;
+      // A cancel and a reject on one connection rewind to the lower of the two
+      assign nxt_g = (gr_on[g] && !seq_le(nxt_r, gq_hit_seq)) ? gq_hit_seq : nxt_r;
 
       // Timeout
       assign to_cov[g] = dto_hit && open_g && ogroup_a[g] == dto_group;
@@ -358,6 +363,7 @@ module amb_oe_accept (
       assign wk_dirty[g] = rw_now[g] || ab_on[g];
       assign acc_snd_nxt[g*32+:32] = nxt_q[g];
       assign acc_conn_idle[g] = count_q[g] == 11'd0;
+      assign acc_group_open[g] = open_q[g];
     end
   endgenerate
 
@@ -392,6 +398,7 @@ module amb_oe_accept (
   generate
     for (g = 0; g < C; g = g + 1) begin : g_rw
       assign rw_ready[g] = rwp_q[g] && !rwn_q[g];
+      assign acc_rewind_wait[g] = rwn_q[g] || rwp_q[g];
     end
   endgenerate
   wire [4:0] rw_pick = pick(rw_ready, rw_rr_q);
@@ -480,6 +487,7 @@ module amb_oe_accept (
   end
 
   // Admission outputs, host state and counter pulses
+  reg adm_write_q;
   wire ddn_valid;
   wire [9:0] ddn_desc;
   wire lk_ready_live;
@@ -490,6 +498,7 @@ module amb_oe_accept (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_adm_valid <= 1'b0;
+      adm_write_q <= 1'b0;
       acc_adm_conn <= 4'd0;
       acc_adm_desc <= 10'd0;
       acc_adm_seq <= 32'd0;
@@ -511,7 +520,10 @@ module amb_oe_accept (
       acc_ev_underrun <= 1'b0;
       acc_ev_sum_mismatch <= 1'b0;
     end else begin
-      acc_adm_valid <= a_ok;
+      // The scheduler sees only a message still live after its admission cycle, while
+      // the descriptor RAM and the walker take every admission
+      adm_write_q   <= a_ok;
+      acc_adm_valid <= a_ok && !wk_dirty[a_conn];
       if (a_ok) begin
         acc_adm_conn  <= a_conn;
         acc_adm_desc  <= a_desc;
@@ -564,6 +576,7 @@ module amb_oe_accept (
   wire store_overflow;
   wire [4:0] gq_count;
   wire gq_overflow;
+  wire [2:0] dq_count;
   wire unused_first = otx_end_first;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -683,7 +696,7 @@ module amb_oe_accept (
   amb_oe_accept_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .dw_valid(acc_adm_valid),
+      .dw_valid(adm_write_q),
       .dw_desc(acc_adm_desc),
       .dw_seq(acc_adm_seq),
       .dw_len(acc_adm_len),
@@ -737,6 +750,8 @@ module amb_oe_accept (
       .gq_hit_desc(gq_hit_desc),
       .gq_hit_seq(gq_hit_seq),
       .gq_hit_first(gq_hit_first),
+      .gq_hold(acc_gate_hold),
+      .gq_hold_seq(acc_gate_seq),
       .gq_count(gq_count),
       .gq_overflow(gq_overflow)
   );
@@ -771,7 +786,7 @@ module amb_oe_accept (
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
       .wk_dirty(wk_dirty),
-      .ww_valid(acc_adm_valid),
+      .ww_valid(adm_write_q),
       .ww_desc(acc_adm_desc),
       .ww_tag(adm_tag_q),
       .ww_host(adm_host_q),
@@ -786,6 +801,7 @@ module amb_oe_accept (
       .dq_reason(a_drop_reason),
       .dq_host(a_host),
       .dq_count(dq_count),
+      .dq_held(dq_held),
       .rep_valid(rep_valid),
       .rep_ready(rep_ready),
       .rep_conn(rep_conn),

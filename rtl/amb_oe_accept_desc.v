@@ -206,6 +206,9 @@ module amb_oe_accept_desc (
   wire [N-1:0] freed = decode(dfr_desc, dfr_valid) | decode(dhf_desc, dhf_valid);
   wire [N-1:0] good_set = decode(otx_end_desc, end_data && otx_end_poison == AMB_OE_POISON_NONE);
 
+  // Live after this cycle's events, for reads and gate queue entries registered now
+  wire [N-1:0] live_d = live_t & ~ab_hit & ~freed;
+
   // Every hit needs the descriptor live after the events before it, so at most one is set
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -258,12 +261,13 @@ module amb_oe_accept_desc (
     end
   endfunction
 
-  assign lk_gate_live = live[lk_gate_desc];
+  // A reject of a message cancelled in the same cycle is ignored
+  assign lk_gate_live = live_r[lk_gate_desc];
   assign lk_end_good = good[otx_end_desc];
-  assign lk_end_live = live[otx_end_desc];
+  assign lk_end_live = live_d[otx_end_desc];
   assign lk_walk_live = live[lk_walk_desc];
   assign lk_walk_reason = port_reason(reason_at(lk_walk_desc));
-  assign lk_sched_live = live[lk_sched_desc];
+  assign lk_sched_live = live_d[lk_sched_desc];
   assign lk_sched_ready = done[lk_sched_desc] || (cut[lk_sched_desc] && !late[lk_sched_desc]);
   assign lk_sched_sent = sent[lk_sched_desc];
   assign lk_sched_done = done[lk_sched_desc];
@@ -271,12 +275,15 @@ module amb_oe_accept_desc (
   assign lk_ready_cut = cut[lk_ready_desc];
 
   // Wire status. Only a frame that started before its message was whole is poisoned for a
-  // late word or a wrong supplied sum, because a frame started later reads whole rows.
+  // late word, because a frame started later reads whole rows. A wrong supplied sum also
+  // poisons the message's first frame, which carries the supplied sum wherever it starts.
   reg wire_valid_q;
   reg [9:0] wire_desc_q;
   reg wire_early_q;
+  reg wire_first_q;
   wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
   wire wire_early = wire_new ? !done[otx_wire_desc] : wire_early_q;
+  wire wire_first = wire_new ? !sent[otx_wire_desc] : wire_first_q;
   wire [2:0] wire_reason = reason_at(otx_wire_desc);
 
   reg [2:0] wire_poison_d;
@@ -293,7 +300,7 @@ module amb_oe_accept_desc (
         default: begin
           if (wire_early && late[otx_wire_desc]) begin
             wire_poison_d = AMB_OE_POISON_UNDERRUN;
-          end else if (wire_early && sumbad[otx_wire_desc]) begin
+          end else if ((wire_early || wire_first) && sumbad[otx_wire_desc]) begin
             wire_poison_d = AMB_OE_POISON_SUM;
           end
         end
@@ -306,12 +313,14 @@ module amb_oe_accept_desc (
       wire_valid_q <= 1'b0;
       wire_desc_q <= 10'd0;
       wire_early_q <= 1'b0;
+      wire_first_q <= 1'b0;
       acc_wire_hold <= 1'b0;
       acc_wire_poison <= AMB_OE_POISON_NONE;
     end else begin
       wire_valid_q <= otx_wire_valid;
       wire_desc_q <= otx_wire_desc;
       wire_early_q <= wire_early;
+      wire_first_q <= wire_first;
       acc_wire_hold <= otx_wire_valid && live[otx_wire_desc] && spec[otx_wire_desc];
       acc_wire_poison <= otx_wire_valid ? wire_poison_d : AMB_OE_POISON_NONE;
     end

@@ -36,6 +36,7 @@ module amb_oe_accept_walker (
     input wire [3:0] dq_reason,
     input wire dq_host,
     output wire [2:0] dq_count,
+    output wire [2:0] dq_held,
 
     // Report ports
     output reg rep_valid,
@@ -202,6 +203,9 @@ module amb_oe_accept_walker (
   wire wk_report = wk_any && (!lk_walk_live || acked[wk_c]);
   wire [3:0] wk_reason = (lk_walk_live || wk_abort_acked) ? AMB_OE_RSN_ACKED : lk_walk_reason;
   wire wk_host = chost_q[wk_c];
+
+  // A drop report on the port keeps its place until it is taken
+  assign dq_held  = dq_count + {2'd0, rep_valid && rep_drop_q};
 
   assign fr_valid = rep_valid && rep_ready && !rep_drop_q;
   assign fr_conn  = rep_conn;

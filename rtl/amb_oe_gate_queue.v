@@ -33,6 +33,10 @@ module amb_oe_gate_queue (
     output wire [31:0] gq_hit_seq,
     output wire gq_hit_first,
 
+    // Per-connection hold of data frames
+    output wire [15:0] gq_hold,
+    output wire [511:0] gq_hold_seq,
+
     output wire [4:0] gq_count,
     output wire gq_overflow
 );
@@ -40,6 +44,16 @@ module amb_oe_gate_queue (
   `include "amb_oe_defs.vh"
 
   localparam integer DEPTH = AMB_OE_GATE_QUEUE;
+  localparam integer C = AMB_OE_CONNS;
+
+  // a at or before b, modulo 2^32
+  function seq_le;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      seq_le = (b - a) < 32'h8000_0000;
+    end
+  endfunction
   reg [4:0] count_q;
   reg valid_q[0:DEPTH-1];
   reg [4:0] session_q[0:DEPTH-1];
@@ -171,5 +185,53 @@ module amb_oe_gate_queue (
       end
     end
   end
+
+  // Hold per connection. A frame starts only above every open entry of its connection, so
+  // the newest entry has the highest sequence number and closes last. We follow its window
+  // and number and ignore a match that closed it early, which only lengthens the wait.
+  reg [7:0] hold_left_q[0:C-1];
+  reg [31:0] hold_seq_q[0:C-1];
+  reg [C-1:0] hold_q;
+  reg [7:0] hold_left_d[0:C-1];
+  integer h;
+
+  always @(*) begin
+    for (h = 0; h < C; h = h + 1) begin
+      hold_left_d[h] = hold_left_q[h] - {7'd0, hold_left_q[h] != 8'd0};
+      if (gq_push && gq_push_conn == h[3:0] && gq_window > hold_left_d[h]) begin
+        hold_left_d[h] = gq_window;
+      end
+      if (!gq_enable) begin
+        hold_left_d[h] = 8'd0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= {C{1'b0}};
+      for (h = 0; h < C; h = h + 1) begin
+        hold_left_q[h] <= 8'd0;
+        hold_seq_q[h]  <= 32'd0;
+      end
+    end else begin
+      for (h = 0; h < C; h = h + 1) begin
+        hold_left_q[h] <= hold_left_d[h];
+        hold_q[h] <= hold_left_d[h] != 8'd0;
+        if (gq_push && gq_enable && gq_push_conn == h[3:0] &&
+            (!hold_q[h] || seq_le(hold_seq_q[h], gq_push_seq))) begin
+          hold_seq_q[h] <= gq_push_seq;
+        end
+      end
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < C; g = g + 1) begin : g_hold
+      assign gq_hold[g] = hold_q[g];
+      assign gq_hold_seq[g*32+:32] = hold_seq_q[g];
+    end
+  endgenerate
 
 endmodule

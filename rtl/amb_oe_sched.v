@@ -41,6 +41,9 @@ module amb_oe_sched (
     acc_ready_desc,
     acc_rewind_valid,
     acc_rewind_conn,
+    acc_rewind_wait,
+    acc_gate_hold,
+    acc_gate_seq,
     acc_desc_valid,
     acc_desc_live,
     acc_desc_seq,
@@ -138,6 +141,9 @@ module amb_oe_sched (
   input wire [DW-1:0] acc_ready_desc;
   input wire acc_rewind_valid;
   input wire [CW-1:0] acc_rewind_conn;
+  input wire [CONNS-1:0] acc_rewind_wait;
+  input wire [CONNS-1:0] acc_gate_hold;
+  input wire [CONNS*SW-1:0] acc_gate_seq;
 
   input wire acc_desc_valid;
   input wire acc_desc_live;
@@ -227,16 +233,30 @@ module amb_oe_sched (
   endfunction
 
   // Connections the unit must not judge this cycle: a transmit event of ours or a rewind
-  // is applied by the connection unit at the next edge, so its state is stale until then
+  // is applied by the connection unit at the next edge, and a rewind still waiting in
+  // amb_oe_accept has moved SND.NXT but not yet SND.PTR
   reg [CONNS-1:0] stale;
   integer s;
 
   always @* begin
     for (s = 0; s < CONNS; s = s + 1) begin
       stale[s] = (sch_ev_valid && sch_ev_conn == s[CW-1:0]) ||
-          (acc_rewind_valid && acc_rewind_conn == s[CW-1:0]);
+          (acc_rewind_valid && acc_rewind_conn == s[CW-1:0]) || acc_rewind_wait[s];
     end
   end
+
+  // Gate hold. A data frame waits while a gate queue entry of its connection at or after
+  // its sequence number is open, so every reject matches the frame it belongs to. Class 1
+  // sends at SND.PTR, so SND.PTR stands for the frame in the per-connection compare.
+  wire [CONNS-1:0] gate_block;
+  genvar gb;
+
+  generate
+    for (gb = 0; gb < CONNS; gb = gb + 1) begin : g_gate
+      wire [SW-1:0] ahead = acc_gate_seq[gb*SW+:SW] - con_snd_ptr[gb*SW+:SW];
+      assign gate_block[gb] = acc_gate_hold[gb] && !ahead[SW-1];
+    end
+  endgenerate
 
   wire boundary = otx_idle && !sch_frm_valid;
 
@@ -276,7 +296,7 @@ module amb_oe_sched (
   wire [WW-1:0] hd_wnd = con_snd_wnd[hd_conn*WW+:WW];
   wire [DW-1:0] hd_ptr_desc = con_ptr_desc[hd_conn*DW+:DW];
 
-  wire c1_ok = hd_valid && hd_alive && !stale[hd_conn] && data_state(
+  wire c1_ok = hd_valid && hd_alive && !stale[hd_conn] && !gate_block[hd_conn] && data_state(
       hd_state
   ) && hd_desc == hd_ptr_desc && hd_seq == hd_ptr && !seq_lt(
       hd_seq, hd_max
@@ -302,7 +322,7 @@ module amb_oe_sched (
 
   always @* begin
     for (b = 0; b < CONNS; b = b + 1) begin
-      backlog[b] = data_state(con_state[b*STW+:STW]) && !stale[b] &&
+      backlog[b] = data_state(con_state[b*STW+:STW]) && !stale[b] && !gate_block[b] &&
           seq_lt(con_snd_ptr[b*SW+:SW], acc_snd_nxt[b*SW+:SW]);
     end
   end
@@ -325,7 +345,8 @@ module amb_oe_sched (
       acc_desc_seq, acc_desc_len, pf_una, pf_wnd
   );
 
-  wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && data_state(
+  wire pf_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], pf_seq);
+  wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && !pf_gate && data_state(
       pf_st
   ) && pf_ptr_desc == pf_idx && fits_window(
       pf_seq, pf_len, pf_una, pf_wnd

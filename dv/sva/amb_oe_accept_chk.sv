@@ -10,6 +10,7 @@ module amb_oe_accept_chk (
     input wire a_valid,
     input wire a_ok,
     input wire [2:0] dq_count,
+    input wire [2:0] dq_held,
     input wire pq_overflow,
     input wire pad_overflow,
     input wire store_overflow,
@@ -69,7 +70,9 @@ module amb_oe_accept_chk (
   ap_ready_needs_init :
   assert property (@(posedge clk) disable iff (!rst_n) msg_ready |-> init_q);
   ap_ready_needs_room :
-  assert property (@(posedge clk) disable iff (!rst_n) msg_ready |-> dq_count <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) msg_ready |-> dq_held <= 3'd2);
+  ap_drop_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_held <= 3'd4);
   ap_drop_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) dq_count <= 3'd4);
   ap_drop_queue_room :

@@ -445,6 +445,8 @@ class Env:
             model.open(direct["con_open_conn"])
         if direct.get("otx_end_valid") and direct.get("_end_msg") is not None:
             model.frame_end(self.edge, direct["_end_msg"], direct["otx_end_poison"])
+        # An admission removed by an event of its own cycle never reaches the scheduler
+        self.adm_expect = [m for m in self.adm_expect if m.live and m.reason is None]
         self.nxt_expect.append([c.nxt for c in model.conns])
 
         await FallingEdge(dut.clk)
@@ -756,6 +758,18 @@ async def deadline_and_early_end(dut):
     d = await env.read_desc(bad)
     env.check(d["sum"] == bad.sum, "the computed sum replaces a wrong supplied one")
     await env.frame_end(bad, poison=POISON_SUM)
+
+    # A first frame that starts after a wrong sum was found carries the supplied sum too,
+    # and only its resend is clean
+    whole = env.send(2, 24, bad_sum=True)
+    await env.run()
+    await env.run(10)
+    seen = await env.wire(whole, 3)
+    env.check(seen[-1][1] == POISON_SUM, f"first frame of a whole wrong-sum message: {seen}")
+    await env.frame_end(whole, poison=POISON_SUM)
+    seen = await env.wire(whole, 3)
+    env.check(seen[-1][1] == POISON_NONE, f"resend of a wrong-sum message poisoned: {seen}")
+    await env.frame_end(whole, kind=KIND_RESEND)
 
     # Early ends, with and without a partial row, then the padded rows read back
     short = [env.send(3, 100, cut_at=5), env.send(3, 60, cut_at=0), env.send(3, 20, cut=0,

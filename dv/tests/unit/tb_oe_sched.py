@@ -54,8 +54,9 @@ class Env:
     """The accept, transmit, receive and register units around the two units."""
 
     def __init__(self, dut, seed=1, tick=8, rto=40, peer_wnd=3000, ack_delay=30,
-                 wait_bound=256):
+                 wait_bound=256, gate_window=0):
         self.dut = dut
+        self.gate_window = gate_window
         self.rng = random.Random(seed)
         self.tick = tick
         self.rto = rto
@@ -68,6 +69,10 @@ class Env:
         self.tail = [c * RING for c in range(CONNS)]
         self.descs = {}
         self.group_open = [0] * CONNS
+        # Gate queue hold as accept keeps it: the newest data frame's window and number
+        self.gate_left = [0] * CONNS
+        self.gate_seq = [0] * CONNS
+        self.gate_held = 0
         # Inputs of the coming cycle
         self.adm = None
         self.ready_q = []
@@ -199,7 +204,9 @@ class Env:
             getattr(dut, f"rcv_ev_{name}").value = seg.get(name, 0)
         dut.rcv_wnd_open.value = 0
         dut.rcv_wnd_open_conn.value = 0
-        dut.otx_idle.value = int(self.busy == 0)
+        # With the gate on, the transmitter reports a frame's end a cycle before it takes
+        # the next one, as amb_oe_tx does, and the gate hold relies on that order
+        dut.otx_idle.value = int(self.busy == 0 and not (self.gate_window and self.end))
         end = self.end
         self.end = None
         dut.otx_end_valid.value = int(end is not None)
@@ -209,6 +216,17 @@ class Env:
         dut.otx_end_desc.value = end.get("desc", 0)
         dut.otx_end_seq.value = end.get("seq", 0)
         dut.otx_end_poison.value = end.get("poison", 0)
+        dut.acc_rewind_wait.value = 0
+        self.gate_seen = [(n > 0, q) for n, q in zip(self.gate_left, self.gate_seq)]
+        dut.acc_gate_hold.value = pack([int(n > 0) for n in self.gate_left], 1)
+        dut.acc_gate_seq.value = pack(self.gate_seq, 32)
+        for c in range(CONNS):
+            self.gate_left[c] = max(self.gate_left[c] - 1, 0)
+        if end.get("kind") in (K_DATA, K_RESEND) and self.gate_window:
+            c = end["conn"]
+            if not self.gate_left[c] or not lt(end["seq"], self.gate_seq[c]):
+                self.gate_seq[c] = end["seq"]
+            self.gate_left[c] = max(self.gate_left[c], self.gate_window)
         dut.or_raw_pending.value = self.raw_pending
         dut.or_raw_len.value = self.raw_len
 
@@ -262,6 +280,9 @@ class Env:
                 (desc.seq, desc.len, desc.sum, desc.row), f"frame {frm} against its descriptor"
             assert frm["first"] == int(not desc.sent), f"first flag of {frm}"
             assert frm["flags"] == F_ACK | F_PSH
+            hold, top = self.gate_seen[c]
+            assert not (hold and not lt(top, frm["seq"])), \
+                f"frame {frm} started under an open gate entry at {top:#x}"
             if frm["first"]:
                 want = self.first_end.get(c, (self.iss[c] + 1) & MASK)
                 assert frm["seq"] == want, f"first transmission out of order {frm}, want {want:#x}"
@@ -471,6 +492,44 @@ async def wait_bound(dut):
     firsts = [f for f in env.frames if f["kind"] == K_DATA and owed < f["cycle"] < acks[0]["cycle"]]
     assert firsts, "no first transmission was chosen while the ACK waited"
     assert acks[0]["cycle"] - owed <= 40 + 2 * 24, (owed, acks[0]["cycle"])
+    await env.settle()
+
+
+@cocotb.test()
+async def gate_hold(dut):
+    """Resends wait for the gate window of their connection, first transmissions do not."""
+    env = Env(dut, seed=13, tick=4, rto=30, gate_window=60)
+    env.poison_rate = 0.2
+    await env.start()
+    for c in (1, 2):
+        await env.open(c)
+    await env.settle()
+    rng = env.rng
+    for _ in range(3000):
+        if rng.random() < 0.2:
+            c = rng.choice((1, 2))
+            if env.outstanding(c) < RING - 2:
+                env.admit(c, rng.randint(1, 120))
+        await env.step()
+    env.poison_rate = 0.0
+    await env.settle(40000)
+    resends = [f for f in env.frames if f["kind"] == K_RESEND]
+    assert resends, "no resend to hold"
+    # A resend waits out the window of the frame it repeats
+    for r in resends:
+        before = [f for f in env.frames if f["conn"] == r["conn"] and f["seq"] == r["seq"]
+                  and f["kind"] in (K_DATA, K_RESEND) and f["cycle"] < r["cycle"]]
+        assert r["cycle"] - before[-1]["cycle"] > 60, (before[-1], r)
+    # A new message right behind an open entry of its connection is not held
+    env.admit(1, 100)
+    await env.step()
+    while env.busy:
+        await env.step()
+    await env.step()
+    assert env.gate_left[1], "the first frame left no open entry"
+    env.admit(1, 100)
+    await env.step()
+    assert env.frames[-1]["cycle"] == env.cycle and env.frames[-1]["kind"] == K_DATA
     await env.settle()
 
 
