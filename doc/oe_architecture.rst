@@ -314,20 +314,27 @@ Signal                                                    Width      Meaning
 ``acc_head`` [c]                                          10         oldest descriptor whose report is not yet taken
 ``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
 ``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
-``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n. ``sum`` is the supplied sum. ``ready``
-``acc_adm_row``, ``acc_adm_ready``                        13, 1      is set for a cut-through message that no event
-                                                                     of the same cycle removed
+``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n, only for a message that no event of
+``acc_adm_row``, ``acc_adm_ready``                        13, 1      the same cycle removed. ``sum`` is the supplied
+                                                                     sum. ``ready`` is set for a cut-through message
 ``acc_ready_valid``, ``acc_ready_desc``                   1, 10      a live message without a supplied sum is now
                                                                      whole: every row written, sum known
 ``acc_rewind_valid``, ``acc_rewind_conn``,                1,4,32,10  SND.NXT moved back, ``seq`` and ``desc`` (the
 ``acc_rewind_seq``, ``acc_rewind_desc``                              ring tail) as they stood at the rewind, see
                                                                      Rewinds
+``acc_rewind_wait`` [c]                                   1          a rewind of the connection has been applied
+                                                                     and has not yet left on ``acc_rewind_*``
+``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
+                                                                     connection, and the highest sequence number
+                                                                     among its entries, see Gate hold
+``acc_group_open`` [c]                                    1          a group is open on the connection
 ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq``,  1,1,32,    descriptor read data, exactly 2 cycles after
-``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,     11,16,13,  ``sch_desc_rd``. ``sum`` is the supplied sum
-``acc_desc_ready``, ``acc_desc_sent``                     1, 1       until the computed one is known, then the
-                                                                     computed one. ``ready``: whole, or cut-through
-                                                                     and not late. ``sent``: a frame of it has been
-                                                                     on the wire
+``acc_desc_len``, ``acc_desc_sum``, ``acc_desc_row``,     11,16,13,  ``sch_desc_rd``. ``live`` as it stands after
+``acc_desc_ready``, ``acc_desc_sent``                     1, 1       the events of the cycle before. ``sum`` is the
+                                                                     supplied sum until the computed one is known,
+                                                                     then the computed one. ``ready``: whole, or
+                                                                     cut-through and not late. ``sent``: a frame of
+                                                                     it has been on the wire
 ``acc_txb_rvalid``, ``acc_txb_rdata``                     1, 64      TX buffer row, in request order, 2 or 3 cycles
                                                                      after ``otx_txb_rd`` (at most one a 2 cycles),
                                                                      payload byte 8r + j in bits 8j+7:8j
@@ -344,7 +351,9 @@ Signal                                                    Width      Meaning
 ========================================================  =========  ===============================================
 
 The report walker issues one report a cycle, connections taken round robin, and one every 2
-cycles from a single connection. Reports of removed messages count ``CANCELLED`` and
+cycles from a single connection. A drop report waits in a queue of 4 until the walker puts it
+on the port, and it keeps its place there until it is taken, so ``msg_ready`` is low while
+the queue and the port together hold more than 2 drop reports. Reports of removed messages count ``CANCELLED`` and
 ``RESOLVE_TIMEOUT`` when the walker issues them, so ``acc_ev_cancelled`` is one pulse a cycle at most. ``UNDERRUN`` and ``SUM_MISMATCH``
 pulse when ``otx_end_*`` reports a data frame with that poison reason. A gate reject with
 ``gate_rej_tcp`` low, or with the gate disabled, is not counted. A reject that matches the first
@@ -360,13 +369,36 @@ A message's rows follow each other in its connection's region and wrap at the re
 so a reader steps from row r to base + ((r - base + 1) mod size), with the base and size of
 the connection's ``TXB`` region. The transmitter
 must drop ``otx_wire_valid`` between two frames of one descriptor, because a frame counts as
-started before its message was whole (and can then be poisoned for ``UNDERRUN`` or
-``SUM_MISMATCH``) only when it starts while the last word is still missing. A message ended
+started before its message was whole (and can then be poisoned for ``UNDERRUN``) only when it
+starts while the last word is still missing, and a frame counts as the message's first one
+only when no frame of it has been on the wire before.
+
+A wrong supplied sum poisons (``SUM_MISMATCH``) every frame that started before the message
+was whole and the message's first frame wherever it starts, because the first frame of a
+cut-through message carries the supplied sum. The resend then carries the computed sum. We
+chose this over building a late first frame with the computed sum because the scheduler
+takes a first transmission's sum from the admission, before the message is whole. A message ended
 early by the next first beat counts as late, its missing rows are zeroed in write cycles the
 message port leaves free, and it becomes whole when they are written.
 
 An abort reports ``ACKED`` for a message whose end was at or before SND.UNA when the abort
 arrived, and ``ABORTED`` for the other outstanding ones.
+
+Gate hold
+^^^^^^^^^
+
+With the gate enabled, a data frame must not start while an open gate queue entry of its
+connection has a sequence number at or after its own. The queue reports this per connection
+on ``acc_gate_hold`` and ``acc_gate_seq``, registered at the edge that pushes an entry, and
+the scheduler holds every data frame of the connection at or before ``acc_gate_seq`` while
+``acc_gate_hold`` is high. Because of the hold, every frame that is pushed lies above the
+open entries of its connection, so the newest entry has the highest number and closes last.
+The unit therefore keeps per connection only the newest entry's number and a count of the
+cycles left in its window (the larger of the count and ``GATE_WINDOW`` at a push).
+``acc_gate_hold`` stays high when a reject closes the newest entry early, or when the
+queue was full and dropped the push, which only lengthens the wait. A first transmission of
+new sequence numbers is never held. The rule needs ``otx_end_valid`` of a frame before
+``otx_idle`` rises for the next one, which ``amb_oe_tx`` gives.
 
 Rewinds
 ^^^^^^^
@@ -377,6 +409,10 @@ rewind of a connection whose rewind still waits is merged into it, keeping the o
 earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
 taken round robin. A rewind is merged in the cycle after it was applied, so it reaches
 ``amb_oe_conn`` at most 17 cycles after the last rewind merged into it.
+``acc_rewind_wait`` is high from the cycle after the rewind was applied until the one
+before it leaves. When a cancel and a gate reject rewind one connection in the same
+cycle, SND.NXT takes the lower of the two, and a reject of a message that the cancel
+removed in that cycle is ignored.
 An OPEN of the connection drops its waiting rewind. ``amb_oe_conn`` must therefore allow
 SND.NXT below SND.PTR for those cycles.
 
@@ -483,11 +519,16 @@ never meets a frame event.
 At most one descriptor read is in flight, and the unit expects ``acc_desc_valid`` exactly two
 cycles after ``sch_desc_rd``. A connection's state is not used in the cycle that a transmit
 event of ours or an ``acc_rewind_valid`` on it is pending, because ``amb_oe_conn`` has not yet
-applied it. A rewind also takes the connection's entries out of the admission queue, so
-they go to the backlog class and are read again before they are sent.
+applied it, nor while ``acc_rewind_wait`` is high, because SND.NXT has moved back and SND.PTR
+has not. A rewind also takes the connection's entries out of the admission queue, so
+they go to the backlog class and are read again before they are sent. A FIN waits while
+``acc_group_open`` is high.
 
-The scheduler takes ``acc_group_open`` [c] (1 bit, a group is open on the connection, from
-``amb_oe_accept`` flops) to hold a FIN back, beside the inputs named in the other tables.
+The gate hold (see Gate hold under ``amb_oe_accept``) is checked with SND.PTR for class 1
+and for the choice of a backlog connection, since both send at SND.PTR, and with the read
+sequence number for the class 2 frame itself. A head held this way goes to the backlog
+class like any other head that fails at a boundary. The compare runs per connection on
+flops, in parallel with the rest of the choice, so class 1 keeps its latency.
 
 ``amb_oe_tx`` outputs
 ~~~~~~~~~~~~~~~~~~~~~

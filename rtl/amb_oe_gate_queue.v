@@ -34,7 +34,7 @@ module amb_oe_gate_queue (
     output wire gq_hit_first,
 
     // Per-connection hold of data frames
-    output wire [15:0] gq_hold,
+    output wire [ 15:0] gq_hold,
     output wire [511:0] gq_hold_seq,
 
     output wire [4:0] gq_count,
@@ -193,6 +193,7 @@ module amb_oe_gate_queue (
   reg [31:0] hold_seq_q[0:C-1];
   reg [C-1:0] hold_q;
   reg [7:0] hold_left_d[0:C-1];
+  reg [C-1:0] hold_take;
   integer h;
 
   always @(*) begin
@@ -204,6 +205,8 @@ module amb_oe_gate_queue (
       if (!gq_enable) begin
         hold_left_d[h] = 8'd0;
       end
+      hold_take[h] = gq_push && gq_enable && gq_push_conn == h[3:0] &&
+          (!hold_q[h] || seq_le(hold_seq_q[h], gq_push_seq));
     end
   end
 
@@ -218,8 +221,7 @@ module amb_oe_gate_queue (
       for (h = 0; h < C; h = h + 1) begin
         hold_left_q[h] <= hold_left_d[h];
         hold_q[h] <= hold_left_d[h] != 8'd0;
-        if (gq_push && gq_enable && gq_push_conn == h[3:0] &&
-            (!hold_q[h] || seq_le(hold_seq_q[h], gq_push_seq))) begin
+        if (hold_take[h]) begin
           hold_seq_q[h] <= gq_push_seq;
         end
       end

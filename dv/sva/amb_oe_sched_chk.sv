@@ -14,6 +14,8 @@ module amb_oe_sched_chk (
     input logic [15:0] con_due_fin,
     input logic [511:0] acc_snd_nxt,
     input logic [15:0] acc_group_open,
+    input logic [15:0] acc_gate_hold,
+    input logic [511:0] acc_gate_seq,
     input logic acc_desc_valid,
     input logic sch_frm_valid,
     input logic [3:0] sch_frm_kind,
@@ -58,6 +60,8 @@ module amb_oe_sched_chk (
   logic [159:0] con_ptr_desc_q;
   logic [63:0] con_state_q;
   logic [15:0] con_due_rst_q, con_due_syn_q, con_due_fin_q, acc_group_open_q, stale_q;
+  logic [15:0] acc_gate_hold_q;
+  logic [511:0] acc_gate_seq_q;
 
   always_ff @(posedge clk) begin
     con_snd_una_q <= con_snd_una;
@@ -72,6 +76,8 @@ module amb_oe_sched_chk (
     con_due_fin_q <= con_due_fin;
     acc_group_open_q <= acc_group_open;
     stale_q <= stale;
+    acc_gate_hold_q <= acc_gate_hold;
+    acc_gate_seq_q <= acc_gate_seq;
   end
 
   wire frm_data = sch_frm_kind == KIND_DATA || sch_frm_kind == KIND_RESEND;
@@ -111,6 +117,10 @@ module amb_oe_sched_chk (
   a_data_at_pointer :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_frm_valid && frm_data |-> sch_frm_desc == con_ptr_desc_q[sch_frm_conn*10+:10]);
+  a_data_above_gate :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_frm_valid && frm_data && acc_gate_hold_q[sch_frm_conn] |->
+      acc_gate_seq_q[sch_frm_conn*32+:32] - sch_frm_seq >= 32'h8000_0000);
   a_first_is_new :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_frm_valid && frm_data && $past(take1) |->
@@ -185,6 +195,8 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .con_due_fin(con_due_fin),
     .acc_snd_nxt(acc_snd_nxt),
     .acc_group_open(acc_group_open),
+    .acc_gate_hold(acc_gate_hold),
+    .acc_gate_seq(acc_gate_seq),
     .acc_desc_valid(acc_desc_valid),
     .sch_frm_valid(sch_frm_valid),
     .sch_frm_kind(sch_frm_kind),
