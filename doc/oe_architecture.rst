@@ -558,6 +558,12 @@ word leaves. The FCS is poisoned whenever the sampled ``acc_wire_poison`` is not
 ``otx_end_poison`` carries that reason, or ``POISON_TIMEOUT`` for a timeout when it is 0.
 Frames of other kinds never hold and never poison.
 
+The unit also takes ``con_abort_valid`` and ``con_abort_conn`` from ``amb_oe_conn``, because
+``acc_wire_poison`` shows an abort only two cycles after ``con_abort_valid``. A data frame of
+the aborted connection is poisoned when the abort comes at any edge from its take up to and
+including its FCS decision. A held frame then ends at once, as if the hold had fallen, and
+``otx_end_poison`` is ``POISON_ABORT`` unless ``acc_wire_poison`` already gave a reason.
+
 ``otx_end_valid`` and the ``otx_ev_*`` pulses are registered with the word that carries the
 last FCS byte. That is the /T/ word, or the word before it when /T/ is in lane 0.
 

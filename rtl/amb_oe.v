@@ -844,6 +844,8 @@ module amb_oe (
       .acc_txb_rdata(acc_txb_rdata),
       .acc_wire_hold(acc_wire_hold),
       .acc_wire_poison(acc_wire_poison),
+      .con_abort_valid(con_abort_valid),
+      .con_abort_conn(con_abort_conn),
       .xgmii_txd(xgmii_txd),
       .xgmii_txc(xgmii_txc),
       .otx_idle(otx_idle),

@@ -36,6 +36,8 @@ module amb_oe_tx (
     acc_txb_rdata,
     acc_wire_hold,
     acc_wire_poison,
+    con_abort_valid,
+    con_abort_conn,
     xgmii_txd,
     xgmii_txc,
     otx_idle,
@@ -123,6 +125,9 @@ module amb_oe_tx (
   input wire [AMB_OE_ROW_W-1:0] acc_txb_rdata;
   input wire acc_wire_hold;
   input wire [AMB_OE_POISON_W-1:0] acc_wire_poison;
+
+  input wire con_abort_valid;
+  input wire [AMB_OE_CONN_W-1:0] con_abort_conn;
 
   output wire [AMB_OE_DATA_W-1:0] xgmii_txd;
   output wire [AMB_OE_BE_W-1:0] xgmii_txc;
@@ -413,7 +418,8 @@ module amb_oe_tx (
   // End of frame: at the content end unless held, then at a release or at MAX_FRAME
   wire [WORD_AW-1:0] otx_end_word = otx_geo_end[AMB_OE_FLEN_W-1:LANE_AW];
   wire [WORD_AW-1:0] otx_limit_word = otx_geo_limit[AMB_OE_FLEN_W-1:LANE_AW];
-  wire otx_held = otx_is_data && acc_wire_hold;
+  wire otx_aborted;
+  wire otx_held = otx_is_data && acc_wire_hold && !otx_aborted;
   wire otx_at_end = otx_bld_active && !otx_bld_hold && otx_bld_word == otx_end_word;
 
   reg otx_end;
@@ -451,10 +457,32 @@ module amb_oe_tx (
     end
   end
 
-  // A frame of another kind never reads the accept unit's poison
+  // Abort of the frame's connection
+  //
+  // We take the abort from the connection unit ourselves, because the accept unit shows it
+  // on acc_wire_poison only two cycles later. A data frame whose FCS is decided in that gap
+  // would otherwise end good and be queued live for the gate.
+  reg otx_abort_seen;
+  wire otx_abort_take = otx_take && con_abort_valid && con_abort_conn == sch_frm_conn;
+  wire otx_abort_now = con_abort_valid && con_abort_conn == otx_cap_conn && otx_wire_valid;
+  assign otx_aborted = otx_is_data && (otx_abort_seen || otx_abort_now);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) otx_abort_seen <= 1'b0;
+    else if (otx_take) otx_abort_seen <= otx_abort_take;
+    else if (otx_abort_now) otx_abort_seen <= 1'b1;
+  end
+
+  // Poison reason, the accept unit's first. A frame of another kind never reads it.
   wire [AMB_OE_POISON_W-1:0] otx_wire_reason = otx_is_data ? acc_wire_poison : AMB_OE_POISON_NONE;
-  wire [AMB_OE_POISON_W-1:0] otx_end_reason = (otx_wire_reason == AMB_OE_POISON_NONE &&
-      otx_end_timeout) ? AMB_OE_POISON_TIMEOUT : otx_wire_reason;
+  reg [AMB_OE_POISON_W-1:0] otx_end_reason;
+
+  always @* begin
+    if (otx_wire_reason != AMB_OE_POISON_NONE) otx_end_reason = otx_wire_reason;
+    else if (otx_aborted) otx_end_reason = AMB_OE_POISON_ABORT;
+    else if (otx_end_timeout) otx_end_reason = AMB_OE_POISON_TIMEOUT;
+    else otx_end_reason = AMB_OE_POISON_NONE;
+  end
 
   // Build stage
   reg otx_bld_valid;

@@ -24,12 +24,19 @@ module amb_oe_tx_chk (
     input wire otx_bld_poison,
     input wire [2:0] otx_bld_reason,
     input wire otx_ev_frames,
-    input wire otx_ev_poisoned
+    input wire otx_ev_poisoned,
+    input wire con_abort_valid,
+    input wire [3:0] con_abort_conn,
+    input wire [3:0] otx_cap_conn,
+    input wire [2:0] acc_wire_poison,
+    input wire otx_end,
+    input wire [3:0] sch_frm_conn
 );
 
   localparam [3:0] KIND_DATA = 4'd1;
   localparam [3:0] KIND_RESEND = 4'd2;
   localparam [2:0] POISON_TIMEOUT = 3'd2;
+  localparam [2:0] POISON_ABORT = 3'd6;
 
   // Command handshake and latency
   ap_command_while_idle :
@@ -78,6 +85,32 @@ module amb_oe_tx_chk (
   ap_events_with_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       otx_ev_frames == otx_end_valid && (!otx_ev_poisoned || otx_end_poison != 3'd0));
+
+  // An abort of the connection while its data frame is on the wire poisons the frame,
+  // even when the abort comes with the FCS decision
+  bit abort_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_pending <= 1'b0;
+    else if (otx_take) abort_pending <= con_abort_valid && con_abort_conn == sch_frm_conn;
+    else if (otx_wire_valid && con_abort_valid && con_abort_conn == otx_cap_conn)
+      abort_pending <= 1'b1;
+  end
+
+  ap_abort_poisons :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otx_end && otx_wire_valid && (abort_pending ||
+      (con_abort_valid && con_abort_conn == otx_cap_conn)) |=>
+      otx_bld_poison && otx_bld_reason != POISON_TIMEOUT);
+  ap_abort_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otx_end && otx_wire_valid && acc_wire_poison == 3'd0 && (abort_pending ||
+      (con_abort_valid && con_abort_conn == otx_cap_conn)) |=> otx_bld_reason == POISON_ABORT);
+  ap_abort_on_wire_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      otx_bld_valid && otx_bld_end && otx_bld_reason == POISON_ABORT && $past(
+      acc_wire_poison == 3'd0) |->
+      $past(abort_pending || (con_abort_valid && con_abort_conn == otx_cap_conn)));
 
   // XGMII framing: /S/ only in lane 0, and 12 to 15 idle bytes from /T/ to /S/
   ap_start_lane0 :

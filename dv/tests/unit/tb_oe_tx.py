@@ -17,7 +17,7 @@ MASK32 = 0xFFFF_FFFF
 
 # Frame kinds and poison reasons of amb_oe_defs.vh
 DATA, RESEND, ACK, PROBE, SYN, FIN, RST, RAW = 1, 2, 3, 4, 5, 6, 7, 8
-POISON_NONE, POISON_CANCEL, POISON_TIMEOUT = 0, 1, 2
+POISON_NONE, POISON_CANCEL, POISON_TIMEOUT, POISON_ABORT = 0, 1, 2, 6
 F_FIN, F_SYN, F_RST, F_PSH, F_ACK = 0x01, 0x02, 0x04, 0x08, 0x10
 KIND_FLAGS = {DATA: F_ACK | F_PSH, RESEND: F_ACK | F_PSH, ACK: F_ACK, PROBE: F_ACK, SYN: F_SYN,
               FIN: F_FIN | F_ACK, RST: F_RST | F_ACK}
@@ -125,6 +125,7 @@ class Env:
         self.hold = 0
         self.poison = 0
         self.hold_plan = {}
+        self.abort_plan = {}
         self.valid_now = 0
         self.valid_prev = 0
         self.idle_prev = 0
@@ -157,7 +158,7 @@ class Env:
         for name in ("sch_frm_valid", "sch_frm_kind", "sch_frm_conn", "sch_frm_seq", "sch_frm_ack",
                      "sch_frm_wnd", "sch_frm_flags", "sch_frm_desc", "sch_frm_len", "sch_frm_sum",
                      "sch_frm_row", "sch_frm_first", "acc_txb_rvalid", "acc_txb_rdata",
-                     "acc_wire_hold", "acc_wire_poison"):
+                     "acc_wire_hold", "acc_wire_poison", "con_abort_valid", "con_abort_conn"):
             getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(3):
@@ -281,6 +282,9 @@ class Env:
             if cmd["hold"] and cmd["hold"][0] is not None:
                 release, poison = cmd["hold"]
                 self.hold_plan[self.cycle + release] = (0, poison)
+            if cmd.get("abort") is not None:
+                offset, conn = cmd["abort"]
+                self.abort_plan[self.cycle + offset] = conn
             for field in ("kind", "conn", "seq", "ack", "wnd", "flags", "desc", "len", "sum", "row",
                           "first"):
                 getattr(dut, f"sch_frm_{field}").value = cmd[field]
@@ -290,6 +294,12 @@ class Env:
             self.sent.append(cmd)
             valid = 1
         dut.sch_frm_valid.value = valid
+
+        # Connection unit's aborts, one a cycle
+        aborted = self.abort_plan.pop(self.cycle, None)
+        dut.con_abort_valid.value = int(aborted is not None)
+        dut.con_abort_conn.value = aborted if aborted is not None else self.rng.randrange(CONNS)
+
         self.valid_prev = self.valid_now
         self.valid_now = valid
         self.idle_prev = self.idle_now
@@ -518,6 +528,57 @@ async def hold_commit(dut):
 async def hold_cancel(dut):
     """Held frames padded until a cancel, then a poisoned FCS."""
     await held_frame(dut, POISON_CANCEL, seed=15)
+
+
+@cocotb.test()
+async def abort_on_wire(dut):
+    """An abort of the connection poisons its data frame up to the cycle of the FCS decision."""
+    env = await setup(dut, seed=21)
+    cases = []
+
+    # Aborts around the FCS decision, taken at word natural // 4 two cycles after the take
+    for step, conn in enumerate(range(7, 14)):
+        cmd = env.data_cmd(conn, [env.rng.getrandbits(8) for _ in range(env.rng.randrange(1, 40))])
+        natural = max(len(expected_packet(env, cmd)), 60)
+        decision = 2 + natural // 4
+        offset = decision - 3 + step
+        cmd["abort"] = (offset, conn)
+        cases.append((cmd, offset <= decision, None))
+
+    # A held frame ends at the abort, a long frame is poisoned mid-payload, and the take cycle
+    # counts
+    cmd = env.data_cmd(2, [env.rng.getrandbits(8) for _ in range(5)])
+    cmd["hold"] = (None, POISON_NONE)
+    cmd["abort"] = (90, 2)
+    cases.append((cmd, True, 90))
+    cmd = env.data_cmd(3, [env.rng.getrandbits(8) for _ in range(300)], kind=RESEND, first=0)
+    cmd["abort"] = (10, 3)
+    cases.append((cmd, True, None))
+    cmd = env.data_cmd(6, [env.rng.getrandbits(8) for _ in range(20)])
+    cmd["abort"] = (0, 6)
+    cases.append((cmd, True, None))
+
+    # Another connection's abort, and an RST of the aborted connection
+    cmd = env.data_cmd(4, [env.rng.getrandbits(8) for _ in range(50)])
+    cmd["abort"] = (12, 5)
+    cases.append((cmd, False, None))
+    cmd = env.control_cmd(3, RST)
+    cmd["abort"] = (5, 3)
+    cases.append((cmd, False, None))
+
+    for cmd, _, _ in cases:
+        env.send(cmd)
+    await finish(env)
+    for cmd, poisoned, drop in cases:
+        content = check_frame(env, cmd, poisoned=poisoned, extra=None if drop else 0)
+        check_end(env, cmd, POISON_ABORT if poisoned else POISON_NONE)
+        check_wire(env, cmd)
+        if drop is not None:
+            fcs_at = 7 + len(content)
+            assert cmd["frame"]["cycles"][fcs_at] == cmd["valid_cycle"] + drop + 2, (
+                f"FCS at cycle {cmd['frame']['cycles'][fcs_at]}, abort at {cmd['valid_cycle'] + drop}")
+            assert len(content) > max(len(expected_packet(env, cmd)), 60), "held frame not padded"
+    assert not env.timeouts, f"timeouts {env.timeouts}"
 
 
 @cocotb.test()

@@ -12,6 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, run  # noqa: E402
 
 TESTS = ["kinds", "payload_lengths", "long_payload", "hold_commit", "hold_cancel",
+         "abort_on_wire",
          "max_frame_timeout", "raw_frames", "start_latency", "back_to_back", "random_mix",
          "reset_mid_frame"]
 
