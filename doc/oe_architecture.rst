@@ -217,8 +217,9 @@ register map: ``otx_ev_frames``, ``otx_ev_data``, ``otx_ev_resend``, ``otx_ev_co
 failure pulses. ``RX_RAW`` and ``RX_RAW_DROP`` are counted inside the unit.
 
 ``or_init_done`` rises one cycle after both ``acc_init_done`` and ``rcv_init_done`` are high.
-The receive unit raises ``rcv_init_done`` once its segment store sweep is done. The accept
-unit has no sweep, so the top ties ``acc_init_done`` high. The peer MSS of the live state
+No RAM is swept at start-up, because no word is read before it has been written. The
+receive unit raises ``rcv_init_done`` four cycles after reset, once its windows have settled,
+and the top ties ``acc_init_done`` high. The peer MSS of the live state
 is taken from ``con_peer_mss`` [c] (16 bits).
 
 The raw transmit FIFO keeps its words in two banks by word parity, so ``or_raw_rdata``
@@ -275,6 +276,8 @@ Signal                                                Width   Meaning
                                                               modulo 1,024
 ``rcv_rxb_rdata``, ``rcv_rseg_rdata``                 64, 25  read data for ``amb_oe_deliver``
 ``rcv_phase``                                         1       1 in a buffer read cycle
+``rcv_seg_busy``                                      1       a segment of ``rcv_ev_conn`` is in the unit,
+                                                              from its header to its descriptor write
 ``rcv_init_done``                                     1       the unit is ready, for ``or_init_done``
 ``rcv_ev_segments``, ``rcv_ev_out_of_order``,         1 each  counter pulses
 ``rcv_ev_duplicate``
@@ -290,6 +293,14 @@ takes, and ``con_send_limit`` for window updates. Its event leaves 3 cycles afte
 ``amb_oe_conn`` applies a segment event within 3 cycles, so the next header of the
 connection always sees the previous segment applied. An assertion checks this.
 
+A segment whose connection is CLOSED in any cycle after its header commits nothing: its
+event has ``rcv_ev_taken`` 0 and ``rcv_ev_fin`` low, and its remaining rows are not written.
+The host can rewrite the regions of a CLOSED connection, and a descriptor placed in the old
+ones would otherwise be read in the new ones. The delivery unit holds ``dlv_conn_idle`` low
+while ``rcv_seg_busy`` is high for the connection, so an entry write is refused until the
+segment is published or dropped. Together these keep every descriptor and row read at a
+word written since reset, which the receive checker asserts with a written bit per word.
+
 ``amb_oe_deliver`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -300,8 +311,12 @@ Signal                                      Width   Meaning
 ``dlv_rxb_rd_en``, ``dlv_rxb_rd_row``       1, 13   RX buffer read, in a read cycle
 ``dlv_rseg_rd_en``, ``dlv_rseg_rd_idx``     1, 9    segment descriptor read, in a read cycle
 ``dlv_seg_head`` [c], ``dlv_row_head`` [c]  10, 14  freed up to here, counters as the tails
-``dlv_conn_idle`` [c]                       1       nothing committed and undelivered
+``dlv_conn_idle`` [c]                       1       nothing committed and undelivered, and
+                                                    no segment in ``amb_oe_receive``
 ==========================================  ======  ========================================
+
+The delivery unit reads ``rcv_seg_busy`` and ``rcv_ev_conn`` beside the ring tails and read
+data, for ``dlv_conn_idle``.
 
 ``amb_oe_accept`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~

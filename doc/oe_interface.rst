@@ -358,7 +358,9 @@ data lies wholly before RCV.NXT counts in ``RX_DUPLICATE`` and an acknowledgemen
 
 RCV.WND is 8 times the free rows of the connection's receive buffer region, at most
 65,535, and 0 when the region's segment descriptors are all in use. A segment starts on a
-row boundary, so short segments use more of the window than their length. A window update
+row boundary, so short segments use more of the window than their length. A FIN is not
+taken while every segment descriptor of its connection is in use, because its
+end-of-stream marker needs one, so the peer must send it again once RCV.WND has opened. A window update
 is owed when RCV.WND grows from under the connection's send limit to at least it.
 
 Connection events

@@ -194,6 +194,7 @@ module amb_oe (
   wire rcv_ev_segments;
   wire rcv_ev_out_of_order;
   wire rcv_ev_duplicate;
+  wire rcv_seg_busy;
   wire rcv_init_done;
 
   // Delivery outputs
@@ -516,6 +517,7 @@ module amb_oe (
       .rcv_ev_segments(rcv_ev_segments),
       .rcv_ev_out_of_order(rcv_ev_out_of_order),
       .rcv_ev_duplicate(rcv_ev_duplicate),
+      .rcv_seg_busy(rcv_seg_busy),
       .rcv_init_done(rcv_init_done)
   );
 
@@ -527,6 +529,8 @@ module amb_oe (
       .rcv_rxb_rdata(rcv_rxb_rdata),
       .rcv_rseg_rdata(rcv_rseg_rdata),
       .rcv_phase(rcv_phase),
+      .rcv_seg_busy(rcv_seg_busy),
+      .rcv_ev_conn(rcv_ev_conn),
       .or_rxb_log2(or_rxb_log2),
       .or_rseg_base(or_rseg_base),
       .or_rseg_log2(or_rseg_log2),
@@ -884,7 +888,7 @@ module amb_oe (
       .pready(pready),
       .pslverr(pslverr),
       .irq(irq),
-      // amb_oe_accept has no RAM sweep to wait for
+      // amb_oe_accept has nothing to wait for at start-up
       .acc_init_done(1'b1),
       .rcv_init_done(rcv_init_done),
       .or_init_done(or_init_done),

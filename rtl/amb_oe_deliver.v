@@ -11,6 +11,8 @@ module amb_oe_deliver (
     rcv_rxb_rdata,
     rcv_rseg_rdata,
     rcv_phase,
+    rcv_seg_busy,
+    rcv_ev_conn,
     or_rxb_log2,
     or_rseg_base,
     or_rseg_log2,
@@ -67,6 +69,8 @@ module amb_oe_deliver (
   input wire [ROW_W-1:0] rcv_rxb_rdata;
   input wire [DESC_W-1:0] rcv_rseg_rdata;
   input wire rcv_phase;
+  input wire rcv_seg_busy;
+  input wire [CONN_W-1:0] rcv_ev_conn;
   input wire [CONNS*AMB_OE_LOG2_W-1:0] or_rxb_log2;
   input wire [CONNS*SEG_AW-1:0] or_rseg_base;
   input wire [CONNS*AMB_OE_LOG2_W-1:0] or_rseg_log2;
@@ -260,7 +264,8 @@ module amb_oe_deliver (
           dlv_flight[conn*FLIGHT_W+:FLIGHT_W] <= dlv_flight[conn*FLIGHT_W+:FLIGHT_W] - 1'b1;
         end
         dlv_conn_idle[conn] <= !pend_now[conn] &&
-            (dlv_flight[conn*FLIGHT_W+:FLIGHT_W] == {FLIGHT_W{1'b0}});
+            (dlv_flight[conn*FLIGHT_W+:FLIGHT_W] == {FLIGHT_W{1'b0}}) &&
+            !(rcv_seg_busy && (rcv_ev_conn == conn[CONN_W-1:0]));
       end
 
       if (cur_load) begin

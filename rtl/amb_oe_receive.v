@@ -58,6 +58,7 @@ module amb_oe_receive (
     rcv_ev_segments,
     rcv_ev_out_of_order,
     rcv_ev_duplicate,
+    rcv_seg_busy,
     rcv_init_done
 );
 
@@ -144,6 +145,7 @@ module amb_oe_receive (
   output reg rcv_ev_segments;
   output reg rcv_ev_out_of_order;
   output reg rcv_ev_duplicate;
+  output reg rcv_seg_busy;
   output reg rcv_init_done;
 
   function [ROW_AW-1:0] row_mask;
@@ -368,7 +370,26 @@ module amb_oe_receive (
   reg [ROW_AW-1:0] rcv_wp_addr;
   reg [1:0] rcv_cm_state;
 
-  wire commit_now = rcv_end_q2 && rcv_pass_q2 && (rcv_taken_d3 != {LEN_W{1'b0}} || rcv_fin_d3);
+  // Connection closed during the segment
+  //
+  // A segment whose connection is CLOSED in any cycle after its header is not committed.
+  // The host may rewrite a CLOSED connection's regions, and a descriptor placed with the
+  // old ones would be read at the new ones, at a word never written.
+  reg rcv_closed_seen;
+  wire closed_now = con_state[rcv_ev_conn*AMB_OE_STATE_W+:AMB_OE_STATE_W] == AMB_OE_ST_CLOSED;
+  wire seg_closed = rcv_closed_seen || closed_now;
+  wire [LEN_W-1:0] taken_end = seg_closed ? {LEN_W{1'b0}} : rcv_taken_d3;
+  wire fin_end = rcv_fin_d3 && !seg_closed;
+
+  always @(posedge clk) begin
+    if (rcv_hdr_d1) begin
+      rcv_closed_seen <= closed_now;
+    end else begin
+      rcv_closed_seen <= seg_closed;
+    end
+  end
+
+  wire commit_now = rcv_end_q2 && rcv_pass_q2 && (taken_end != {LEN_W{1'b0}} || fin_end);
   wire pay_word = rcv_pay_q2 && (rcv_skip == {SKIP_W{1'b0}});
   wire flush_word = rcv_end_q2 && (rcv_shift != 2'd0) && rcv_have_prev;
   wire [WORD_W-1:0] stream_next = flush_word ? {WORD_W{1'b0}} : rcv_pay_data_q2;
@@ -406,7 +427,7 @@ module amb_oe_receive (
       if (rcv_hdr_d2) begin
         rcv_skip <= rcv_off_d2[LEN_W-1:2];
         rcv_shift <= rcv_off_d2[1:0];
-        rcv_left <= dec_taken;
+        rcv_left <= seg_closed ? {LEN_W{1'b0}} : dec_taken;
         rcv_have_prev <= 1'b0;
         rcv_half <= 1'b0;
         rcv_row_ctr <= rcv_row_ctr_d1;
@@ -417,8 +438,12 @@ module amb_oe_receive (
         if (pay_word) begin
           rcv_have_prev <= 1'b1;
         end
-        if (out_valid) begin
+        if (seg_closed) begin
+          rcv_left <= {LEN_W{1'b0}};
+        end else if (out_valid) begin
           rcv_left <= rcv_left - out_bytes;
+        end
+        if (out_valid) begin
           rcv_half <= !rcv_half;
         end
         if (row_done || row_partial) begin
@@ -495,13 +520,13 @@ module amb_oe_receive (
       rcv_seg_tail <= {(CONNS * SEG_CTR_W) {1'b0}};
     end else begin
       rcv_ev_valid <= rcv_end_q2 && rcv_pass_q2;
-      rcv_ev_segments <= rcv_end_q2 && rcv_pass_q2 && (rcv_taken_d3 != {LEN_W{1'b0}});
+      rcv_ev_segments <= rcv_end_q2 && rcv_pass_q2 && (taken_end != {LEN_W{1'b0}});
       rcv_ev_out_of_order <= rcv_end_q2 && rcv_pass_q2 && (rcv_data_d3 == DATA_AFTER);
       rcv_ev_duplicate <= rcv_end_q2 && rcv_pass_q2 && (rcv_data_d3 == DATA_OLD);
       if (rcv_end_q2) begin
-        rcv_ev_taken <= rcv_taken_d3;
+        rcv_ev_taken <= taken_end;
         rcv_ev_data  <= rcv_data_d3;
-        rcv_ev_fin   <= rcv_fin_d3;
+        rcv_ev_fin   <= fin_end;
         rcv_ev_drop  <= rcv_drop_d3;
       end
       for (slot = 0; slot < CONNS; slot = slot + 1) begin
@@ -518,13 +543,25 @@ module amb_oe_receive (
     end
   end
 
+  // A segment from its header to its descriptor write, so that the delivery unit does not
+  // call the connection idle before the descriptor is published
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcv_seg_busy <= 1'b0;
+    end else if (prs_hdr_valid) begin
+      rcv_seg_busy <= 1'b1;
+    end else if ((rcv_end_q2 && !commit_now) || desc_write) begin
+      rcv_seg_busy <= 1'b0;
+    end
+  end
+
   // Segment descriptor of the commit in progress
   reg [DESC_W-1:0] rcv_desc;
   reg [SEG_AW-1:0] rcv_desc_idx;
 
   always @(posedge clk) begin
     if (commit_now) begin
-      rcv_desc <= {rcv_fin_d3, rcv_taken_d3, rcv_row_first_d1};
+      rcv_desc <= {fin_end, taken_end, rcv_row_first_d1};
       rcv_desc_idx <= rcv_seg_idx_d1;
     end
   end

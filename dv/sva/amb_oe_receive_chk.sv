@@ -8,6 +8,12 @@ module amb_oe_receive_chk (
     input wire prs_end_valid,
     input wire dlv_rxb_rd_en,
     input wire dlv_rseg_rd_en,
+    input wire [12:0] dlv_rxb_rd_row,
+    input wire [8:0] dlv_rseg_rd_idx,
+    input wire [12:0] rcv_wp_addr,
+    input wire [8:0] rcv_desc_idx,
+    input wire rcv_seg_busy,
+    input wire [16*4-1:0] con_state,
     input wire [16*14-1:0] dlv_row_head,
     input wire [16*10-1:0] dlv_seg_head,
     input wire [16*4-1:0] or_rxb_log2,
@@ -106,6 +112,43 @@ module amb_oe_receive_chk (
   assert property (@(posedge clk) disable iff (chk_off)
       rcv_cm_state == CM_FLUSH |-> rcv_left == 11'd0);
 
+  // No RAM word is read before it has been written since reset
+  bit [511:0] chk_seg_written;
+  bit [8191:0] chk_row_written;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_seg_written <= '0;
+      chk_row_written <= '0;
+    end else begin
+      if (desc_write) chk_seg_written[rcv_desc_idx] <= 1'b1;
+      if (wp_write) chk_row_written[rcv_wp_addr] <= 1'b1;
+    end
+  end
+
+  a_desc_read_written :
+  assert property (@(posedge clk) disable iff (chk_off)
+      dlv_rseg_rd_en |-> chk_seg_written[dlv_rseg_rd_idx]);
+  a_row_read_written :
+  assert property (@(posedge clk) disable iff (chk_off)
+      dlv_rxb_rd_en |-> chk_row_written[dlv_rxb_rd_row]);
+
+  // A segment of a connection CLOSED after its header commits nothing, and the unit is
+  // busy from the header to the descriptor write
+  a_busy_from_header :
+  assert property (@(posedge clk) disable iff (chk_off) prs_hdr_valid |=> rcv_seg_busy);
+  a_busy_to_descriptor :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rcv_cm_state != CM_IDLE || rcv_hdr_d1 || rcv_hdr_d2 || rcv_end_q1 |-> rcv_seg_busy);
+  bit chk_closed_q;
+  wire [3:0] chk_ev_state = con_state[rcv_ev_conn*4+:4];
+
+  always @(posedge clk) chk_closed_q <= chk_ev_state == 4'd0;
+
+  a_closed_commits_nothing :
+  assert property (@(posedge clk) disable iff (chk_off)
+      rcv_ev_valid && chk_closed_q |-> rcv_ev_taken == 11'd0 && !rcv_ev_fin);
+
   // Events
   a_taken_within_length :
   assert property (@(posedge clk) disable iff (chk_off)
@@ -160,6 +203,12 @@ bind amb_oe_receive amb_oe_receive_chk u_oe_receive_chk (
     .prs_end_valid(prs_end_valid),
     .dlv_rxb_rd_en(dlv_rxb_rd_en),
     .dlv_rseg_rd_en(dlv_rseg_rd_en),
+    .dlv_rxb_rd_row(dlv_rxb_rd_row),
+    .dlv_rseg_rd_idx(dlv_rseg_rd_idx),
+    .rcv_wp_addr(rcv_wp_addr),
+    .rcv_desc_idx(rcv_desc_idx),
+    .rcv_seg_busy(rcv_seg_busy),
+    .con_state(con_state),
     .dlv_row_head(dlv_row_head),
     .dlv_seg_head(dlv_seg_head),
     .or_rxb_log2(or_rxb_log2),

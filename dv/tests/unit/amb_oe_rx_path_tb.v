@@ -136,6 +136,7 @@ module amb_oe_rx_path_tb (
   wire [63:0] rcv_rxb_rdata;
   wire [24:0] rcv_rseg_rdata;
   wire rcv_phase;
+  wire rcv_seg_busy;
   wire dlv_rxb_rd_en;
   wire [12:0] dlv_rxb_rd_row;
   wire dlv_rseg_rd_en;
@@ -196,6 +197,7 @@ module amb_oe_rx_path_tb (
       .rcv_ev_segments(),
       .rcv_ev_out_of_order(),
       .rcv_ev_duplicate(),
+      .rcv_seg_busy(rcv_seg_busy),
       .rcv_init_done()
   );
 
@@ -206,6 +208,8 @@ module amb_oe_rx_path_tb (
       .rcv_rxb_rdata(rcv_rxb_rdata),
       .rcv_rseg_rdata(rcv_rseg_rdata),
       .rcv_phase(rcv_phase),
+      .rcv_seg_busy(rcv_seg_busy),
+      .rcv_ev_conn(rcv_ev_conn),
       .or_rxb_log2(or_rxb_log2),
       .or_rseg_base(or_rseg_base),
       .or_rseg_log2(or_rseg_log2),

@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 CONNS = 16
 WATCHDOG_CYCLES = 400000
@@ -34,6 +34,8 @@ class DeliverTb:
         dut.rcv_rxb_rdata.value = 0
         dut.rcv_rseg_rdata.value = 0
         dut.rcv_phase.value = 0
+        dut.rcv_seg_busy.value = 0
+        dut.rcv_ev_conn.value = 0
         dut.cons_ready.value = 0
         log2 = base = 0
         seg_log2 = 0
@@ -258,3 +260,29 @@ async def regions_wrap(dut):
     await tb.drain()
     tb.check()
     assert len(tb.bursts) > 150
+
+
+@cocotb.test()
+async def busy_receive(dut):
+    """A connection with a segment in the receive unit is not idle, and is again after it."""
+    random.seed(36)
+    tb = DeliverTb(dut)
+    await tb.start()
+    await tb.drain()
+    for conn in (0, 6, 15):
+        await FallingEdge(dut.clk)
+        dut.rcv_seg_busy.value = 1
+        dut.rcv_ev_conn.value = conn
+        for _ in range(2):
+            await RisingEdge(dut.clk)
+        for _ in range(20):
+            await ReadOnly()
+            idle = int(dut.dlv_conn_idle.value)
+            assert idle == ((1 << CONNS) - 1) & ~(1 << conn), f"idle {idle:#06x} busy on {conn}"
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        dut.rcv_seg_busy.value = 0
+        tb.commit(conn, random_bytes(20))
+        await tb.publish()
+        await tb.drain()
+    tb.check()

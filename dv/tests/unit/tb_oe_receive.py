@@ -233,7 +233,7 @@ class ReceiveTb:
         return int(data.value)
 
     async def segment(self, index, seq=None, payload=b"", flags=ACK | PSH, ack=None,
-                      passed=True, wnd=8192, mss=None, end_gap=2, quiet=14):
+                      passed=True, wnd=8192, mss=None, end_gap=2, quiet=14, close_at=None):
         """Send one matched segment through the parser port and book its expected event.
 
         Headers come at least 14 cycles after the last end and ends at least 4 cycles after
@@ -260,6 +260,8 @@ class ReceiveTb:
         for offset in range(0, len(payload), 4):
             await RisingEdge(dut.clk)
             cycles += 1
+            if cycles == close_at:
+                self.close(model, event)
             dut.prs_hdr_valid.value = 0
             self.free_allowed = True
             word = payload[offset:offset + 4]
@@ -272,7 +274,11 @@ class ReceiveTb:
         dut.prs_pay_valid.value = 0
         self.free_allowed = True
         for _ in range(max(end_gap - 1, 4 - cycles)):
+            if close_at is not None and model.state != CLOSED:
+                self.close(model, event)
             await RisingEdge(dut.clk)
+        if close_at is not None and model.state != CLOSED:
+            self.close(model, event)
         dut.prs_end_valid.value = 1
         dut.prs_end_pass.value = int(passed)
         await RisingEdge(dut.clk)
@@ -288,6 +294,12 @@ class ReceiveTb:
                 duplicate=int(event["data"] == DATA_OLD)))
             self.apply(model, event)
         return event
+
+    def close(self, model, event):
+        """The connection is aborted while its segment arrives, so nothing is committed."""
+        model.state = CLOSED
+        event.update(taken=0, fin=0, bytes=b"")
+        self.drive_conns()
 
     def apply(self, model, event):
         """The connection unit's part: move RCV.NXT and record the committed segment."""
@@ -390,6 +402,26 @@ async def fin_and_states(dut):
     tb.check()
     fins = [(index, fin) for index in range(CONNS) for _, fin in tb.delivered[index] if fin]
     assert [index for index, _ in fins] == [0, 1, 2, 10]
+
+
+@cocotb.test()
+async def closed_mid_segment(dut):
+    """A segment whose connection is CLOSED after its header commits nothing."""
+    random.seed(27)
+    tb = ReceiveTb(dut)
+    await tb.start()
+    for index, (length, close_at, flags) in enumerate((
+            (400, 1, ACK | PSH), (400, 50, ACK | PSH), (1460, 300, ACK | PSH),
+            (9, 2, FIN | ACK), (0, 0, FIN | ACK), (64, 16, ACK | PSH))):
+        await tb.segment(index, payload=random_bytes(length), flags=flags, close_at=close_at)
+        tb.models[index].state = ESTABLISHED
+        tb.drive_conns()
+        await tb.segment(index, payload=random_bytes(33))
+    await tb.settle()
+    tb.check()
+    closed = tb.events[0::2]
+    assert all(event["taken"] == 0 and event["fin"] == 0 for event in closed), closed
+    assert all(len(tb.delivered[index]) == 1 for index in range(6)), dict(tb.delivered)
 
 
 @cocotb.test()

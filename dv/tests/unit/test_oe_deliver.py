@@ -12,7 +12,8 @@ from tb.runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/common/amb_fifo.v", ROOT / "rtl/amb_oe_deliver.v"]
-TESTS = ["segments_in_order", "end_of_stream", "round_robin", "line_rate", "regions_wrap"]
+TESTS = ["segments_in_order", "end_of_stream", "round_robin", "line_rate", "regions_wrap",
+         "busy_receive"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)

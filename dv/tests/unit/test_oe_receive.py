@@ -12,7 +12,8 @@ from tb.runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_receive.v"]
-TESTS = ["in_order", "trim_and_order", "fin_and_states", "drops_and_failures", "window_limits",
+TESTS = ["in_order", "trim_and_order", "fin_and_states", "closed_mid_segment",
+         "drops_and_failures", "window_limits",
          "regions_wrap", "line_rate"]
 
 
