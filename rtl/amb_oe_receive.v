@@ -197,19 +197,13 @@ module amb_oe_receive (
   reg [SEQ_W-1:0] rcv_nxt_d1;
   reg [SEQ_W-1:0] rcv_max_d1;
   reg [WND_W-1:0] rcv_rwnd_d1;
-  reg [ROW_AW-1:0] rcv_row_first_d1;
   reg [ROW_CTR_W-1:0] rcv_row_ctr_d1;
-  reg [ROW_AW-1:0] rcv_row_base_d1;
-  reg [ROW_AW-1:0] rcv_row_mask_d1;
-  reg [SEG_AW-1:0] rcv_seg_idx_d1;
+  reg [ROW_AW-1:0] rcv_rxb_base_d1;
+  reg [AMB_OE_LOG2_W-1:0] rcv_rxb_log2_d1;
+  reg [SEG_AW-1:0] rcv_rseg_base_d1;
+  reg [AMB_OE_LOG2_W-1:0] rcv_rseg_log2_d1;
+  reg [SEG_AW-1:0] rcv_seg_ctr_d1;
   reg rcv_seg_full_d1;
-
-  wire [ROW_AW-1:0] hdr_row_mask = row_mask(or_rxb_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W]);
-  wire [ROW_AW-1:0] hdr_row_base = or_rxb_base[prs_conn*ROW_AW+:ROW_AW] & ~hdr_row_mask;
-  wire [ROW_CTR_W-1:0] hdr_row_ctr = rcv_row_tail[prs_conn*ROW_CTR_W+:ROW_CTR_W];
-  wire [SEG_AW-1:0] hdr_seg_mask = seg_mask(or_rseg_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W]);
-  wire [SEG_AW-1:0] hdr_seg_idx = (or_rseg_base[prs_conn*SEG_AW+:SEG_AW] & ~hdr_seg_mask) |
-      (rcv_seg_res[prs_conn*SEG_CTR_W+:SEG_AW] & hdr_seg_mask);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,12 +227,33 @@ module amb_oe_receive (
       rcv_nxt_d1 <= con_rcv_nxt[prs_conn*SEQ_W+:SEQ_W];
       rcv_max_d1 <= con_snd_max[prs_conn*SEQ_W+:SEQ_W];
       rcv_rwnd_d1 <= rcv_wnd[prs_conn*WND_W+:WND_W];
-      rcv_row_ctr_d1 <= hdr_row_ctr;
-      rcv_row_base_d1 <= hdr_row_base;
-      rcv_row_mask_d1 <= hdr_row_mask;
-      rcv_row_first_d1 <= hdr_row_base | (hdr_row_ctr[ROW_AW-1:0] & hdr_row_mask);
-      rcv_seg_idx_d1 <= hdr_seg_idx;
+      rcv_row_ctr_d1 <= rcv_row_tail[prs_conn*ROW_CTR_W+:ROW_CTR_W];
+      rcv_rxb_base_d1 <= or_rxb_base[prs_conn*ROW_AW+:ROW_AW];
+      rcv_rxb_log2_d1 <= or_rxb_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+      rcv_rseg_base_d1 <= or_rseg_base[prs_conn*SEG_AW+:SEG_AW];
+      rcv_rseg_log2_d1 <= or_rseg_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+      rcv_seg_ctr_d1 <= rcv_seg_res[prs_conn*SEG_CTR_W+:SEG_AW];
       rcv_seg_full_d1 <= rcv_seg_full_w1[prs_conn];
+    end
+  end
+
+  // Region addresses, a cycle after the header so that the wide connection select at the
+  // header feeds flops only
+  reg [ROW_AW-1:0] rcv_row_first_d2;
+  reg [ROW_AW-1:0] rcv_row_base_d2;
+  reg [ROW_AW-1:0] rcv_row_mask_d2;
+  reg [SEG_AW-1:0] rcv_seg_idx_d2;
+
+  wire [ROW_AW-1:0] hdr_row_mask = row_mask(rcv_rxb_log2_d1);
+  wire [ROW_AW-1:0] hdr_row_base = rcv_rxb_base_d1 & ~hdr_row_mask;
+  wire [SEG_AW-1:0] hdr_seg_mask = seg_mask(rcv_rseg_log2_d1);
+
+  always @(posedge clk) begin
+    if (rcv_hdr_d1) begin
+      rcv_row_base_d2 <= hdr_row_base;
+      rcv_row_mask_d2 <= hdr_row_mask;
+      rcv_row_first_d2 <= hdr_row_base | (rcv_row_ctr_d1[ROW_AW-1:0] & hdr_row_mask);
+      rcv_seg_idx_d2 <= (rcv_rseg_base_d1 & ~hdr_seg_mask) | (rcv_seg_ctr_d1 & hdr_seg_mask);
     end
   end
 
@@ -478,8 +493,8 @@ module amb_oe_receive (
 
   always @(posedge clk) begin
     if (rcv_hdr_d2) begin
-      rcv_row_base <= rcv_row_base_d1;
-      rcv_row_mask <= rcv_row_mask_d1;
+      rcv_row_base <= rcv_row_base_d2;
+      rcv_row_mask <= rcv_row_mask_d2;
     end
     if (pay_word) begin
       rcv_prev <= rcv_pay_data_q2[WORD_W-1:8];
@@ -561,8 +576,8 @@ module amb_oe_receive (
 
   always @(posedge clk) begin
     if (commit_now) begin
-      rcv_desc <= {fin_end, taken_end, rcv_row_first_d1};
-      rcv_desc_idx <= rcv_seg_idx_d1;
+      rcv_desc <= {fin_end, taken_end, rcv_row_first_d2};
+      rcv_desc_idx <= rcv_seg_idx_d2;
     end
   end
 
