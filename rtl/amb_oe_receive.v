@@ -239,10 +239,10 @@ module amb_oe_receive (
 
   // Region addresses, a cycle after the header so that the wide connection select at the
   // header feeds flops only
-  reg [ROW_AW-1:0] rcv_row_first_d2;
-  reg [ROW_AW-1:0] rcv_row_base_d2;
-  reg [ROW_AW-1:0] rcv_row_mask_d2;
-  reg [SEG_AW-1:0] rcv_seg_idx_d2;
+  reg  [ROW_AW-1:0] rcv_row_first_d2;
+  reg  [ROW_AW-1:0] rcv_row_base_d2;
+  reg  [ROW_AW-1:0] rcv_row_mask_d2;
+  reg  [SEG_AW-1:0] rcv_seg_idx_d2;
 
   wire [ROW_AW-1:0] hdr_row_mask = row_mask(rcv_rxb_log2_d1);
   wire [ROW_AW-1:0] hdr_row_base = rcv_rxb_base_d1 & ~hdr_row_mask;
@@ -250,10 +250,10 @@ module amb_oe_receive (
 
   always @(posedge clk) begin
     if (rcv_hdr_d1) begin
-      rcv_row_base_d2 <= hdr_row_base;
-      rcv_row_mask_d2 <= hdr_row_mask;
+      rcv_row_base_d2  <= hdr_row_base;
+      rcv_row_mask_d2  <= hdr_row_mask;
       rcv_row_first_d2 <= hdr_row_base | (rcv_row_ctr_d1[ROW_AW-1:0] & hdr_row_mask);
-      rcv_seg_idx_d2 <= (rcv_rseg_base_d1 & ~hdr_seg_mask) | (rcv_seg_ctr_d1 & hdr_seg_mask);
+      rcv_seg_idx_d2   <= (rcv_rseg_base_d1 & ~hdr_seg_mask) | (rcv_seg_ctr_d1 & hdr_seg_mask);
     end
   end
 
@@ -396,8 +396,10 @@ module amb_oe_receive (
   wire [LEN_W-1:0] taken_end = seg_closed ? {LEN_W{1'b0}} : rcv_taken_d3;
   wire fin_end = rcv_fin_d3 && !seg_closed;
 
-  always @(posedge clk) begin
-    if (rcv_hdr_d1) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcv_closed_seen <= 1'b0;
+    end else if (rcv_hdr_d1) begin
       rcv_closed_seen <= closed_now;
     end else begin
       rcv_closed_seen <= seg_closed;

@@ -462,7 +462,7 @@ module amb_oe_tx (
   // We take the abort from the connection unit ourselves, because the accept unit shows it
   // on acc_wire_poison only two cycles later. A data frame whose FCS is decided in that gap
   // would otherwise end good and be queued live for the gate.
-  reg otx_abort_seen;
+  reg  otx_abort_seen;
   wire otx_abort_take = otx_take && con_abort_valid && con_abort_conn == sch_frm_conn;
   wire otx_abort_now = con_abort_valid && con_abort_conn == otx_cap_conn && otx_wire_valid;
   assign otx_aborted = otx_is_data && (otx_abort_seen || otx_abort_now);
@@ -475,7 +475,7 @@ module amb_oe_tx (
 
   // Poison reason, the accept unit's first. A frame of another kind never reads it.
   wire [AMB_OE_POISON_W-1:0] otx_wire_reason = otx_is_data ? acc_wire_poison : AMB_OE_POISON_NONE;
-  reg [AMB_OE_POISON_W-1:0] otx_end_reason;
+  reg  [AMB_OE_POISON_W-1:0] otx_end_reason;
 
   always @* begin
     if (otx_wire_reason != AMB_OE_POISON_NONE) otx_end_reason = otx_wire_reason;
