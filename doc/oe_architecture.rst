@@ -169,7 +169,7 @@ Names below are the output names. Vectors marked [c] are per connection, flatten
 =============================================  =======  =======================================================
 Signal                                         Width    Meaning
 =============================================  =======  =======================================================
-``or_init_done``                               1        RAM sweeps of every unit done
+``or_init_done``                               1        every unit ready after reset
 ``or_gate_enable``                             1        ``CTRL.GATE_ENABLE``
 ``or_max_frame``, ``or_mss``                   11       registers of the same names
 ``or_tick``                                    1        one-cycle pulse every ``TICK_PERIOD`` cycles

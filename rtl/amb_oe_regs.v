@@ -180,7 +180,7 @@ module amb_oe_regs (
   output wire pslverr;
   output reg irq;
 
-  // Initialization sweeps
+  // Units ready after reset
   input wire acc_init_done;
   input wire rcv_init_done;
   output reg or_init_done;
