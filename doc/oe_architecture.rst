@@ -399,8 +399,9 @@ Signal                                                 Width   Meaning
 ``con_due_wupd``, ``con_due_probe``
 ``con_open_valid``, ``con_open_conn``                  1, 4    OPEN applied, SND.NXT = ISS + 1
 ``con_abort_valid``, ``con_abort_conn``                1, 4    abort applied, one a cycle
-``con_timer`` [c], ``con_retries`` [c]                 16, 4   for the live state words
-``con_rto`` [c]                                        16      current timeout
+``con_timer`` [c]                                      16      ticks left on the running timer
+``con_retries`` [c]                                    4       retry count, ``LIVE`` word 11
+``con_rto`` [c]                                        16      current timeout in ticks, ``LIVE`` word 10
 ``con_ev_rto``, ``con_ev_fast_retransmit``,            1 each  counter pulses
 ``con_ev_aborts``, ``con_ev_rst_drop``,
 ``con_ev_syn_drop``, ``con_ev_ack_unsent``,
@@ -416,20 +417,29 @@ once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was 
 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
-only when its descriptor is still ``PTR.DESC``, so an event of a message removed in the same
-cycle changes nothing, and it never leaves SND.PTR before an SND.UNA that an acknowledgement
-of the same cycle moved. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when SND.PTR is
-at or beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the tail is then
-removed or already sent. A frame end poisoned for an underrun or a sum mismatch takes
-SND.PTR back when its sequence number is at or after SND.UNA, before SND.NXT and before
-SND.PTR.
+forward to the message's end and ``PTR.DESC`` one step only when its descriptor is still
+``PTR.DESC``, so an event of a message removed in the same cycle moves neither. SND.MAX
+follows every data frame event. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when
+SND.PTR is at or beyond the new SND.NXT, because every descriptor from ``PTR.DESC`` to the
+tail is then removed or already sent. A data frame event that meets a rewind of its
+connection at or before the frame's first sequence number is dropped whole, because that
+frame leaves poisoned. It moves nothing and clears no owed flag. A frame end poisoned for
+an underrun or a sum mismatch takes SND.PTR back when its sequence number is at or after
+SND.UNA (after that cycle's segment event), before SND.NXT and before SND.PTR.
+
+The walker's head moves by at most one descriptor a cycle, so we keep last cycle's
+``acc_head`` and, when it equalled ``PTR.DESC`` and has moved since, take the new head as
+``PTR.DESC`` before the cycle's events. That descriptor has been freed and may be reused by
+the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
 nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. The timer
 follows the state one cycle late. A timer expires on the first tick after its count has
 reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any
-other event of its connection in a cycle waits for the scanner's next visit, so the expiry
-never depends on the rest of the cycle's events. The retry limit is checked at the timeout,
+other event of its connection in a cycle waits for the scanner's next visit. On that visit
+it is taken after the cycle's other events unless an acknowledgement of that cycle moved
+SND.UNA or the connection was aborted, so an expiry is taken at most 33 cycles after its
+tick, also with a tick every cycle. The retry limit is checked at the timeout,
 and a timeout with the retry count at ``RETRY_LIMIT`` aborts, so ``RETRY_LIMIT`` resends
 happen first. That timeout is not counted in ``RTO``.
 

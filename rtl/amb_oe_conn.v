@@ -271,7 +271,9 @@ module amb_oe_conn (
   reg [CONNS-1:0] cn_fin_sent;
   reg [CONNS*2-1:0] cn_tmr_kind;
   reg [CONNS-1:0] cn_tmr_expired;
+  reg [CONNS-1:0] cn_tmr_waited;
   reg [CONNS-1:0] cn_rearm;
+  reg [CONNS*DW-1:0] cn_head;
   reg [CONNS-1:0] cn_abort_pend;
   reg [CW-1:0] cn_scan;
 
@@ -302,6 +304,7 @@ module amb_oe_conn (
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
   reg [CONNS-1:0] texp_d;
+  reg [CONNS-1:0] waited_d;
   reg [CONNS-1:0] rearm_d;
   reg [CONNS-1:0] abort_new;
   reg [CONNS-1:0] state_changed;
@@ -336,7 +339,10 @@ module amb_oe_conn (
   reg [AMB_OE_LOG2_W-1:0] ring_log2;
   reg rearm;
   reg aborted;
+  reg rewound;
+  reg frame_dropped;
   reg touched;
+  reg expire_due;
   reg expire;
 
   // Owed flags: held ones may be cleared by a transmit event, and ones raised this cycle
@@ -403,6 +409,7 @@ module amb_oe_conn (
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
+    waited_d = {CONNS{1'b0}};
     rearm_d = {CONNS{1'b0}};
     abort_new = {CONNS{1'b0}};
     state_changed = {CONNS{1'b0}};
@@ -465,8 +472,16 @@ module amb_oe_conn (
         nxt
       );
 
+      // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
+      // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
+      // behind the head and is taken as the head.
+      if (pdesc == cn_head[c*DW+:DW] && head != cn_head[c*DW+:DW]) begin
+        pdesc = head;
+      end
+
       // Rewind
-      if (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) begin
+      rewound = acc_rewind_valid && acc_rewind_conn == c[CW-1:0];
+      if (rewound) begin
         if (!seq_lt(ptr, acc_rewind_seq)) begin
           ptr   = acc_rewind_seq;
           pdesc = acc_rewind_desc;
@@ -608,6 +623,7 @@ module amb_oe_conn (
       end
 
       // Transmit event
+      frame_dropped = rewound && !seq_lt(sch_ev_seq, acc_rewind_seq);
       if (sch_ev_valid && sch_ev_conn == c[CW-1:0] && !aborted) begin
         seg_end = sch_ev_seq + {{(SW - LW) {1'b0}}, sch_ev_len};
         if (sch_ev_skip) begin
@@ -615,16 +631,22 @@ module amb_oe_conn (
             pdesc = ring_next(pdesc, ring_log2);
           end
         end else if (tx_data) begin
-          if (pdesc == sch_ev_desc && data_state(st)) begin
+          // A frame met by a rewind at or before its start leaves poisoned and changes
+          // nothing, not even an owed ACK
+          if (!frame_dropped) begin
             // An acknowledgement met in this cycle may already have passed the frame
-            ptr   = seq_lt(seg_end, una) ? una : seg_end;
-            pdesc = ring_next(pdesc, ring_log2);
+            if (pdesc == sch_ev_desc && data_state(st)) begin
+              if (seq_lt(ptr, seg_end)) begin
+                ptr = seg_end;
+              end
+              pdesc = ring_next(pdesc, ring_log2);
+            end
             if (seq_lt(max, seg_end)) begin
               max = seg_end;
             end
+            own_ack  = 1'b0;
+            own_wupd = 1'b0;
           end
-          own_ack  = 1'b0;
-          own_wupd = 1'b0;
         end else if (sch_ev_kind == AMB_OE_KIND_SYN) begin
           own_syn = 1'b0;
           if (st == AMB_OE_ST_SYN_SENT) begin
@@ -673,14 +695,18 @@ module amb_oe_conn (
       end
 
       // Timer expiry. One that meets another event of its connection waits for the
-      // scanner's next visit, so the expiry never reads state changed in this cycle.
+      // scanner's next visit once, and is then taken after that cycle's events unless an
+      // acknowledgement moved SND.UNA or the connection was aborted. Waiting only once keeps
+      // the expiry within two scanner rounds of the tick.
       touched = (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) ||
           (rcv_ev_valid && rcv_ev_conn == c[CW-1:0]) ||
           (sch_ev_valid && sch_ev_conn == c[CW-1:0]) ||
           (otx_end_valid && otx_end_conn == c[CW-1:0]) ||
           (or_cmd_valid && or_cmd_conn == c[CW-1:0]);
-      expire = cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !touched && !cn_rearm[c] &&
+      expire_due = cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !cn_rearm[c] &&
           want == cn_tmr_kind[c*2+:2];
+      expire = expire_due && (!touched ||
+          (cn_tmr_waited[c] && !aborted && una == con_snd_una[c*SW+:SW]));
       if (expire) begin
         case (cn_tmr_kind[c*2+:2])
           TK_RETX: begin
@@ -789,6 +815,7 @@ module amb_oe_conn (
       if (expire) begin
         texp_d[c] = 1'b0;
       end
+      waited_d[c] = texp_d[c] && (cn_tmr_waited[c] || expire_due);
 
       state_changed[c] = (st != con_state[c*STW+:STW]);
       state_d[c*STW+:STW] = st;
@@ -879,6 +906,8 @@ module amb_oe_conn (
       cn_tmr_kind <= {(CONNS * 2) {1'b0}};
       con_timer <= {(CONNS * TW) {1'b0}};
       cn_tmr_expired <= {CONNS{1'b0}};
+      cn_tmr_waited <= {CONNS{1'b0}};
+      cn_head <= {(CONNS * DW) {1'b0}};
       cn_rearm <= {CONNS{1'b0}};
       cn_abort_pend <= {CONNS{1'b0}};
       cn_scan <= {CW{1'b0}};
@@ -910,6 +939,8 @@ module amb_oe_conn (
       cn_tmr_kind <= tkind_d;
       con_timer <= tcount_d;
       cn_tmr_expired <= texp_d;
+      cn_tmr_waited <= waited_d;
+      cn_head <= acc_head;
       cn_rearm <= rearm_d;
       cn_abort_pend <= abort_all & ~abort_pick;
       cn_scan <= cn_scan + 1'b1;

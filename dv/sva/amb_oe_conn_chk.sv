@@ -85,10 +85,12 @@ module amb_oe_conn_chk (
   // block below gave the value after the edge, so we register them here.
   logic [63:0] con_state_q;
   logic [15:0] cn_abort_pend_q;
+  logic [15:0] cn_tmr_expired_q;
 
   always_ff @(posedge clk) begin
     con_state_q <= con_state;
     cn_abort_pend_q <= cn_abort_pend;
+    cn_tmr_expired_q <= cn_tmr_expired;
   end
 
   genvar g;
@@ -134,6 +136,10 @@ module amb_oe_conn_chk (
       a_expired_armed :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_tmr_expired[g] |-> cn_tmr_kind[g*2+:2] != TK_NONE);
+      // Two scanner visits, then at most a restart by an acknowledgement of the second
+      a_expiry_bound :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_tmr_expired[g] && !cn_tmr_expired_q[g] |-> ##[1:34] !cn_tmr_expired[g]);
       a_retries_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           $stable(or_retry_limit) |-> con_retries[g*4+:4] <= or_retry_limit);

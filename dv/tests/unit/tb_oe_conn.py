@@ -73,6 +73,7 @@ class Conn:
         self.tkind = T_NONE
         self.tcount = 0
         self.texp = False
+        self.waited = False
         self.rearm = False
 
     def limit(self):
@@ -86,6 +87,7 @@ class Model:
         self.cfg = cfg
         self.conns = [Conn() for _ in range(CONNS)]
         self.scan = 0
+        self.head_prev = [0] * CONNS
         self.abort_pend = set()
         self.pulses = {}
 
@@ -130,9 +132,14 @@ class Model:
             aborted = False
             send_rst = False
 
+            # PTR.DESC behind the walker's head is taken as the head
+            if s.pdesc == self.head_prev[c] and head != self.head_prev[c]:
+                s.pdesc = head
+
             # Rewind: SND.PTR and SND.MAX back to the new SND.NXT
             rw = inp.get("rewind")
-            if rw and rw["conn"] == c:
+            rewound = bool(rw and rw["conn"] == c)
+            if rewound:
                 if not lt(s.ptr, rw["seq"]):
                     s.ptr = rw["seq"]
                     s.pdesc = rw["desc"]
@@ -237,12 +244,15 @@ class Model:
                     if s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
                 elif tx["kind"] in (K_DATA, K_RESEND):
-                    if s.pdesc == tx["desc"] and s.state in DATA_STATES:
-                        s.ptr = s.una if lt(end, s.una) else end
-                        s.pdesc = self.ring_next(c, s.pdesc)
+                    # A frame met by a rewind at or before its start is dropped
+                    if not (rewound and not lt(tx["seq"], rw["seq"])):
+                        if s.pdesc == tx["desc"] and s.state in DATA_STATES:
+                            if lt(s.ptr, end):
+                                s.ptr = end
+                            s.pdesc = self.ring_next(c, s.pdesc)
                         if lt(s.max, end):
                             s.max = end
-                    s.due["ack"] = s.due["wupd"] = False
+                        s.due["ack"] = s.due["wupd"] = False
                 elif tx["kind"] == K_SYN:
                     s.due["syn"] = False
                     if s.state == SYN_SENT:
@@ -272,12 +282,13 @@ class Model:
                 s.ptr = fe["seq"]
                 s.pdesc = fe["desc"]
 
-            # Timer expiry, left for the next visit when another event meets it
+            # Timer expiry, left for the next visit once when another event meets it
             touched = any(inp.get(k) and inp[k]["conn"] == c
                           for k in ("rewind", "seg", "tx", "end", "cmd"))
             want = self.timer_want(*start[:4], nxt)
-            expire = (self.scan == c and s.texp and not touched and not s.rearm
-                      and want == s.tkind)
+            due = self.scan == c and s.texp and not s.rearm and want == s.tkind
+            expire = due and (not touched
+                              or (s.waited and not aborted and s.una == start[1]))
             if expire:
                 if s.tkind == T_RETX:
                     if s.retries >= cfg.retry_limit:
@@ -352,9 +363,11 @@ class Model:
                     s.tcount -= 1
             if expire:
                 s.texp = False
+            s.waited = s.texp and (s.waited or due)
             s.rearm = rearm
             changed |= s.state != before
 
+        self.head_prev = list(inp["head"])
         pend = self.abort_pend | new_aborts
         abort = min(pend) if pend else None
         self.abort_pend = pend - {abort}
@@ -629,8 +642,8 @@ async def retransmission_and_retry_limit(dut):
     cfg = Config(tick=2, rto_init=2, rto_max=5, retry_limit=3)
     b = Bench(dut, cfg)
     await b.start()
-    await b.open(1)
     b.head[1] = 0x40
+    await b.open(1)
     await b.send(1, 100)
     await b.send(1, 50)
     s = b.conn(1)
@@ -825,6 +838,99 @@ async def rewind_and_poisoned_end(dut):
     await b.step({"end": {"conn": 6, "kind": K_DATA, "desc": d1, "seq": first,
                           "poison": P_CANCEL}})
     assert s.ptr != first
+    await b.idle(5)
+
+
+@cocotb.test()
+async def frame_event_rules(dut):
+    """SND.PTR moves only forward, SND.MAX follows every frame, a rewind drops a frame."""
+    b = Bench(dut, Config(tick=100, rto_init=100, rto_max=100))
+    await b.start()
+    await b.open(9)
+    s = b.conn(9)
+    first = await b.send(9, 40)
+    await b.send(9, 40)
+    # A frame of the message at PTR.DESC that ends before SND.PTR leaves it in place
+    ptr, pdesc = s.ptr, s.pdesc
+    await b.step({"tx": {"conn": 9, "kind": K_RESEND, "seq": first, "len": 10,
+                         "desc": pdesc, "skip": 0}})
+    assert s.ptr == ptr and s.pdesc == b.model.ring_next(9, pdesc)
+    # A frame of another descriptor still moves SND.MAX
+    b.nxt[9] = (b.nxt[9] + 100) & MASK
+    await b.step({"tx": {"conn": 9, "kind": K_DATA, "seq": ptr, "len": 60,
+                         "desc": 0x3FF, "skip": 0}})
+    assert s.ptr == ptr and s.max == (ptr + 60) & MASK
+    # A rewind to the frame's start drops the frame even when PTR.DESC names it
+    await b.idle(2)
+    await b.step({"seg": b.segment(9, length=10, taken=10, data=1)})
+    assert s.due["ack"]
+    await b.step({"rewind": {"conn": 9, "seq": ptr, "desc": 0x2A5},
+                  "tx": {"conn": 9, "kind": K_DATA, "seq": ptr, "len": 30, "desc": 0x2A5,
+                         "skip": 0}})
+    assert s.ptr == ptr and s.max == ptr and s.pdesc == 0x2A5 and s.due["ack"]
+    # A frame that starts before the rewind point still counts
+    b.nxt[9] = (ptr + 60) & MASK
+    await b.step({"rewind": {"conn": 9, "seq": (ptr + 30) & MASK, "desc": 0x2A7},
+                  "tx": {"conn": 9, "kind": K_DATA, "seq": ptr, "len": 30, "desc": 0x2A5,
+                         "skip": 0}})
+    assert s.ptr == (ptr + 30) & MASK and s.max == s.ptr and s.pdesc == 0x2A6
+    assert not s.due["ack"]
+    await b.idle(5)
+
+
+@cocotb.test()
+async def head_passes_ptr_desc(dut):
+    """PTR.DESC left behind by the walker's head is taken as the head."""
+    b = Bench(dut, Config(tick=100, rto_init=100, rto_max=100))
+    await b.start()
+    b.head[10] = 0x100
+    await b.open(10)
+    s = b.conn(10)
+    assert s.pdesc == 0x100
+    # The head stepping off PTR.DESC takes it along
+    b.head[10] = 0x101
+    await b.step()
+    assert s.pdesc == 0x101
+    # A head that moves while PTR.DESC is elsewhere leaves it alone
+    await b.step({"tx": {"conn": 10, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x101,
+                         "skip": 1}})
+    assert s.pdesc == 0x102
+    b.head[10] = 0x102
+    await b.step()
+    assert s.pdesc == 0x102
+    await b.step()
+    # A skip of the freed index then names an old descriptor and changes nothing
+    b.head[10] = 0x103
+    await b.step({"tx": {"conn": 10, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x102,
+                         "skip": 1}})
+    assert s.pdesc == 0x103
+    await b.idle(5)
+
+
+@cocotb.test()
+async def timer_bound_when_busy(dut):
+    """With a tick every cycle, an expiry that always meets an event is still taken in time."""
+    b = Bench(dut, Config(tick=1, rto_init=5, rto_max=40, retry_limit=8))
+    await b.start()
+    await b.open(5)
+    s = b.conn(5)
+    await b.send(5, 20)
+    expired_at = None
+    latencies = []
+    for _ in range(600):
+        inp = {}
+        if b.model.scan == 5:
+            inp["tx"] = {"conn": 5, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x3FF,
+                         "skip": 1}
+        await b.step(inp)
+        if s.texp and expired_at is None:
+            expired_at = b.cycle
+        if b.model.pulses["rto"]:
+            assert expired_at is not None
+            latencies.append(b.cycle - expired_at)
+            expired_at = None
+    assert len(latencies) >= 3, latencies
+    assert max(latencies) <= 40 and min(latencies) > 16, latencies
     await b.idle(5)
 
 
@@ -1033,6 +1139,13 @@ def random_inputs(b):
             if span < 0x8000_0000 and le(s.max, b.nxt[c]):
                 inp["rewind"] = {"conn": c, "seq": (s.una + rng.randint(0, span)) & MASK,
                                  "desc": rng.randrange(1024)}
+                # A frame chosen before the rewind reached us, often of a removed message
+                backlog = (b.nxt[c] - s.ptr) & MASK
+                if 0 < backlog < 0x8000_0000 and rng.random() < 0.5:
+                    inp["tx"] = {"conn": c, "kind": K_DATA, "seq": s.ptr,
+                                 "len": rng.randint(1, min(backlog, 300)),
+                                 "desc": rng.choice([s.pdesc, inp["rewind"]["desc"]]),
+                                 "skip": 0}
     return inp
 
 

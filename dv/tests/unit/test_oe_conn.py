@@ -18,7 +18,8 @@ CASES = [
     ("ack_restarts_timer", 1), ("fast_retransmit", 1), ("active_close", 1),
     ("passive_close", 1), ("simultaneous_close", 1), ("rst_and_abort", 1),
     ("rewind_and_poisoned_end", 1), ("persist_probe", 1), ("skips_and_ring_wrap", 1),
-    ("ack_meets_timeout", 1), ("owed_ack_meets_frame", 1),
+    ("ack_meets_timeout", 1), ("owed_ack_meets_frame", 1), ("frame_event_rules", 1),
+    ("head_passes_ptr_desc", 1), ("timer_bound_when_busy", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 
