@@ -415,6 +415,14 @@ edge n. Aborts of different connections can meet in one cycle, so they wait in a
 pending flags and leave lowest connection first, one a cycle. The connection is CLOSED at
 once, and ``con_abort_valid`` of a lone abort is high in the cycle after it was applied.
 
+The events of one connection are applied in one cycle, so the chain from a rewind to a
+host command has to fit 3.2 ns. We make every sequence comparison of the chain at the
+start of the cycle, between the values SND.PTR, SND.MAX and SND.UNA can take during it
+(their values at the start, the rewind's sequence number, the acknowledgement, SND.UNA and
+the frame's end), and only the selects run through the events in order. For example, a
+frame event after a rewind picks the precomputed comparison of the frame's end with the
+rewind's sequence number instead of comparing with the rewound SND.PTR.
+
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
 forward to the message's end and ``PTR.DESC`` one step only when its descriptor is still

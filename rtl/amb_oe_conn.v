@@ -2,8 +2,9 @@
 // Each cycle we take at most one rewind, one segment event, one transmit event, one frame
 // end, one timer expiry and one host command, each possibly on a different connection,
 // and apply those that meet on one connection in that order, each reading what the one
-// before left. Timers count down on the tick in parallel, and a scanner takes the expiry
-// of one connection a cycle. Aborts queue so that one leaves a cycle.
+// before left. The sequence comparisons are all made at the start of the cycle, so only
+// selects run through that chain. Timers count down on the tick in parallel, and a scanner
+// takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
 module amb_oe_conn (
     clk,
     rst_n,
@@ -116,6 +117,22 @@ module amb_oe_conn (
   localparam [1:0] DUP_TRIGGER = 2'd2;
   localparam [1:0] DUP_DONE = 2'd3;
 
+  // Where SND.PTR or SND.MAX took its value from in this cycle so far
+  localparam integer SRC_W = 3;
+  localparam [SRC_W-1:0] SRC_START = 3'd0;
+  localparam [SRC_W-1:0] SRC_REWIND = 3'd1;
+  localparam [SRC_W-1:0] SRC_ACK = 3'd2;
+  localparam [SRC_W-1:0] SRC_UNA = 3'd3;
+  localparam [SRC_W-1:0] SRC_TX_END = 3'd4;
+  localparam [SRC_W-1:0] SRC_TX_NEXT = 3'd5;
+  localparam [SRC_W-1:0] SRC_LATE = 3'd6;
+
+  // Where PTR.DESC took its value from
+  localparam [1:0] PD_START = 2'd0;
+  localparam [1:0] PD_HEAD = 2'd1;
+  localparam [1:0] PD_REWIND = 2'd2;
+  localparam [1:0] PD_LATE = 2'd3;
+
   input wire clk;
   input wire rst_n;
 
@@ -211,6 +228,18 @@ module amb_oe_conn (
     begin
       diff   = b - a;
       seq_lt = (diff != {SW{1'b0}}) && !diff[SW-1];
+    end
+  endfunction
+
+  // a before b + n, in one three-operand sum so that the add does not come before the compare
+  function seq_lt_sum;
+    input [SW-1:0] a;
+    input [SW-1:0] b;
+    input [SW-1:0] n;
+    reg [SW-1:0] diff;
+    begin
+      diff = b + n - a;
+      seq_lt_sum = (diff != {SW{1'b0}}) && !diff[SW-1];
     end
   endfunction
 
@@ -362,9 +391,9 @@ module amb_oe_conn (
   reg set_wupd;
   reg set_probe;
 
-  reg [SW-1:0] seg_end;
   reg [SW-1:0] una_before;
   reg new_ack;
+  reg una_moved;
   reg [TW-1:0] rto_double;
   reg [1:0] want;
   reg [TW-1:0] tcount;
@@ -379,6 +408,42 @@ module amb_oe_conn (
   wire end_data = (otx_end_kind == AMB_OE_KIND_DATA) || (otx_end_kind == AMB_OE_KIND_RESEND);
   wire end_resend = otx_end_valid && end_data &&
       ((otx_end_poison == AMB_OE_POISON_UNDERRUN) || (otx_end_poison == AMB_OE_POISON_SUM));
+
+  // Sequence orders between event fields, shared by every connection
+  wire [SW-1:0] tx_len = {{(SW - LW) {1'b0}}, sch_ev_len};
+  wire [SW-1:0] tx_one = {{(SW - 1) {1'b0}}, 1'b1};
+  wire [SW-1:0] tx_end = sch_ev_seq + tx_len;
+  wire [SW-1:0] tx_next = sch_ev_seq + tx_one;
+  wire rewind_before_ack = seq_lt(acc_rewind_seq, rcv_ev_ack);
+  wire rewind_before_tx_end = seq_lt_sum(acc_rewind_seq, sch_ev_seq, tx_len);
+  wire rewind_before_tx_next = seq_lt_sum(acc_rewind_seq, sch_ev_seq, tx_one);
+  wire ack_before_tx_end = seq_lt_sum(rcv_ev_ack, sch_ev_seq, tx_len);
+  wire ack_before_tx_next = seq_lt_sum(rcv_ev_ack, sch_ev_seq, tx_one);
+  wire poison_before_rewind = seq_lt(otx_end_seq, acc_rewind_seq);
+  wire poison_before_ack = seq_lt(otx_end_seq, rcv_ev_ack);
+  wire poison_before_tx_end = seq_lt_sum(otx_end_seq, sch_ev_seq, tx_len);
+  wire poison_before_tx_next = seq_lt_sum(otx_end_seq, sch_ev_seq, tx_one);
+  wire tx_from_rewind = !seq_lt(sch_ev_seq, acc_rewind_seq);
+
+  // Orders against the state of one connection, indexed by the value's source
+  reg [SW-1:0] poison_seq;
+  reg [SRC_W-1:0] ptr_src;
+  reg [SRC_W-1:0] max_src;
+  reg [1:0] pdesc_src;
+  reg ptr_before_rewind;
+  reg rewind_before_max;
+  reg fin_before_ack;
+  reg poison_before_una;
+  reg poison_before_nxt;
+  reg [7:0] ptr_before_ack;
+  reg [7:0] max_before_ack;
+  reg [7:0] una_before_max;
+  reg [7:0] ptr_before_tx_end;
+  reg [7:0] max_before_tx_end;
+  reg [7:0] max_before_tx_next;
+  reg [7:0] poison_before_ptr;
+  reg [3:0] pdesc_is_tx;
+  reg [DW-1:0] tx_desc_next;
 
   integer c;
 
@@ -460,7 +525,7 @@ module amb_oe_conn (
       aborted = 1'b0;
       new_ack = 1'b0;
       una_before = una;
-      seg_end = {SW{1'b0}};
+      una_moved = 1'b0;
       rto_double = {TW{1'b0}};
 
       // Timer kind asked for by the state at the start of the cycle
@@ -475,19 +540,74 @@ module amb_oe_conn (
       // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
       // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
       // behind the head and is taken as the head.
+      pdesc_src = PD_START;
       if (pdesc == cn_head[c*DW+:DW] && head != cn_head[c*DW+:DW]) begin
         pdesc = head;
+        pdesc_src = PD_HEAD;
       end
+
+      // Every order the events below ask for is taken here, between the values SND.PTR,
+      // SND.MAX and SND.UNA can hold in the cycle, so no comparison waits for an earlier
+      // event's result. Only the selects run through the chain of events.
+      ptr_src = SRC_START;
+      max_src = SRC_START;
+      poison_seq = otx_end_seq;
+      ptr_before_rewind = seq_lt(ptr, acc_rewind_seq);
+      rewind_before_max = seq_lt(acc_rewind_seq, max);
+      fin_before_ack = seq_lt(fseq, rcv_ev_ack);
+      poison_before_una = seq_lt(poison_seq, una);
+      poison_before_nxt = seq_lt(poison_seq, nxt);
+
+      ptr_before_ack = 8'd0;
+      ptr_before_ack[SRC_START] = seq_lt(ptr, rcv_ev_ack);
+      ptr_before_ack[SRC_REWIND] = rewind_before_ack;
+      max_before_ack = 8'd0;
+      max_before_ack[SRC_START] = seq_lt(max, rcv_ev_ack);
+      max_before_ack[SRC_REWIND] = rewind_before_ack;
+      una_before_max = 8'd0;
+      una_before_max[SRC_START] = seq_lt(una, max);
+      una_before_max[SRC_REWIND] = seq_lt(una, acc_rewind_seq);
+
+      ptr_before_tx_end = 8'd0;
+      ptr_before_tx_end[SRC_START] = seq_lt_sum(ptr, sch_ev_seq, tx_len);
+      ptr_before_tx_end[SRC_REWIND] = rewind_before_tx_end;
+      ptr_before_tx_end[SRC_ACK] = ack_before_tx_end;
+      ptr_before_tx_end[SRC_UNA] = seq_lt_sum(una, sch_ev_seq, tx_len);
+      max_before_tx_end = 8'd0;
+      max_before_tx_end[SRC_START] = seq_lt_sum(max, sch_ev_seq, tx_len);
+      max_before_tx_end[SRC_REWIND] = rewind_before_tx_end;
+      max_before_tx_end[SRC_ACK] = ack_before_tx_end;
+      max_before_tx_next = 8'd0;
+      max_before_tx_next[SRC_START] = seq_lt_sum(max, sch_ev_seq, tx_one);
+      max_before_tx_next[SRC_REWIND] = rewind_before_tx_next;
+      max_before_tx_next[SRC_ACK] = ack_before_tx_next;
+
+      poison_before_ptr = 8'd0;
+      poison_before_ptr[SRC_START] = seq_lt(poison_seq, ptr);
+      poison_before_ptr[SRC_REWIND] = poison_before_rewind;
+      poison_before_ptr[SRC_ACK] = poison_before_ack;
+      poison_before_ptr[SRC_UNA] = poison_before_una;
+      poison_before_ptr[SRC_TX_END] = poison_before_tx_end;
+      poison_before_ptr[SRC_TX_NEXT] = poison_before_tx_next;
+
+      pdesc_is_tx = 4'd0;
+      pdesc_is_tx[PD_START] = con_ptr_desc[c*DW+:DW] == sch_ev_desc;
+      pdesc_is_tx[PD_HEAD] = head == sch_ev_desc;
+      pdesc_is_tx[PD_REWIND] = acc_rewind_desc == sch_ev_desc;
+      tx_desc_next = ring_next(sch_ev_desc, ring_log2);
 
       // Rewind
       rewound = acc_rewind_valid && acc_rewind_conn == c[CW-1:0];
       if (rewound) begin
-        if (!seq_lt(ptr, acc_rewind_seq)) begin
-          ptr   = acc_rewind_seq;
+        if (!ptr_before_rewind) begin
+          ptr = acc_rewind_seq;
+          ptr_src = SRC_REWIND;
           pdesc = acc_rewind_desc;
+          pdesc_src = PD_REWIND;
         end
-        if (seq_lt(acc_rewind_seq, max)) begin
+        if (rewind_before_max) begin
           max = acc_rewind_seq;
+          max_src = SRC_REWIND;
         end
       end
 
@@ -497,15 +617,18 @@ module amb_oe_conn (
           if (seg_rst) begin
             ev_rst_drop = 1'b1;
           end else if (seg_syn && seg_ack && rcv_ev_ack == una + 1'b1) begin
-            st   = AMB_OE_ST_ESTABLISHED;
-            irs  = rcv_ev_seq;
+            st = AMB_OE_ST_ESTABLISHED;
+            irs = rcv_ev_seq;
             rnxt = rcv_ev_seq + 1'b1;
-            una  = rcv_ev_ack;
-            if (seq_lt(ptr, una)) begin
+            una = rcv_ev_ack;
+            una_moved = 1'b1;
+            if (ptr_before_ack[ptr_src]) begin
               ptr = una;
+              ptr_src = SRC_ACK;
             end
-            if (seq_lt(max, una)) begin
+            if (max_before_ack[max_src]) begin
               max = una;
+              max_src = SRC_ACK;
             end
             wnd = rcv_ev_wnd;
             wl1 = rcv_ev_seq;
@@ -537,26 +660,29 @@ module amb_oe_conn (
             if (seg_ack) begin
               if (seq_lt(una, rcv_ev_ack)) begin
                 una = rcv_ev_ack;
+                una_moved = 1'b1;
                 new_ack = 1'b1;
                 rto = or_rto_init;
                 retries = {RW{1'b0}};
                 dup = 2'd0;
                 rearm = 1'b1;
-                if (seq_lt(ptr, una)) begin
+                if (ptr_before_ack[ptr_src]) begin
                   ptr = una;
+                  ptr_src = SRC_ACK;
                 end
-                if (seq_lt(max, una)) begin
+                if (max_before_ack[max_src]) begin
                   max = una;
+                  max_src = SRC_ACK;
                 end
               end else if (rcv_ev_ack == una && rcv_ev_len == {LW{1'b0}} && !seg_fin &&
-                           rcv_ev_wnd == wnd && seq_lt(
-                      una, max
-                  )) begin
+                           rcv_ev_wnd == wnd && una_before_max[max_src]) begin
                 ev_dup_acks = 1'b1;
                 if (dup == DUP_TRIGGER) begin
                   ev_fast = 1'b1;
                   ptr = una;
+                  ptr_src = SRC_UNA;
                   pdesc = head;
+                  pdesc_src = PD_HEAD;
                   if (fin_state(st) && fsent) begin
                     set_fin = 1'b1;
                   end
@@ -580,7 +706,7 @@ module amb_oe_conn (
               end
 
               // Our FIN acknowledged
-              if (new_ack && fsent && seq_lt(fseq, una)) begin
+              if (new_ack && fsent && fin_before_ack) begin
                 own_fin = 1'b0;
                 if (st == AMB_OE_ST_FIN_WAIT_1) begin
                   st = AMB_OE_ST_FIN_WAIT_2;
@@ -623,26 +749,29 @@ module amb_oe_conn (
       end
 
       // Transmit event
-      frame_dropped = rewound && !seq_lt(sch_ev_seq, acc_rewind_seq);
+      frame_dropped = rewound && tx_from_rewind;
       if (sch_ev_valid && sch_ev_conn == c[CW-1:0] && !aborted) begin
-        seg_end = sch_ev_seq + {{(SW - LW) {1'b0}}, sch_ev_len};
         if (sch_ev_skip) begin
-          if (pdesc == sch_ev_desc) begin
-            pdesc = ring_next(pdesc, ring_log2);
+          if (pdesc_is_tx[pdesc_src]) begin
+            pdesc = tx_desc_next;
+            pdesc_src = PD_LATE;
           end
         end else if (tx_data) begin
           // A frame met by a rewind at or before its start leaves poisoned and changes
           // nothing, not even an owed ACK
           if (!frame_dropped) begin
             // An acknowledgement met in this cycle may already have passed the frame
-            if (pdesc == sch_ev_desc && data_state(st)) begin
-              if (seq_lt(ptr, seg_end)) begin
-                ptr = seg_end;
+            if (pdesc_is_tx[pdesc_src] && data_state(st)) begin
+              if (ptr_before_tx_end[ptr_src]) begin
+                ptr = tx_end;
+                ptr_src = SRC_TX_END;
               end
-              pdesc = ring_next(pdesc, ring_log2);
+              pdesc = tx_desc_next;
+              pdesc_src = PD_LATE;
             end
-            if (seq_lt(max, seg_end)) begin
-              max = seg_end;
+            if (max_before_tx_end[max_src]) begin
+              max = tx_end;
+              max_src = SRC_TX_END;
             end
             own_ack  = 1'b0;
             own_wupd = 1'b0;
@@ -650,9 +779,11 @@ module amb_oe_conn (
         end else if (sch_ev_kind == AMB_OE_KIND_SYN) begin
           own_syn = 1'b0;
           if (st == AMB_OE_ST_SYN_SENT) begin
-            ptr = sch_ev_seq + 1'b1;
-            if (seq_lt(max, ptr)) begin
-              max = ptr;
+            ptr = tx_next;
+            ptr_src = SRC_TX_NEXT;
+            if (max_before_tx_next[max_src]) begin
+              max = tx_next;
+              max_src = SRC_TX_NEXT;
             end
           end
         end else if (sch_ev_kind == AMB_OE_KIND_FIN) begin
@@ -660,11 +791,13 @@ module amb_oe_conn (
           own_ack  = 1'b0;
           own_wupd = 1'b0;
           if (fin_state(st)) begin
-            fseq  = sch_ev_seq;
+            fseq = sch_ev_seq;
             fsent = 1'b1;
-            ptr   = sch_ev_seq + 1'b1;
-            if (seq_lt(max, ptr)) begin
-              max = ptr;
+            ptr = tx_next;
+            ptr_src = SRC_TX_NEXT;
+            if (max_before_tx_next[max_src]) begin
+              max = tx_next;
+              max_src = SRC_TX_NEXT;
             end
           end
         end else if (sch_ev_kind == AMB_OE_KIND_RST) begin
@@ -681,17 +814,16 @@ module amb_oe_conn (
       end
 
       // Frame end poisoned by the engine itself
+      if (una_moved) begin
+        poison_before_una = poison_before_ack;
+      end
       if (end_resend && otx_end_conn == c[CW-1:0] && !aborted && data_state(
               st
-          ) && !seq_lt(
-              otx_end_seq, una
-          ) && seq_lt(
-              otx_end_seq, nxt
-          ) && seq_lt(
-              otx_end_seq, ptr
-          )) begin
-        ptr   = otx_end_seq;
+          ) && !poison_before_una && poison_before_nxt && poison_before_ptr[ptr_src]) begin
+        ptr = poison_seq;
+        ptr_src = SRC_LATE;
         pdesc = otx_end_desc;
+        pdesc_src = PD_LATE;
       end
 
       // Timer expiry. One that meets another event of its connection waits for the
@@ -705,8 +837,7 @@ module amb_oe_conn (
           (or_cmd_valid && or_cmd_conn == c[CW-1:0]);
       expire_due = cn_scan == c[CW-1:0] && cn_tmr_expired[c] && !cn_rearm[c] &&
           want == cn_tmr_kind[c*2+:2];
-      expire = expire_due && (!touched ||
-          (cn_tmr_waited[c] && !aborted && una == con_snd_una[c*SW+:SW]));
+      expire = expire_due && (!touched || (cn_tmr_waited[c] && !aborted && !una_moved));
       if (expire) begin
         case (cn_tmr_kind[c*2+:2])
           TK_RETX: begin
