@@ -12,7 +12,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[1]
 COVERAGE = ROOT / "build" / "coverage"
 WAIVERS = ROOT / "dv" / "coverage_waivers.txt"
-FILELISTS = [ROOT / "rtl" / "amb_t2t.f", ROOT / "rtl" / "amb_rg.f"]
+FILELISTS = [ROOT / "rtl" / "amb_t2t.f", ROOT / "rtl" / "amb_rg.f", ROOT / "rtl" / "amb_oe.f"]
 COVERS = [ROOT / "dv" / "sva" / "amb_cover.sv", ROOT / "dv" / "sva" / "amb_rg_cover.sv"]
 THRESHOLD = 90.0
 

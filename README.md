@@ -13,8 +13,9 @@ closed: of its twelve units, laid out alone at the layout sizes, six are routed 
 violation at either corner and the other six have not yet been routed to the end (see
 Layout and Known issues).
 
-The repository also holds the first companion block, the Amber risk gate, which is
-described in its own section below. It is usable alone and is not part of release 1.0.
+The repository also holds the two companion blocks, the Amber risk gate and the Amber
+order-entry engine, each described in its own section below. Each is usable alone, and
+neither is part of release 1.0.
 
 ```
  xgmii_rxd/rxc                                                     xgmii_txd/txc
@@ -60,12 +61,12 @@ described in its own section below. It is usable alone and is not part of releas
 
 | Path | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file, with `amb_t2t.f` and `amb_rg.f` as the file lists of the two blocks |
+| `rtl/` | RTL, one module per file, with `amb_t2t.f`, `amb_rg.f` and `amb_oe.f` as the file lists of the three blocks |
 | `rtl/include/` | localparam include files for sizes, encodings and the register maps |
 | `rtl/common/` | RAM, synchronizer and reset synchronizer wrappers, a FIFO, fakeram models |
-| `dv/` | reference models, testbenches, bound checkers, unit, top-level and gate-level tests, formal harnesses, mutant table |
-| `doc/` | interface specifications, microarchitectures and test plans of both blocks, and the design review |
-| `syn/` | OpenROAD flow configuration, constraints and the unit boundary budgets of both blocks |
+| `dv/` | reference models, testbenches, bound checkers, unit, top-level and gate-level tests, formal harnesses, Murphi protocol models, mutant table |
+| `doc/` | interface specifications and microarchitectures of the three blocks, test plans of the first two, and the design review |
+| `syn/` | OpenROAD flow configuration, constraints of the three blocks and the unit boundary budgets of the first two |
 | `sw/` | C register headers |
 
 ## Building and testing
@@ -85,14 +86,15 @@ make lint elab test
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang over both blocks' file lists, with and without the RAM macros |
-| `make elab` | Yosys reads each block and fails on latches, loops, undriven or multiply driven nets, and on an input-to-output path of a unit of either block that its microarchitecture does not list |
-| `make test` | every unit and top-level cocotb test of both blocks and the model self-tests; with `AMB_COVERAGE=1` it also leaves the coverage data |
+| `make lint` | Verilator `-Wall` and slang over the three blocks' file lists, with and without the RAM macros |
+| `make elab` | Yosys reads each block and fails on latches, loops, undriven or multiply driven nets, and on an input-to-output path of a unit of any block that its microarchitecture does not list |
+| `make test` | every unit and top-level cocotb test of the three blocks and the model self-tests; with `AMB_COVERAGE=1` it also leaves the coverage data |
 | `make coverage` | line and branch coverage of the RTL, per block and over `rtl/`, from the last coverage test run or a new one, and the cover points of both blocks' test plans |
 | `make formal` | SymbiYosys proofs of both blocks and the deliberate test bugs of `dv/formal/run.py` (`dv/formal/README.rst`) |
 | `make formal-mutants` | every proof's deliberate test bugs, each run against its proof |
 | `make mutants` | runs the mutant table of both blocks against the tests named in it |
-| `make synth`, `make synth-rg` | ASAP7 synthesis of Amber-T2T or the risk gate at full size through the OpenROAD flow, then data-path timing of the netlist |
+| `make synth`, `make synth-rg`, `make synth-oe` | ASAP7 synthesis of Amber-T2T, the risk gate or the order-entry engine at full size through the OpenROAD flow, then data-path timing of the netlist |
+| `make model` | the Murphi models of the order-entry engine's protocol, outside CI (see Amber order-entry engine) |
 | `make -C syn budgets` | the unit boundary budgets of Amber-T2T (see Layout) |
 | `make pnr` | layout of every Amber-T2T unit at the layout sizes, then the figures of each (see Layout) |
 | `make -C syn place-block` | global placement of the whole Amber-T2T block at the layout sizes and the worst paths between units |
@@ -452,3 +454,49 @@ and the common wrappers unchanged. Its `VERSION` reads 0.1: the engine is not re
   and a consumer port with one burst per segment and an end-of-stream beat.
 - Registers: APB, connection entries written whole while CLOSED, live state, host
   messages, raw frames both ways, 35 counters and an interrupt.
+
+### Measured results
+
+Targets are the figures of the engine's plan (Amber order-entry engine architecture,
+Targets and invariants). Each figure was measured by the make target named beside it.
+
+| Item | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Latency, first beat to /S/ | at most 4 cycles when the transmitter is idle, the connection has no backlog and the window admits the message | 4 cycles in all 216 cases of the sweep: lengths 1 to 1,460 bytes, connections 0, 5, 10 and 15, VLAN on and off, first beats 0 to 7 cycles after the previous frame's /T/ | `make test` (`test_oe_perf[latency_sweep]`) |
+| Throughput, send | back-to-back 8-byte messages on any mix of connections leave at line rate with the minimum gap while minimum-size frames arrive at line rate and every acknowledgement is processed | 240 messages on 6 connections at 100% of line rate with every gap 14 bytes, while 260 acknowledgement frames filled 99% of the receive port; every message ended `ACKED` | `make test` (`test_oe_perf[throughput_send]`) |
+| Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
+| Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
+| Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment; the failing cases are in Known issues | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
+
+### Protocol models
+
+The send sequence rules were model-checked in Murphi before the engine's RTL was
+integrated. `make model` runs the two models of `dv/murphi` (it is not part of CI and
+installs the `rumur` package when it is missing):
+
+| Model | Sizes | States | Run time |
+| --- | --- | --- | --- |
+| message model (`oe_messages.m`) | 1 connection, 3 messages, 2 descriptors, 2 groups, 3 gate queue entries, a lossy and reordering peer, a gate with late rejects | 3,001,589 | 140 to 170 s |
+| pipeline model (`oe_pipeline.m`) | 1 connection, 4 admissions, 2 descriptors, 2 gate queue entries, cycle by cycle | 3,874,203 | 170 to 205 s |
+
+The message model found that the plan's reject match (the oldest open queue entry with
+the sequence number) lets a rejected retransmission remove a message the peer already
+holds. A data frame now waits behind a queued frame of its connection at or after its own
+sequence number. The pipeline model found ten cases where events meet on one connection
+and the plain sender pointer rules fail. Both fixes are in the specification and the
+microarchitecture, and review rows OE-6 and OE-7 list them. `dv/murphi/README.rst` says
+what each model leaves out: among others a second connection, which ran past five
+minutes in both models.
+
+### Known issues
+
+| Issue | Reason |
+| --- | --- |
+| Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
+| Full-size timing not confirmed | See the synthesis row below. The connection unit applies every event of a cycle to each of the 16 connections in one cycle. Its comparisons were moved to the start of the cycle to shorten that chain, but the unit has not been timed alone. |
+| Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
+| Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
+| A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
+| Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
+| Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
+| Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
