@@ -466,6 +466,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, send | back-to-back 8-byte messages on any mix of connections leave at line rate with the minimum gap while minimum-size frames arrive at line rate and every acknowledgement is processed | 240 messages on 6 connections at 100% of line rate with every gap 14 bytes, while 260 acknowledgement frames filled 99% of the receive port; every message ended `ACKED` | `make test` (`test_oe_perf[throughput_send]`) |
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
+| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 30 rows (M63 to M92) over the engine's units, half control: 25 killed by their unit tests, 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment; the failing cases are in Known issues | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
@@ -499,4 +500,5 @@ minutes in both models.
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
+| Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
