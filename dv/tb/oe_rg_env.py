@@ -60,8 +60,8 @@ class Renamed:
 
 
 class SystemOeModel(M.OeModel):
-    """The engine model with each matched gate queue entry closed, so it takes one reject
-    at most, as Gate rejects has it. The base model matches a closed entry again."""
+    """The engine model that also notes which queue entry a reject matched and the edge
+    that closed it, for the order check on the link."""
 
     def gate_reject(self, edge, session, seq, tcp=True):
         self.last_match = None
@@ -71,10 +71,11 @@ class SystemOeModel(M.OeModel):
         while self.gate_queue and self.gate_queue[0].edge + window <= edge:
             self.gate_queue.popleft()
         match = next((e for e in self.gate_queue if e.session == session and e.seq == seq
-                      and getattr(e, "closed", None) is None), None)
+                      and not e.closed), None)
         self.last_match = match
         if match is not None:
-            match.closed = edge
+            match.closed = True
+            match.closed_edge = edge
         if match is None or not match.first_good or not match.message.live:
             self.count("GATE_IGNORED")
             return "ignored"
@@ -155,8 +156,8 @@ class SystemOeEnv(OeEnv):
         window = self.model.regs["GATE_WINDOW"]
         self.order_checked += 1
         for entry in self.model.gate_queue:
-            closed = getattr(entry, "closed", None)
-            if entry.session != c.session or (closed is not None and closed <= frame.start_cycle):
+            if entry.session != c.session or (entry.closed
+                                               and entry.closed_edge <= frame.start_cycle):
                 continue
             if entry.edge + window - ENTRY_SLACK <= frame.start_cycle:
                 continue
