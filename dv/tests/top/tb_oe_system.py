@@ -6,7 +6,7 @@ from model import amb_oe_model as M
 from model import amb_rg_model as RM
 from model.amb_oe_model import REG
 from tb.oe_env import cycle_now, peer_ip
-from tb.oe_rg_env import SystemEnv
+from tb.oe_rg_env import SystemEnv, data_frame_fields
 from model.amb_rg_model import LIMIT
 from tb.rg_env import BUY, SELL, cancel, heartbeat, layout_session, open_limit, order
 
@@ -64,6 +64,22 @@ async def rewound(env, conn, since=0, limit=1500):
                    for r in rejects_of(env, conn, since))
     await env.oe.wait_for(done, "rewind on conn %d" % conn, limit)
     return next(r for r in rejects_of(env, conn, since) if r["result"].value == "rewind")
+
+
+async def on_the_wire(env, pending, limit):
+    """Wait until a data frame of the admitted message has started on the link."""
+    def started():
+        message = pending.value
+        frame = env.oe.monitor.current
+        if message is None:
+            return False
+        fields = frame and data_frame_fields(bytes(frame.raw[7:]))
+        if not fields:
+            return False
+        ip_dst, sport, dport, seq = fields
+        c = env.oe.model.find_conn(ip_dst, dport, sport)
+        return c is not None and c.index == message.conn and seq == message.seq
+    await env.oe.wait_for(started, "message frame on the wire", limit)
 
 
 def check_streams(env, peers, messages):
@@ -340,7 +356,10 @@ async def speculative_groups_behind_the_gate(dut):
     await oe.resolve(2, True)
     await rewound(env, 0, since)
 
+    # The reusing message waits behind the poisoned frame's queue entry, so let it reach
+    # the wire before conn 1 is given a frame of the group that would hold the wire.
     s4 = await oe.message(0, orders((FREE[0], BUY, 7)), tag=4, spec=True, group=3)
+    await on_the_wire(env, s4, GATE_WINDOW + 100)
     t1 = await oe.message(1, orders((FREE[0], SELL, 7)), tag=0x11, spec=True, group=3)
     await oe.cycles(30)
     await oe.resolve(3, False)
