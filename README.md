@@ -495,7 +495,7 @@ minutes in both models.
 | Issue | Reason |
 | --- | --- |
 | Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
-| Full-size timing not confirmed | See the synthesis row below. The connection unit applies every event of a cycle to each of the 16 connections in one cycle. Its comparisons were moved to the start of the cycle to shorten that chain, but the unit has not been timed alone. |
+| Full-size timing not measured | `make synth-oe` did not finish in this session: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when the session ended. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
