@@ -467,6 +467,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 11 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, and an abort with a reject in flight. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
+| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.1% of lines (3,133 of 3,160) and 99.0% of branches (3,664 of 3,700); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 30 rows (M63 to M92) over the engine's units, half control: 25 killed by their unit tests, 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. All 25 directed cases, both random cases and the 5 target cases pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
