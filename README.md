@@ -107,10 +107,14 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-43 minutes with `JOBS=6` on this machine while three layout runs and a synthesis shared
-it: 17 minutes of tests (431 passed), 6 of mutants, then the formal tasks (68 of 68, 10
-minutes) beside the mutants' equivalence proofs (19 minutes). Its stages used 5,635
-processor-seconds, about 47 minutes of two idle cores.
+38 minutes with `JOBS=8` on this machine while three layout runs and a synthesis shared
+it: 21 minutes of lint, elaboration and tests (614 passed, 10 known failures that were
+listed at the time and pass now), 3 of mutants (57 killed, 4 equivalent, 1 waived, before
+the engine's 25 killed rows joined CI), then the formal tasks (68 of 68, 4 minutes)
+beside the mutants' equivalence proofs (13 minutes). Its stages used about 8,400
+processor-seconds, so on two idle cores the run would take about 70 minutes, and about
+75 with the engine's mutant rows: inside CI's limit of 120 minutes but above the half
+hour aimed at.
 
 ## Layout
 
@@ -503,4 +507,5 @@ minutes in both models.
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
+| CI takes about 75 minutes on two cores | The engine's tests doubled the test stage. The run stays inside CI's 120-minute limit, but a fixed subset of the engine's top-level tests in CI would bring it back toward half an hour. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
