@@ -9,8 +9,8 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, six are routed with no
-violation at either corner and the other six have not yet been routed to the end (see
+closed: of its twelve units, laid out alone at the layout sizes, seven are routed with no
+violation at either corner and the other five have not yet been routed to the end (see
 Layout and Known issues).
 
 The repository also holds the two companion blocks, the Amber risk gate and the Amber
@@ -170,13 +170,15 @@ amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  
 amb_instr_lookup  27.72  0.00  0.00       18.31  0.00  0.00       266.44  0.00  0.00       22.47  0.00  0.00    9316         0    0  11321       8
 amb_hdr_parser    66.35  0.00  0.00       31.97  0.00  0.00       141.84  0.00  0.00       30.83  0.00  0.00   20316         0    0  21263       0
 amb_commit_ctrl  204.81  0.00  0.00       36.14  0.00  0.00       297.62  0.00  0.00       40.37  0.00  0.00   12285         0    0  12846       0
+amb_regs         200.35  0.00  0.00       34.56  0.00  0.00       282.31  0.00  0.00       33.75  0.00  0.00   12230         0    0  12193       0
 ```
 
 `amb_instr_lookup` and `amb_hdr_parser` were routed in a fourth run on the release RTL and
 budgets, beside other layouts and simulations, in 2 hours 12 minutes and 2 hours 25 minutes,
 with peaks of 6.3 GB and about 6.7 GB in detailed routing. `amb_commit_ctrl` was routed
 in a fifth run on the same RTL and budgets, beside another layout, a synthesis and many
-simulations, in 2 hours 20 minutes with a peak of 4.3 GB in detailed routing.
+simulations, in 2 hours 20 minutes with a peak of 4.3 GB in detailed routing, and `amb_regs` beside it in
+2 hours 57 minutes with a peak of 4.4 GB.
 
 The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
 now gone, is closed. The other units were stopped before the end of routing, because
@@ -190,7 +192,6 @@ with global routing parasitics:
 | `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
 | `amb_order_builder` | 20,686 | detailed routing, second pass, when the fourth run ended with the session | +107 | 0 |
 | `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
-| `amb_regs` | 8,645 | detailed routing, first pass | +193 | 0 |
 | `amb_table_access` | 5,134 | detailed routing, third pass (1,040 violations after the second), when the fourth run ended with the session | +61.5 | 0 |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
@@ -249,7 +250,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser` and `amb_commit_ctrl` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other six have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl` and `amb_regs` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other five have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -259,7 +260,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and later runs routed `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+66.4 ps) and `amb_commit_ctrl` (+204.8 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and later runs routed `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+66.4 ps), `amb_commit_ctrl` (+204.8 ps) and `amb_regs` (+200.4 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
@@ -373,6 +374,9 @@ Amber-T2T budget. `make -C syn rg-reuse` compares the two files port by port int
 `amb_instr_lookup` at 3, `amb_price_scale` at 1), so `make -C syn pnr-rg` lays out the
 seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes.
 
+`amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
+stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
+edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
 So far `amb_rg_delay` and `amb_rg_verdict` have been laid out to the end, each with every
 net routed, no DRC violation and no negative slack at either corner (times in ps).
 `amb_rg_verdict` ran on the final RTL, with its queues in the common FIFO, in 1 hour 16
