@@ -137,6 +137,7 @@ module amb_oe_accept (
 );
 
   `include "amb_oe_defs.vh"
+  `include "amb_oe_seq.vh"
 
   localparam integer C = AMB_OE_CONNS;
 
@@ -151,15 +152,6 @@ module amb_oe_accept (
     input [3:0] log2;
     begin
       row_mask = (log2 >= 4'd13) ? 13'h1FFF : ((13'd1 << log2) - 13'd1);
-    end
-  endfunction
-
-  // a at or before b, modulo 2^32
-  function seq_le;
-    input [31:0] a;
-    input [31:0] b;
-    begin
-      seq_le = (b - a) < 32'h8000_0000;
     end
   endfunction
 

@@ -64,6 +64,7 @@ module amb_oe_accept_walker (
 );
 
   `include "amb_oe_defs.vh"
+  `include "amb_oe_seq.vh"
 
   localparam integer C = AMB_OE_CONNS;
   localparam integer WW = 16 + 1 + 32 + 8;
@@ -74,15 +75,6 @@ module amb_oe_accept_walker (
     input [9:0] mask;
     begin
       next_desc = (desc & ~mask) | ((desc + 10'd1) & mask);
-    end
-  endfunction
-
-  // a at or before b, modulo 2^32
-  function seq_le;
-    input [31:0] a;
-    input [31:0] b;
-    begin
-      seq_le = (b - a) < 32'h8000_0000;
     end
   endfunction
 

@@ -89,6 +89,7 @@ module amb_oe_conn (
 );
 
   `include "amb_oe_defs.vh"
+  `include "amb_oe_seq.vh"
 
   localparam integer CONNS = AMB_OE_CONNS;
   localparam integer CW = AMB_OE_CONN_W;
@@ -219,17 +220,6 @@ module amb_oe_conn (
   output reg con_ev_ack_unsent;
   output reg con_ev_dup_acks;
   output reg con_irq_state;
-
-  // Sequence order modulo 2^32
-  function seq_lt;
-    input [SW-1:0] a;
-    input [SW-1:0] b;
-    reg [SW-1:0] diff;
-    begin
-      diff   = b - a;
-      seq_lt = (diff != {SW{1'b0}}) && !diff[SW-1];
-    end
-  endfunction
 
   // a before b + n, in one three-operand sum so that the add does not come before the compare
   function seq_lt_sum;

@@ -42,18 +42,11 @@ module amb_oe_gate_queue (
 );
 
   `include "amb_oe_defs.vh"
+  `include "amb_oe_seq.vh"
 
   localparam integer DEPTH = AMB_OE_GATE_QUEUE;
   localparam integer C = AMB_OE_CONNS;
 
-  // a at or before b, modulo 2^32
-  function seq_le;
-    input [31:0] a;
-    input [31:0] b;
-    begin
-      seq_le = (b - a) < 32'h8000_0000;
-    end
-  endfunction
   reg [4:0] count_q;
   reg valid_q[0:DEPTH-1];
   reg [4:0] session_q[0:DEPTH-1];

@@ -76,6 +76,7 @@ module amb_oe_sched (
 );
 
   `include "amb_oe_defs.vh"
+  `include "amb_oe_seq.vh"
 
   localparam integer CONNS = AMB_OE_CONNS;
   localparam integer CW = AMB_OE_CONN_W;
@@ -175,16 +176,6 @@ module amb_oe_sched (
   output reg [LW-1:0] sch_ev_len;
   output reg [DW-1:0] sch_ev_desc;
   output reg sch_ev_skip;
-
-  function seq_lt;
-    input [SW-1:0] a;
-    input [SW-1:0] b;
-    reg [SW-1:0] diff;
-    begin
-      diff   = b - a;
-      seq_lt = (diff != {SW{1'b0}}) && !diff[SW-1];
-    end
-  endfunction
 
   // A message of seq and len ends at or before una + wnd
   function fits_window;
