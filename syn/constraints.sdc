@@ -2,6 +2,9 @@
 
 set clk_period 3200
 set io_max [expr {$clk_period * 0.2}]
+# Every input assumes that its data changes no earlier than io_min after the edge, so every
+# output is given a minimum delay of -io_min: a hold requirement of +io_min at the port.
+# The two add up at each boundary between units and at the block ports.
 set io_min 50
 
 create_clock -name clk -period $clk_period [get_ports clk]
@@ -12,7 +15,7 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
   set_input_delay -clock clk -max $io_max $data_inputs
   set_input_delay -clock clk -min $io_min $data_inputs
   set_output_delay -clock clk -max $io_max [all_outputs]
-  set_output_delay -clock clk -min $io_min [all_outputs]
+  set_output_delay -clock clk -min [expr {-$io_min}] [all_outputs]
 
   # kill is asynchronous and enters a two-flop synchronizer, and rst_n only reaches the
   # asynchronous pins of the reset synchronizer. The synchronized reset tree starts at
@@ -57,5 +60,5 @@ if {$::env(DESIGN_NAME) eq "amb_t2t"} {
     }
   }
   set_input_delay -clock clk -min $io_min -reference_pin $reference $data_inputs
-  set_output_delay -clock clk -min $io_min -reference_pin $reference [all_outputs]
+  set_output_delay -clock clk -min [expr {-$io_min}] -reference_pin $reference [all_outputs]
 }
