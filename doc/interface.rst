@@ -210,7 +210,8 @@ ignores writes.
      - ``MAX_FRAME``
      - RW
      - 1522
-     - bits 13:0, the longest accepted receive frame in bytes, FCS included
+     - bits 13:0, the longest accepted receive frame in bytes, FCS included. A write
+       takes effect for frames whose /S/ arrives after the write
    * - 0x01C
      - ``RATE_REFILL``
      - RW
@@ -469,8 +470,10 @@ frame's end is the byte before its four FCS bytes. For an aborted or oversized f
 the last four bytes that the MAC forwarded are taken as the FCS. The MAC forwards no
 byte of the word that shows the abort or passes ``MAX_FRAME``. A frame that ends before
 the protocol byte counts in no header counter, except ``RX_NOT_UDP`` for an EtherType
-that is not IPv4, and one that ends before the UDP length counts only ``RX_NOT_UDP``
-and the IPv4 field errors of ``RX_IP_ERR``.
+that lies before the frame's end and is not IPv4. One that ends before the UDP length
+counts only ``RX_NOT_UDP`` and the IPv4 field errors of ``RX_IP_ERR``. An EtherType,
+protocol or UDP length byte past the frame's end is absent, not a value that fails a
+check.
 
 The feed entry, the rule and template bank, and the receive timestamp are taken once per
 frame. The bank is the active bank in the cycle that the frame's /S/ is on ``xgmii_rxd``.
@@ -488,7 +491,12 @@ updated only by a passing frame, when its verdict is known:
 - ``seq`` above the expected value: ``SEQ_GAP`` counts and the state becomes ``seq + 1``,
 - ``seq`` below the expected value: ``SEQ_REPEAT`` counts and the state is unchanged.
 
-Arithmetic is modulo 2^64. Writing the feed's entry clears its sequence state.
+Arithmetic is modulo 2^N, where N is 8 times ``SEQ_WIDTH``, so the state after the
+field's largest value is 0. A ``seq`` is above the expected value E when
+(``seq`` - E) mod 2^N is from 1 to 2^(N-1) - 1, and below it otherwise, as in the
+serial-number arithmetic of RFC 1982. For example, with a 1-byte field 0 follows 255, and
+with E = 10 the numbers 11 to 137 are above E while 138 to 255 and 0 to 9 are below it.
+Writing the feed's entry clears its sequence state.
 
 Messages
 ~~~~~~~~
@@ -978,6 +986,7 @@ at least 12, as every IPv4 and UDP checksum is. A ``LEN`` of 0 is sent as 1 byte
 ``LEN`` above 128 as 128 bytes.
 
 ``SEQ``: bits 63:0 ``EXPECTED`` and bit 64 ``VALID``, the feed's sequence state.
+``EXPECTED`` is below 2^N for the feed's ``SEQ_WIDTH``.
 
 ``HOST_TX``: bits 31:0 hold frame bytes ``4w`` to ``4w + 3`` as for ``TMPL``.
 

@@ -296,8 +296,10 @@ RST                RST, ACK  SND.MAX
 =================  ========  =====================================
 
 The acknowledgement number and window are RCV.NXT and RCV.WND as they stand when the
-frame's header is formed, so every segment settles any acknowledgement or window update
-owed on its connection. The TCP checksum of a data segment uses the supplied sum on a
+frame's header is formed, so every segment that reaches the peer settles any
+acknowledgement or window update owed on its connection. A frame that leaves poisoned
+settles nothing, so what it settled is owed again at its end, and when a gate reject of a
+frame arrives an acknowledgement is owed on that frame's connection. The TCP checksum of a data segment uses the supplied sum on a
 first transmission of a cut-through message and the computed sum otherwise.
 
 A poisoned frame has the FCS of its bytes inverted (XOR 0xFFFFFFFF). A frame is poisoned
@@ -321,8 +323,12 @@ At every frame boundary the engine chooses one frame, in this order:
    robin.
 4. The host's raw frames, one whole frame at a time.
 
-A frame of class 2, 3 or 4 that has waited more than ``WAIT_BOUND`` cycles goes ahead of
-class 1. There is no congestion control: the peer's receive window is the only limit on
+A frame of class 2, 3 or 4 that has waited more than ``WAIT_BOUND`` cycles goes next,
+ahead of every frame that has waited less, and of several such frames the one that has
+waited longest goes first. A frame's wait starts when it becomes due on its connection
+(for a raw frame, at its ``RAW_TX_SEND``), so no frame of these classes waits much longer
+than ``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each frame that
+passed the bound before it. There is no congestion control: the peer's receive window is the only limit on
 sending, and the window check applies to every data segment.
 
 Receive
@@ -361,7 +367,9 @@ RCV.WND is 8 times the free rows of the connection's receive buffer region, at m
 row boundary, so short segments use more of the window than their length. A FIN is not
 taken while every segment descriptor of its connection is in use, because its
 end-of-stream marker needs one, so the peer must send it again once RCV.WND has opened. A window update
-is owed when RCV.WND grows from under the connection's send limit to at least it.
+is owed when RCV.WND grows from under T to at least T, where T is the smaller of the
+connection's send limit and half of its receive region's bytes. Every window sent counts
+the segments already written, the one that its acknowledgement covers included.
 
 Connection events
 -----------------
