@@ -133,6 +133,7 @@ module amb_regs (
   reg [AMB_RATE_W-1:0] rg_rate_burst_q;
   reg [HALF_W-1:0] rg_oid_lo_hold;
   reg [HALF_W-1:0] rg_oid_hi_latch;
+  wire [AMB_OID_W-1:0] rg_oid_now;
   reg [AMB_HASH_SEED_W-1:0] rg_hash_seed0_q;
   reg [AMB_HASH_SEED_W-1:0] rg_hash_seed1_q;
   reg [AMB_HTX_LEN_W-1:0] rg_htx_len_q;
@@ -275,7 +276,7 @@ module amb_regs (
         AMB_REG_MAX_FRAME: rg_rdata[AMB_FOFF_W-1:0] = rg_max_frame_q;
         AMB_REG_RATE_REFILL: rg_rdata[AMB_RATE_W-1:0] = rg_rate_refill_q;
         AMB_REG_RATE_BURST: rg_rdata[AMB_RATE_W-1:0] = rg_rate_burst_q;
-        AMB_REG_ORDER_ID_LO: rg_rdata = cc_next_oid[HALF_W-1:0];
+        AMB_REG_ORDER_ID_LO: rg_rdata = rg_oid_now[HALF_W-1:0];
         AMB_REG_ORDER_ID_HI: rg_rdata = rg_oid_hi_latch;
         AMB_REG_HASH_SEED0: rg_rdata = rg_hash_seed0_q;
         AMB_REG_HASH_SEED1: rg_rdata = rg_hash_seed1_q;
@@ -434,6 +435,10 @@ module amb_regs (
   assign rg_kill = rg_ctrl_kill | rg_kill_pin;
 
   // Order ID load and readback
+  // Commit control loads a written ID one edge after the write, so reads take the value
+  // being loaded, as fires do.
+  assign rg_oid_now = rg_oid_load ? rg_oid_value : cc_next_oid;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rg_oid_lo_hold <= {HALF_W{1'b0}};
@@ -445,7 +450,7 @@ module amb_regs (
         rg_oid_lo_hold <= rg_wdata_q;
       end
       if (rg_rd & rg_sel_oid_lo) begin
-        rg_oid_hi_latch <= cc_next_oid[AMB_OID_W-1:HALF_W];
+        rg_oid_hi_latch <= rg_oid_now[AMB_OID_W-1:HALF_W];
       end
       rg_oid_load <= rg_wr_oid_hi;
       if (rg_wr_oid_hi) begin
