@@ -94,6 +94,22 @@ def summarize(reports, logs, corners):
     return timing, routed, unrouted, drc, cells, macros
 
 
+def signoff_faults(corners, result):
+    """Reasons a routed design fails sign-off, empty when it passes."""
+    timing, _, unrouted, drc, _, _ = result
+    faults = []
+    for corner in corners:
+        for check in CHECKS:
+            worst, wns, tns = timing[(corner, check)]
+            if worst < 0 or wns < 0 or tns < 0:
+                faults.append("%s %s slack %.2f ps, TNS %.2f ps" % (corner, check, worst, tns))
+    if unrouted:
+        faults.append("%d unrouted nets" % unrouted)
+    if drc:
+        faults.append("%d router DRC violations" % drc)
+    return faults
+
+
 def header(corners, width):
     columns = ["design".ljust(width)]
     for corner in corners:
@@ -116,7 +132,8 @@ def row(name, corners, width, result):
 def main():
     parser = argparse.ArgumentParser(
         description="Print setup and hold WNS and TNS per corner, routed and unrouted nets, "
-        "router DRC count and cell and macro counts. Times are in ps.")
+        "router DRC count and cell and macro counts. Times are in ps. Fails on a missing "
+        "or unparsed report, negative slack, an unrouted net or a router violation.")
     parser.add_argument("work", nargs="?", type=Path,
                         help="flow work folder (WORK_HOME) holding reports/ and logs/")
     parser.add_argument("designs", nargs="+", metavar="nickname")
@@ -147,9 +164,14 @@ def main():
     failed = []
     for name, (reports, logs) in folders.items():
         try:
-            lines.append(row(name, args.corners, width, summarize(reports, logs, args.corners)))
+            result = summarize(reports, logs, args.corners)
         except ReportError as error:
             failed.append("%s: %s" % (name, error))
+            continue
+        lines.append(row(name, args.corners, width, result))
+        faults = signoff_faults(args.corners, result)
+        if faults:
+            failed.append("%s fails sign-off: %s" % (name, ", ".join(faults)))
 
     widths = [max(len(line[i]) for line in lines) for i in range(len(lines[0]))]
     for line in lines if len(lines) > 1 else []:
