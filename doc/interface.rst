@@ -131,7 +131,10 @@ Kill
 ~~~~
 
 ``kill`` passes through a two-flop synchronizer. A high level latches the kill state,
-which stays set until the host clears it (see ``KILL_CLEAR``).
+which stays set until the host clears it (see ``KILL_CLEAR``). A level held from cycle k
+sets ``KILL_PIN`` and makes kill active from cycle k + 3, and no order starts after cycle
+k + 3. Because ``kill`` is sampled only at rising edges of ``clk``, it must stay high for at
+least two ``clk`` periods, or it may be missed.
 
 Reset and initialization
 ------------------------
@@ -315,7 +318,8 @@ Notes on individual registers:
 Timestamps
 ~~~~~~~~~~
 
-The cycle counter counts every ``clk`` cycle from the end of reset. A receive timestamp is
+The cycle counter counts every ``clk`` cycle from the end of reset, and it reads 0 in the
+first cycle after the internal reset ends. A receive timestamp is
 the counter value in the cycle that the frame's /S/ is on ``xgmii_rxd``. A transmit
 timestamp is the counter value in the cycle that the order's /S/ is on ``xgmii_txd``.
 When an order's /S/ goes out, ``LAST_RX_TS`` and ``LAST_TX_TS`` are loaded with its
@@ -424,7 +428,8 @@ event in that same cycle is not counted. The counter at index n is at address
 
 A received frame counts in exactly one of ``RX_ABORT``, ``RX_OVERSIZE``, ``RX_RUNT``,
 ``RX_FCS_ERR`` and ``RX_OK``, the first that applies in that order, so an aborted frame
-that is also short counts only as ``RX_ABORT``. The
+that is also short counts only as ``RX_ABORT``. A frame aborted after its length passed
+``MAX_FRAME`` counts in ``RX_OVERSIZE``. The
 header and message counters count what the parser and extractor find while the frame
 streams, whatever its later verdict. Every fire ends in exactly one of ``ORD_SENT``,
 ``ORD_POISONED``, ``ORD_KILLED``, ``ORD_RATE_LIMITED``, ``ORD_QUEUE_FULL`` and
@@ -513,10 +518,14 @@ Every message with a good size counts in ``MSG_COUNT``. When the frame ends insi
 payload, the extractor still handles every payload byte that arrived, FCS bytes
 included. A message is then framed and counted when its length field arrived, its type
 is matched when its type field arrived, and its key is looked up when its instrument
-field arrived, even if the descriptor is read after the end. A message whose fields all
-arrived is processed whole and may fire, even when the frame ends before the message
-does. A message cut short before that is skipped and does not count in
-``MSG_MALFORMED``.
+field arrived, even if the descriptor is read after the end. A message whose fields of
+roles 1 to 10 all arrived, a repeated role's lower-numbered fields included, is processed
+whole and may fire, even when the frame ends before the message does. A message cut short
+before that is skipped and does not count in ``MSG_MALFORMED``. Trailing bytes that can
+never form a message (fewer than 8) still count one ``MSG_MALFORMED`` once their first
+byte has arrived, even when the frame ends inside them. Longer trailing bytes count
+nothing unless their length field arrived, and a payload shorter than ``HDR_LEN`` counts
+as soon as the packet is accepted.
 
 The type value (zero-extended to 16 bits) is compared with the 32 codes in the feed's
 ``TYPES`` entry whose ``TYPE_VALID`` bit is set, and the lowest matching descriptor is
@@ -566,7 +575,8 @@ sign-extended from its top bit when ``SIGNED`` is set.
 When two fields have the same role, the higher-numbered field is used. The side value is
 the raw value compared with the zero-extended 16-bit codes. It selects bid when it equals
 ``BID_CODE``, otherwise ask when it equals ``ASK_CODE``, and otherwise neither, in which
-case the side price and quantity are ignored. A side price or quantity replaces the
+case the side price and quantity are ignored. A message whose descriptor has no side field
+has the side neither. A side price or quantity replaces the
 direct bid or ask field of the same kind.
 
 Prices are raw signed 64-bit values multiplied by the feed's unsigned 16-bit
@@ -703,7 +713,9 @@ Each feed has a policy that its orders follow.
 
 Under send-and-poison (``POLICY`` 0) an order may start before its frame's verdict is
 known. When its template has been sent and the verdict is still pending, zero bytes are
-sent until it arrives. The frame then ends with its correct FCS if the verdict is pass,
+sent until it arrives. The FCS starts at most 15 cycles after the word that ends the
+triggering frame (its /T/, the word that aborts it, or the word that passes ``MAX_FRAME``)
+is on ``xgmii_rxd``. The frame then ends with its correct FCS if the verdict is pass,
 or with the FCS with every bit inverted if it is fail (``ORD_POISONED``). An order that
 reaches 1,518 bytes, FCS included, with its verdict still pending ends there with an
 inverted FCS and counts as poisoned whatever the verdict turns out to be. A queued order
