@@ -136,7 +136,9 @@ Kill
 
 ``kill`` passes through a two-flop synchronizer and sets ``STATUS.KILL_PIN`` in every
 cycle that the synchronized input is high. A level held from cycle k sets ``KILL_PIN``
-from cycle k + 3. ``STATUS.KILL_ACTIVE`` is ``CTRL.KILL`` or ``KILL_PIN``. A
+from cycle k + 3. Because ``kill`` is sampled only at rising edges of ``clk``, it must stay
+high for at least two ``clk`` periods, or it may be missed. ``STATUS.KILL_ACTIVE`` is
+``CTRL.KILL`` or ``KILL_PIN``. A
 ``CTRL.KILL`` write in access cycle a takes effect from cycle a + 1.
 
 Reset and initialization
@@ -183,6 +185,7 @@ The frame's verdict must reach the delay line before the first FCS byte leaves. 
 legal layout the verdict is made in cycle L + 13 at the latest. L is the cycle in which
 the last byte of the frame's last checked message is on ``xgmii_rxd``, counting the bytes
 of the role fields it uses and of its length and type fields, whichever ends later. A
+role field that runs past the message's end (a ``DESC`` failure) does not count. A
 message record waits for the message header, so a header that ends after every role field
 sets L. For example, with the type field at message offset 6, the length field at offset 7
 (one byte each) and the role fields ending at offset 5, L is the cycle of message byte 7.
@@ -209,7 +212,9 @@ Frames are tracked on the raw words: every /S/ in lane 0 opens a frame and /T/ c
 A frame that ends in /E/, another control character, /S/ or idle before /T/ is aborted
 and leaves exactly as it arrived, abort included. It charges nothing, gets no log entry
 and no ``rej_valid``, and of the frame counters it counts only in ``RX_FRAMES`` and
-``RX_ABORT``.
+``RX_ABORT``. A frame aborted after it passed ``MAX_FRAME`` also leaves as it arrived, but
+it counts in ``RX_OVERSIZE`` and is rejected with ``MAX_FRAME`` in its verdict cycle
+(``rej_valid``, a log entry, ``FRAMES_REJECTED`` and ``REJ_MAX_FRAME``).
 
 Verdicts
 --------
@@ -346,7 +351,10 @@ last bytes in the same word by that count, the second leaves one cycle later (E 
 A message that the frame's end cuts short after its instrument field arrived leaves in the
 fourth cycle after the word holding the frame's last byte before its FCS was on
 ``xgmii_rxd``, or at L + 4 when its header and role fields had all arrived before that
-word. The FCS bytes never count as message bytes, and the four bytes before the
+word. A cut message whose descriptor has no usable instrument field (disabled, or past the
+message's end) leaves at L + 4 and counts in ``MSG_CHECK_FAIL`` when its length, type and
+used role fields all lie before the frame's end, and otherwise never leaves. The FCS
+bytes never count as message bytes, and the four bytes before the
 control character that aborts a frame are taken as its FCS. A message that the frame's
 end cuts short before its key left never leaves extraction, and a frame none of whose
 checked messages leaves has no E, so its verdict comes in ``max(M + 3, V(F - 1) + 1)``.
@@ -382,8 +390,9 @@ payload offsets and lengths that the gate keeps are 11 bits wide, and the L4 pay
 IPv4 total length that claims a longer payload than the frame holds is a ``TRUNCATED``
 frame whatever its value, and never wraps into a short payload that passes.
 
-A frame is checked when it is IPv4 without any of these faults, is UDP (protocol 17) or
-TCP (protocol 6), and matches an enabled session. Every other frame is not checked and
+A frame is checked when it is IPv4 without a ``HEADER`` fault or a wrong header checksum,
+is UDP (protocol 17) or TCP (protocol 6), and matches an enabled session. A ``TRUNCATED``
+frame is checked as far as it arrived. Every other frame is not checked and
 passes or is rejected with ``DEFAULT`` according to ``DEFAULT_ACTION.PASS``, which resets
 to 0 (reject).
 
@@ -648,13 +657,14 @@ An entry holds the same facts as the reject port in cycle V:
        and class (its descriptor's class, or PASS for an unknown type and for a
        ``FRAMING`` failure whose length or type field lies outside the payload)
    * - ``SESSION_VALID``, ``SESSION``
-     - set when the frame matched a session, and clear for every frame rejected with
-       ``MAX_FRAME``, ``HEADER``, ``IP_CSUM`` or ``TRUNCATED``
+     - set when the frame matched a session, and clear when the frame has a ``HEADER``,
+       ``IP_CSUM`` or ``TRUNCATED`` fault, whatever reason it reports (a runt that is also
+       truncated reports ``RUNT``)
    * - ``INSTR_VALID``, ``INSTR``
      - set when the failing message's key was found, with its instrument index
    * - ``TCP``, ``SEQ``
      - set for a TCP segment of a session, with its sequence number, and clear for the
-       same four reasons
+       same faults
    * - ``TS``
      - the receive timestamp of the frame's /S/
 
@@ -673,7 +683,8 @@ backpressure.
 Timestamps
 ~~~~~~~~~~
 
-The cycle counter counts every ``clk`` cycle from the end of reset. A frame's receive
+The cycle counter counts every ``clk`` cycle from the end of reset, and it reads 0 in the
+first cycle after the internal reset ends. A frame's receive
 timestamp is the counter value in the cycle its /S/ is on ``xgmii_rxd``. Reading
 ``CYCLE_LO`` latches the high half, which the next ``CYCLE_HI`` read returns.
 
