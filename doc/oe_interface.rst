@@ -172,12 +172,13 @@ good. On a cancel it follows poisoned. A frame that reaches ``MAX_FRAME`` bytes 
 the destination address through the FCS) unresolved is sent poisoned, and its group is
 cancelled with reason ``RESOLVE_TIMEOUT`` on every connection (counted in
 ``RESOLVE_TIMEOUT``, once per message). A cancel or commit in the cycle that a frame of
-the group reaches ``MAX_FRAME`` is applied first.
+the group reaches ``MAX_FRAME`` is applied first. The timeout covers every message of the
+group admitted at edge n or earlier, where the frame's FCS starts after edge n + 1.
 
 A resolve at edge n is applied to a frame on the wire so that the FCS reflects it when the
-FCS starts after edge n + 3 or later. A frame of a cancelled message whose /S/ is at or
-before edge n + 3 may still start, and then leaves poisoned. The stream seen by the peer
-is the same either way.
+FCS starts after edge n + 3 or later. A frame of a cancelled message may still start if
+its /S/ is on ``xgmii_txd`` in the cycle after edge n + 3 or earlier, and then leaves
+poisoned. The stream seen by the peer is the same either way.
 
 Reports
 -------
@@ -255,8 +256,9 @@ segment as one burst of beats on one ``cons_conn``. Every beat but the last carr
 bytes. The last beat has ``cons_last`` and carries 1 to 4 bytes. A peer FIN is delivered,
 once it is in order, as a burst of one beat with ``cons_eos``, ``cons_last`` and
 ``cons_bytes`` 0, after the data before it. Bursts of different connections are taken
-round robin and never interleave. Once ``cons_valid`` is high, it and the beat stay until
-``cons_ready`` takes it. A consumer that is always ready takes 4 bytes a cycle.
+round robin and never interleave, and the connection of the next burst is chosen while
+the current burst waits on the port. Once ``cons_valid`` is high, it and the beat stay
+until ``cons_ready`` takes it. A consumer that is always ready takes 4 bytes a cycle.
 
 Only data of frames that passed every receive check is delivered.
 
@@ -304,7 +306,9 @@ first transmission of a cut-through message and the computed sum otherwise.
 
 A poisoned frame has the FCS of its bytes inverted (XOR 0xFFFFFFFF). A frame is poisoned
 for a cancel, a resolve timeout, a gate-rejected or otherwise removed message, an underrun,
-a sum mismatch, or an abort of its connection while it is on the wire.
+a sum mismatch, or an abort of its connection while it is on the wire. A data frame is
+also poisoned when its message is acknowledged and its report is taken (for a host
+message, queued) while the frame is on the wire, as can happen to a resend.
 
 Scheduling
 ~~~~~~~~~~
@@ -363,7 +367,9 @@ counted in ``RX_OUT_OF_ORDER``, and a duplicate acknowledgement is owed. A segme
 data lies wholly before RCV.NXT counts in ``RX_DUPLICATE`` and an acknowledgement is owed.
 
 RCV.WND is 8 times the free rows of the connection's receive buffer region, at most
-65,535, and 0 when the region's segment descriptors are all in use. A segment starts on a
+65,535, and 0 when the region's segment descriptors are all in use. A segment's rows and
+descriptor are freed once its last row has been read into the delivery unit's queue of
+four rows, before the consumer takes it. A segment starts on a
 row boundary, so short segments use more of the window than their length. A FIN is not
 taken while every segment descriptor of its connection is in use, because its
 end-of-stream marker needs one, so the peer must send it again once RCV.WND has opened. A window update
@@ -397,9 +403,10 @@ Segments
 In SYN_SENT only a SYN-ACK with acknowledgement ISS + 1 is taken: IRS is its sequence
 number, RCV.NXT = IRS + 1, SND.UNA = ISS + 1, SND.WND, SND.WL1 and SND.WL2 come from it, the
 peer MSS comes from its MSS option (536 without one), an acknowledgement is owed and the
-state becomes ESTABLISHED. Any other segment in SYN_SENT is dropped, an RST counting
-``RX_RST_DROP`` and any other ``RX_SYN_DROP`` (a SYN without ACK, since simultaneous open is
-not implemented) or nothing.
+state becomes ESTABLISHED. Any other segment in SYN_SENT is dropped. An RST counts in
+``RX_RST_DROP``, any other segment with SYN set in ``RX_SYN_DROP`` (a SYN without ACK, since
+simultaneous open is not implemented, or a SYN-ACK with another acknowledgement number),
+and a segment with neither flag counts nothing.
 
 On a synchronized connection a segment is applied in this order:
 
@@ -413,6 +420,8 @@ On a synchronized connection a segment is applied in this order:
    is a duplicate when the segment has no data and no FIN, its window equals SND.WND and
    SND.UNA is before SND.MAX; it counts ``DUP_ACKS``, and the third in a row sets SND.PTR back
    to the message holding SND.UNA once (``FAST_RETRANSMIT``), without doubling the timeout.
+   An acknowledgement that moves SND.UNA, or one equal to SND.UNA that is not a duplicate,
+   starts the row again, and no other segment changes it.
    The window is taken when SND.WL1 < SEG.SEQ, or SND.WL1 = SEG.SEQ and SND.WL2 <= SEG.ACK,
    for an acknowledgement at or after SND.UNA: SND.WND = SEG.WND, SND.WL1 = SEG.SEQ and
    SND.WL2 = SEG.ACK.
@@ -441,8 +450,9 @@ A timer expires within one tick and 40 cycles after its programmed count of tick
 because a scanner visits one connection a cycle and an expiry that meets another event
 of its connection waits for the next visit. A retransmission
 timeout sets SND.PTR back to the message holding SND.UNA (or back to the SYN or FIN),
-doubles the timeout up to ``RTO_MAX``, counts ``RTO`` and adds one retry. When the retry count
-reaches ``RETRY_LIMIT`` the connection is aborted instead. A persist timeout sends a probe
+doubles the timeout up to ``RTO_MAX``, counts ``RTO`` and adds one retry. A timeout that finds
+the retry count already at ``RETRY_LIMIT`` aborts the connection instead of resending and
+does not count in ``RTO``, so ``RETRY_LIMIT`` resends are made. A persist timeout sends a probe
 and rearms. The TIME_WAIT timeout closes the connection.
 
 Aborts
@@ -463,6 +473,8 @@ received segment, a transmit event (a frame chosen or ended), a timer expiry, a 
 command. For example:
 
 - a resolve in the cycle of a first beat of its group covers that message;
+- a report taken at the edge of a first beat frees its descriptor and rows for that
+  admission;
 - a gate reject in the cycle of an admission on its connection removes the new message as
   well (``BEHIND_REJECT``);
 - an acknowledgement and a retransmission timeout in one cycle: the acknowledgement
@@ -533,7 +545,8 @@ Register           Address  Access  Fields and reset value
 ``CONN_CMD``       0x0140   WO      3:0 connection, 10:8 command
 ``CONN_SEL``       0x0144   RW      3:0, the connection whose live state ``LIVE`` shows
 ``LIVE``           0x0180   RO      12 words of live state, see below
-``HMSG_DATA``      0x0200   WO      pushes a word into the host message staging buffer (512 words)
+``HMSG_DATA``      0x0200   WO      pushes a word into the host message staging buffer (512 words),
+                                    refused while ``HMSG_STATUS`` bit 16 is set
 ``HMSG_SEND``      0x0204   WO      10:0 length, 15:12 connection, 31:16 tag
 ``HMSG_STATUS``    0x0208   RO      9:0 words staged, 16: a host message is being taken
 ``HREP_POP``       0x020C   RO      pops a host report: 15:0 tag, 19:16 connection, 23:20 reason,
