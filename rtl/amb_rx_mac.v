@@ -105,6 +105,9 @@ module amb_rx_mac (
   reg rxm_bank_s1;
   reg [AMB_TS_W-1:0] rxm_ts_s1;
   reg rxm_init_s1;
+  reg [AMB_FOFF_W-1:0] rxm_fr_max_frame;
+
+  wire pin_start = xgmii_rxc[0] && (xgmii_rxd[BYTE_W-1:0] == AMB_XGMII_START);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,15 +117,21 @@ module amb_rx_mac (
       rxm_init_s1  <= 1'b0;
     end else begin
       rxm_rxc_s1   <= xgmii_rxc;
-      rxm_start_s1 <= xgmii_rxc[0] && (xgmii_rxd[BYTE_W-1:0] == AMB_XGMII_START);
+      rxm_start_s1 <= pin_start;
       rxm_bank_s1  <= rg_active_bank;
       rxm_init_s1  <= init_done;
     end
   end
 
+  // The frame's limit is taken from the /S/ at the pins, not from rxm_start_s1, because
+  // rg_max_frame changes in the cycle after a write's access cycle. A frame whose /S/ is
+  // in the access cycle then keeps the old limit.
   always @(posedge clk) begin
     rxm_rxd_s1 <= xgmii_rxd;
     rxm_ts_s1  <= rg_now;
+    if (pin_start) begin
+      rxm_fr_max_frame <= rg_max_frame;
+    end
   end
 
   assign rxm_frame_start = rxm_start_s1;
@@ -188,7 +197,7 @@ module amb_rx_mac (
   wire [CNT_W-1:0] count_full = {1'b0, rxm_count} + AMB_BE_W[CNT_W-1:0];
   wire [CNT_W-1:0] count_term = {1'b0, rxm_count} + {{(CNT_W - LANE_W) {1'b0}}, term_lane};
   wire [CNT_W-1:0] count_next = word_ctl ? count_term : count_full;
-  wire over_length = count_next > {1'b0, rg_max_frame};
+  wire over_length = count_next > {1'b0, rxm_fr_max_frame};
 
   wire [CRC_W-1:0] crc_1 = crc_byte(rxm_crc, rxm_rxd_s1[0*BYTE_W+:BYTE_W]);
   wire [CRC_W-1:0] crc_2 = crc_byte(crc_1, rxm_rxd_s1[1*BYTE_W+:BYTE_W]);
