@@ -2,6 +2,9 @@
 module amb_rx_mac_chk (
     input wire clk,
     input wire rst_n,
+    input wire [31:0] xgmii_rxd,
+    input wire [3:0] xgmii_rxc,
+    input wire [13:0] rg_max_frame,
     input wire rxm_valid,
     input wire [3:0] rxm_be,
     input wire rxm_sof,
@@ -26,6 +29,36 @@ module amb_rx_mac_chk (
   reg [13:0] chk_next_offset;
 
   wire chk_outcome = rxm_ev_abort || rxm_ev_oversize || rxm_ev_runt || rxm_ev_fcs_err || rxm_ev_ok;
+
+  // Limit in force at each /S/, and bytes forwarded of the current frame
+  reg [13:0] chk_limit;
+  reg [13:0] chk_frame_limit;
+  reg [14:0] chk_forwarded;
+
+  wire chk_pin_start = xgmii_rxc[0] && (xgmii_rxd[7:0] == 8'hFB);
+  wire [2:0] chk_be_bytes = {2'd0, rxm_be[3]} + {2'd0, rxm_be[2]} + {2'd0, rxm_be[1]} +
+      {2'd0, rxm_be[0]};
+  wire [14:0] chk_word_end = {1'b0, rxm_offset} + {12'd0, chk_be_bytes};
+
+  // A word leaves two cycles after its pins, and the next /S/ can be on the pins in the
+  // cycle between, so the limit is checked one cycle behind the latch.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_limit <= 14'd0;
+      chk_frame_limit <= 14'd0;
+      chk_forwarded <= 15'd0;
+    end else begin
+      if (chk_pin_start) begin
+        chk_limit <= rg_max_frame;
+      end
+      chk_frame_limit <= chk_limit;
+      if (rxm_ev_frame) begin
+        chk_forwarded <= 15'd0;
+      end else if (rxm_valid) begin
+        chk_forwarded <= chk_word_end;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,11 +123,22 @@ module amb_rx_mac_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       rxm_valid |-> chk_pending != 3'd0 && chk_received != 3'd0);
 
+  // MAX_FRAME as it was at the frame's /S/
+  a_within_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxm_valid |-> chk_word_end <= {1'b0, chk_frame_limit});
+  a_oversize_past_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rxm_ev_oversize |-> chk_forwarded + 15'd4 > {1'b0, chk_frame_limit});
+
 endmodule
 
 bind amb_rx_mac amb_rx_mac_chk u_rx_mac_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .xgmii_rxd(xgmii_rxd),
+    .xgmii_rxc(xgmii_rxc),
+    .rg_max_frame(rg_max_frame),
     .rxm_valid(rxm_valid),
     .rxm_be(rxm_be),
     .rxm_sof(rxm_sof),

@@ -55,7 +55,8 @@ class MacModel:
         if lanes[0] == (START, 1):
             if self.state == "data":
                 self.close(self.frame, n + 2, "abort")
-            f = {"s": n, "bank": bank, "ts": stamp, "init": init, "bytes": bytearray(), "count": 0}
+            f = {"s": n, "bank": bank, "ts": stamp, "init": init, "bytes": bytearray(), "count": 0,
+                 "limit": max_frame}
             self.frames.append(f)
             self.frame = f
             self.starts.append((n + 1, bank))
@@ -83,7 +84,7 @@ class MacModel:
             self.close(f, n + 2, "abort")
             return
         count = f["count"] + k
-        if count > max_frame:
+        if count > f["limit"]:
             self.close(f, n + 2, "oversize")
             return
         if k:
@@ -235,9 +236,13 @@ class Env:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
-            word, ctrl = self.queue.pop(0) if self.queue else (0x07070707, 0xF)
-            dut.xgmii_rxd.value = word
-            dut.xgmii_rxc.value = ctrl
+            item = self.queue.pop(0) if self.queue else (0x07070707, 0xF)
+            dut.xgmii_rxd.value = item[0]
+            dut.xgmii_rxc.value = item[1]
+            # A third field is a new MAX_FRAME from this cycle on
+            if len(item) > 2:
+                self.max_frame = item[2]
+                dut.rg_max_frame.value = item[2]
 
     async def _monitor(self):
         dut = self.dut
@@ -264,8 +269,8 @@ class Env:
                     self.out_events.append((n, name))
 
     # Stimulus
-    async def play(self, line, settle=40):
-        self.queue += line.words()
+    async def play(self, line, settle=40, words=None):
+        self.queue += words if words is not None else line.words()
         while self.queue:
             await RisingEdge(self.dut.clk)
         await self.wait(settle)
@@ -515,6 +520,46 @@ async def max_frame_boundary(dut):
             line.intents.append(abort_outcome(cut, limit))
         intents += line.intents
         await env.play(line)
+    env.finish(intents)
+
+
+@cocotb.test()
+async def max_frame_in_flight(dut):
+    """MAX_FRAME changed while a frame arrives. A write in the cycle of the frame's /S/ or
+    later leaves that frame's limit alone, and the next frame gets the new limit."""
+    env = Env(dut, 108, 100000)
+    await env.start()
+    rng = env.rng
+    length, high, low = 286, 1522, 200
+    intents = []
+    # Write access cycle relative to the /S/ word, all before byte 200 arrives at /S/ + 52
+    for delay in [0, 1, 5, 20, 40, -1, -3]:
+        line = Line(rng)
+        line.idle(2)
+        line.frame(line.body(length), "ok" if delay >= 0 else "oversize", gap=3)
+        line.frame(line.body(length), "oversize", gap=3)
+        words = line.words()
+        start = next(i for i, (word, ctrl) in enumerate(words)
+                     if ctrl & 1 and word & 0xFF == START)
+        # The register holds the new value from the cycle after the access cycle
+        change = start + delay + 1
+        words[change] = words[change] + (low,)
+        words[-1] = words[-1] + (high,)
+        intents += line.intents
+        await env.play(line, settle=8, words=words)
+
+    # Raising the limit during a frame does not rescue it
+    for delay in [0, 20]:
+        line = Line(rng)
+        line.idle(2)
+        line.frame(line.body(length), "oversize", gap=3)
+        line.frame(line.body(length), "ok", gap=3)
+        words = line.words()
+        words[0] = words[0] + (low,)
+        words[2 + delay + 1] = words[2 + delay + 1] + (high,)
+        intents += line.intents
+        await env.play(line, settle=8, words=words)
+    await env.wait(40)
     env.finish(intents)
 
 

@@ -12,7 +12,7 @@ sys.path.insert(0, str(HERE.parents[1]))
 from tb.runner import ROOT, RTL, SVA, run  # noqa: E402
 
 TESTS = ["standard_frames", "terminate_lanes", "aborts", "preamble_errors", "max_frame_boundary",
-         "init_drops", "random_mix"]
+         "max_frame_in_flight", "init_drops", "random_mix"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
