@@ -158,6 +158,11 @@ frame fails a cycle later, with its preamble word. A frame whose /S/ arrived bef
 ``init_done`` is dropped as an init drop whatever its preamble, and gets its fail verdict
 with no data when its preamble word has passed.
 
+Over-length is judged against ``rg_max_frame`` as it was in the cycle that the frame's /S/
+was on the pins. The register unit changes ``rg_max_frame`` in the cycle after a write's
+access cycle, so a frame whose /S/ is in the access cycle keeps the old limit and the next
+frame gets the new one.
+
 Parser to extractor (``hp_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

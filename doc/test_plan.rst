@@ -34,9 +34,10 @@ Features
    * - Feature
      - Tests
    * - Receive MAC: decode, preamble and SFD, byte enables, CRC-32, abort, runt,
-       over-length, one verdict per frame
+       over-length with the limit taken at /S/, one verdict per frame
      - ``rx_mac`` ``standard_frames``, ``terminate_lanes``, ``aborts``,
-       ``preamble_errors``, ``max_frame_boundary``, ``random_mix``; top ``failed_frames``
+       ``preamble_errors``, ``max_frame_boundary``, ``max_frame_in_flight``,
+       ``random_mix``; top ``failed_frames``
    * - Header parser: Ethernet with one VLAN tag, IPv4 checks and options, UDP, feed
        match, sequence numbers, payload forwarding, cut streams
      - ``hdr_parser`` ``headers_match``, ``header_errors``, ``feed_table``,
