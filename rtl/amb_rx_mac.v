@@ -123,13 +123,18 @@ module amb_rx_mac (
     end
   end
 
-  // The frame's limit is taken from the /S/ at the pins, not from rxm_start_s1, because
-  // rg_max_frame changes in the cycle after a write's access cycle. A frame whose /S/ is
-  // in the access cycle then keeps the old limit.
   always @(posedge clk) begin
     rxm_rxd_s1 <= xgmii_rxd;
     rxm_ts_s1  <= rg_now;
-    if (pin_start) begin
+  end
+
+  // The frame's limit is taken from the /S/ at the pins, not from rxm_start_s1, because
+  // rg_max_frame changes in the cycle after a write's access cycle. A frame whose /S/ is
+  // in the access cycle then keeps the old limit.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxm_fr_max_frame <= {AMB_FOFF_W{1'b0}};
+    end else if (pin_start) begin
       rxm_fr_max_frame <= rg_max_frame;
     end
   end
