@@ -293,6 +293,15 @@ takes, and ``con_send_limit`` for window updates. Its event leaves 3 cycles afte
 ``amb_oe_conn`` applies a segment event within 3 cycles, so the next header of the
 connection always sees the previous segment applied. An assertion checks this.
 
+``rcv_wnd`` is registered from the ring tails and heads of the cycle before. A committed
+segment is therefore counted from the cycle after its event, which is the first cycle in
+which ``amb_oe_conn`` shows the new RCV.NXT and the owed acknowledgement. Every header the
+scheduler forms, and every ``LIVE`` read, sees the two together, and the receive checker
+asserts the one-cycle delay. A connection whose ``rcv_wnd`` grows from under the update
+threshold to at least it is queued for ``rcv_wnd_open``, lowest connection first. The
+threshold is the smaller of ``con_send_limit`` and 4 times the region's rows, so a
+128-row region with a send limit of 1,460 owes its update at a window of 512.
+
 A segment whose connection is CLOSED in any cycle after its header commits nothing: its
 event has ``rcv_ev_taken`` 0 and ``rcv_ev_fin`` low, and its remaining rows are not written.
 The host can rewrite the regions of a CLOSED connection, and a descriptor placed in the old

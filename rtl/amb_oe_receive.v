@@ -188,7 +188,7 @@ module amb_oe_receive (
   // descriptor and the segment's last row are in the RAMs.
   reg [CONNS*ROW_CTR_W-1:0] rcv_row_tail;
   reg [CONNS*SEG_CTR_W-1:0] rcv_seg_res;
-  reg [CONNS-1:0] rcv_seg_full_w1;
+  reg [CONNS-1:0] rcv_seg_full;
 
   // Decision at the header
 
@@ -233,7 +233,7 @@ module amb_oe_receive (
       rcv_rseg_base_d1 <= or_rseg_base[prs_conn*SEG_AW+:SEG_AW];
       rcv_rseg_log2_d1 <= or_rseg_log2[prs_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
       rcv_seg_ctr_d1 <= rcv_seg_res[prs_conn*SEG_CTR_W+:SEG_AW];
-      rcv_seg_full_d1 <= rcv_seg_full_w1[prs_conn];
+      rcv_seg_full_d1 <= rcv_seg_full[prs_conn];
     end
   end
 
@@ -610,12 +610,17 @@ module amb_oe_receive (
   );
 
   // Receive windows
+  //
+  // A window is one register behind the ring tails, so it counts a committed segment from
+  // the cycle after the segment's event. That is also the first cycle in which the
+  // connection unit shows the new RCV.NXT and the owed acknowledgement, so a stage added
+  // here would let a frame carry the acknowledgement with the old window.
 
-  reg [CONNS*ROW_CTR_W-1:0] rcv_free_w1;
+  reg [CONNS-1:0] rcv_below;
   reg [CONNS-1:0] rcv_open_pend;
-  reg [CONNS*ROW_CTR_W-1:0] free_next;
   reg [CONNS-1:0] full_next;
   reg [CONNS*WND_W-1:0] wnd_next;
+  reg [CONNS-1:0] below_now;
   reg [CONNS-1:0] open_new;
   reg [INIT_W-1:0] rcv_init_count;
 
@@ -626,6 +631,7 @@ module amb_oe_receive (
   reg [SEG_CTR_W-1:0] used_segs;
   reg [ROW_CTR_W-1:0] free_rows;
   reg [WND_W-1:0] wnd_now;
+  reg [WND_W-1:0] wnd_sent;
   reg [LIMIT_W-1:0] limit;
   reg [AMB_OE_STATE_W-1:0] state;
 
@@ -635,11 +641,10 @@ module amb_oe_receive (
       used_rows = rcv_row_tail[conn*ROW_CTR_W+:ROW_CTR_W] - dlv_row_head[conn*ROW_CTR_W+:ROW_CTR_W];
       size_segs = {1'b0, seg_mask(or_rseg_log2[conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W])} + 1'b1;
       used_segs = rcv_seg_res[conn*SEG_CTR_W+:SEG_CTR_W] - dlv_seg_head[conn*SEG_CTR_W+:SEG_CTR_W];
-      free_next[conn*ROW_CTR_W+:ROW_CTR_W] = size_rows - used_rows;
+      free_rows = size_rows - used_rows;
       full_next[conn] = used_segs >= size_segs;
 
-      free_rows = rcv_free_w1[conn*ROW_CTR_W+:ROW_CTR_W];
-      if (rcv_seg_full_w1[conn]) begin
+      if (full_next[conn]) begin
         wnd_now = {WND_W{1'b0}};
       end else if (free_rows[ROW_CTR_W-1]) begin
         wnd_now = WND_MAX;
@@ -647,10 +652,15 @@ module amb_oe_receive (
         wnd_now = {free_rows[ROW_AW-1:0], 3'b000};
       end
       wnd_next[conn*WND_W+:WND_W] = wnd_now;
+
+      // The update threshold is the smaller of the send limit and half the region's bytes.
+      // We compare with both rather than with their minimum, to keep a mux off this path.
+      wnd_sent = rcv_wnd[conn*WND_W+:WND_W];
       limit = con_send_limit[conn*LIMIT_W+:LIMIT_W];
       state = con_state[conn*AMB_OE_STATE_W+:AMB_OE_STATE_W];
+      below_now[conn] = (wnd_sent < {5'd0, limit}) && (wnd_sent < {size_rows, 2'b00});
       open_new[conn] = (state != AMB_OE_ST_CLOSED) && (state != AMB_OE_ST_SYN_SENT) &&
-          (rcv_wnd[conn*WND_W+:WND_W] < {5'd0, limit}) && (wnd_now >= {5'd0, limit});
+          rcv_below[conn] && !below_now[conn];
     end
   end
 
@@ -659,22 +669,23 @@ module amb_oe_receive (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcv_free_w1 <= {(CONNS * ROW_CTR_W) {1'b0}};
-      rcv_seg_full_w1 <= {CONNS{1'b1}};
+      rcv_seg_full <= {CONNS{1'b1}};
       rcv_wnd <= {(CONNS * WND_W) {1'b0}};
+      rcv_below <= {CONNS{1'b0}};
       rcv_open_pend <= {CONNS{1'b0}};
       rcv_wnd_open <= 1'b0;
       rcv_wnd_open_conn <= {AMB_OE_CONN_W{1'b0}};
       rcv_init_count <= {INIT_W{1'b0}};
       rcv_init_done <= 1'b0;
     end else begin
-      rcv_free_w1 <= free_next;
-      rcv_seg_full_w1 <= full_next;
+      rcv_seg_full <= full_next;
       rcv_wnd <= wnd_next;
+      rcv_below <= below_now;
       rcv_open_pend <= (rcv_open_pend & ~open_clear) | open_new;
       rcv_wnd_open <= |rcv_open_pend;
       rcv_wnd_open_conn <= open_conn;
-      // The windows settle two cycles after reset
+
+      // Ready once the windows have settled after reset
       if (!rcv_init_done) begin
         rcv_init_count <= rcv_init_count + 1'b1;
         rcv_init_done  <= &rcv_init_count;

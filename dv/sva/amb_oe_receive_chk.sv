@@ -181,6 +181,23 @@ module amb_oe_receive_chk (
     wire [15:0] wnd = rcv_wnd[c*16+:16];
     wire [ 3:0] row_log2 = or_rxb_log2[c*4+:4] > 4'd13 ? 4'd13 : or_rxb_log2[c*4+:4];
     wire [ 3:0] seg_log2 = or_rseg_log2[c*4+:4] > 4'd9 ? 4'd9 : or_rseg_log2[c*4+:4];
+    wire [13:0] rows_free = (14'd1 << row_log2) - rows_used;
+    wire [15:0] wnd_fresh = segs_used >= (10'd1 << seg_log2) ? 16'd0 :
+        rows_free[13] ? 16'hFFFF : {rows_free[12:0], 3'b000};
+
+    // We keep last cycle's window in a flop of our own, because $past of a wire in this
+    // loop reads another instance's wire under the simulator we use
+    reg [15:0] wnd_fresh_q;
+    reg wnd_fresh_valid;
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wnd_fresh_q <= 16'd0;
+        wnd_fresh_valid <= 1'b0;
+      end else begin
+        wnd_fresh_q <= wnd_fresh;
+        wnd_fresh_valid <= 1'b1;
+      end
+    end
 
     a_rows_in_region :
     assert property (@(posedge clk) disable iff (chk_off) rows_used <= (14'd1 << row_log2));
@@ -190,6 +207,11 @@ module amb_oe_receive_chk (
     assert property (@(posedge clk) disable iff (chk_off) segs_published <= 10'd1);
     a_window_rows :
     assert property (@(posedge clk) disable iff (chk_off) wnd[2:0] == 3'd0 || wnd == 16'hFFFF);
+
+    // One register behind the rings, so an acknowledgement never takes an older window
+    a_window_one_cycle :
+    assert property (@(posedge clk) disable iff (chk_off)
+        wnd_fresh_valid |-> wnd == wnd_fresh_q);
   end
 
 endmodule

@@ -92,6 +92,7 @@ class ReceiveTb:
         self.events = []
         self.expected = []
         self.wnd_opens = []
+        self.acked_windows = []
         self.delivered = collections.defaultdict(list)
         self.free_allowed = True
         self.deliver_on = True
@@ -146,13 +147,20 @@ class ReceiveTb:
         raise AssertionError("watchdog expired")
 
     async def monitor(self):
+        """Record events, owed window updates, and the window of each event's connection in
+        the cycle after the event, the first in which its acknowledgement can be formed."""
         dut = self.dut
+        acked_conn = None
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             self.cycle += 1
             self.phase = int(dut.rcv_phase.value)
+            if acked_conn is not None:
+                self.acked_windows.append((acked_conn, self.window_of(acked_conn)))
+                acked_conn = None
             if int(dut.rcv_ev_valid.value):
+                acked_conn = int(dut.rcv_ev_conn.value)
                 self.events.append(dict(
                     conn=int(dut.rcv_ev_conn.value), seq=int(dut.rcv_ev_seq.value),
                     ack=int(dut.rcv_ev_ack.value), flags=int(dut.rcv_ev_flags.value),
@@ -482,6 +490,57 @@ async def window_limits(dut):
     await tb.segment(2, payload=random_bytes(40), flags=FIN | ACK)
     await tb.settle()
     tb.check()
+
+
+@cocotb.test()
+async def acknowledged_window(dut):
+    """The window that goes with a segment's acknowledgement counts that segment, and is 0
+    once the segment takes the last descriptor."""
+    random.seed(28)
+    tb = ReceiveTb(dut)
+    await tb.start()
+    model = tb.models[1]
+    tb.deliver_on = False
+    for number in range(1, 33):
+        await tb.segment(1, payload=random_bytes(100))
+        for _ in range(6):
+            await RisingEdge(dut.clk)
+        want = 0 if number == 32 else 8 * (512 - 13 * number)
+        assert model.window() == want
+        assert tb.acked_windows[-1] == (1, want), \
+            f"segment {number}: window {tb.acked_windows[-1][1]} with its acknowledgement, " \
+            f"expected {want}"
+    event = await tb.segment(1, payload=random_bytes(100))
+    assert event["taken"] == 0
+    tb.deliver_on = True
+    await tb.settle()
+    tb.check()
+    assert len(tb.delivered[1]) == 32
+
+
+@cocotb.test()
+async def small_region_update(dut):
+    """A region whose bytes are under the send limit owes a window update once its window
+    has opened to half the region."""
+    random.seed(29)
+    regions = [(index * 512, 9, index * 32, 5) for index in range(CONNS)]
+    regions[2] = (1024, 7, 64, 5)
+    tb = ReceiveTb(dut, regions)
+    await tb.start()
+    model = tb.models[2]
+    tb.deliver_on = False
+    while model.window() >= 128:
+        await tb.segment(2, payload=random_bytes(128))
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    assert tb.window_of(2) == 0 and len(tb.delivered[2]) == 0
+    opens_before = len(tb.wnd_opens)
+    tb.deliver_on = True
+    await tb.settle()
+    tb.check()
+    assert tb.window_of(2) == 1024
+    opens = tb.wnd_opens[opens_before:]
+    assert opens.count(2) == 1, opens
 
 
 @cocotb.test()

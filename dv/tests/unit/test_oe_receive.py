@@ -13,7 +13,7 @@ from tb.runner import ROOT, run  # noqa: E402
 HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_receive.v"]
 TESTS = ["in_order", "trim_and_order", "fin_and_states", "closed_mid_segment",
-         "drops_and_failures", "window_limits",
+         "drops_and_failures", "window_limits", "acknowledged_window", "small_region_update",
          "regions_wrap", "line_rate"]
 
 
