@@ -4,7 +4,8 @@
 // when it arrives. The word with the UDP port and length decides the packet, so the
 // feed context is loaded in the cycle before the first payload word. Payload words
 // leave one cycle after they arrive, and verdicts two cycles after, with room for a
-// cut word when the frame ended inside the payload.
+// cut word when the frame ended inside the payload. Header counters wait for the next
+// word, which shows whether the deciding bytes came before the FCS.
 module amb_hdr_parser #(
     parameter integer FEED_AW = 6
 ) (
@@ -119,8 +120,7 @@ module amb_hdr_parser #(
   localparam integer CX_TYPE_W2 = CX_TYPE_OFF + AMB_MSG_FIELD_OFF_W;
   localparam integer CX_TYPE_LE = CX_TYPE_W2 + 1;
   localparam integer CX_LEN_ADJ = CX_TYPE_LE + 1;
-  localparam integer CX_TYPE_VALID = CX_LEN_ADJ + AMB_LEN_ADJ_W;
-  localparam integer CX_W = CX_TYPE_VALID + AMB_DESC_PER_FEED;
+  localparam integer CX_W = CX_LEN_ADJ + AMB_LEN_ADJ_W;
 
   // Lowest-index match in groups of eight
   localparam integer PRI_GROUP = (FEEDS < 8) ? FEEDS : 8;
@@ -186,6 +186,7 @@ module amb_hdr_parser #(
   reg [FEEDS*GROUP_W-1:0] hp_feed_group;
   reg [FEEDS*PORT_W-1:0] hp_feed_port;
   reg [FEEDS*CX_W-1:0] hp_feed_ctx;
+  reg [FEEDS*AMB_DESC_PER_FEED-1:0] hp_feed_type_valid;
   reg [FEEDS-1:0] hp_seq_valid;
   reg [FEEDS*SEQ_W-1:0] hp_seq_expected;
 
@@ -266,6 +267,7 @@ module amb_hdr_parser #(
   reg [PRI_GROUPS-1:0] group_any;
   reg [PRI_GROUPS-1:0] group_first;
   reg [CX_W-1:0] match_ctx;
+  reg [AMB_DESC_PER_FEED-1:0] match_type_valid;
   reg [FEED_AW-1:0] match_index;
   reg group_seen;
   reg lane_seen;
@@ -292,10 +294,14 @@ module amb_hdr_parser #(
         lane_seen = lane_seen || port_hit[group*PRI_GROUP+member];
       end
     end
-    match_ctx   = {CX_W{1'b0}};
+    match_ctx = {CX_W{1'b0}};
+    match_type_valid = {AMB_DESC_PER_FEED{1'b0}};
     match_index = {FEED_AW{1'b0}};
     for (feed = 0; feed < FEEDS; feed = feed + 1) begin
-      match_ctx   = match_ctx | (hp_feed_ctx[feed*CX_W+:CX_W] & {CX_W{first_hit[feed]}});
+      match_ctx = match_ctx | (hp_feed_ctx[feed*CX_W+:CX_W] & {CX_W{first_hit[feed]}});
+      match_type_valid = match_type_valid |
+          (hp_feed_type_valid[feed*AMB_DESC_PER_FEED+:AMB_DESC_PER_FEED] &
+           {AMB_DESC_PER_FEED{first_hit[feed]}});
       match_index = match_index | (feed[FEED_AW-1:0] & {FEED_AW{first_hit[feed]}});
     end
   end
@@ -331,8 +337,25 @@ module amb_hdr_parser #(
     endcase
   end
 
+  // Header outcomes, held for one word
+  reg hp_hold_not_udp;
+  reg hp_hold_ip_err;
+  reg hp_hold_csum_err;
+  reg hp_hold_no_feed;
+  reg hp_hold_packet;
+  reg hp_hold_full;
+  reg hp_counted;
+
+  // The deciding bytes end in lane 1 (EtherType) or lane 3 (protocol, UDP length). They
+  // lie before the FCS only when the next word has that lane too.
+  wire held_present = rxm_valid && !rxm_sof && (hp_hold_full ? rxm_be[3] : rxm_be[1]);
+
+  // A match is raised before its UDP length is known to be clear of the FCS. When it is
+  // not, we forward none of the word and let the verdict close the stream with a cut word.
+  wire pay_absent = hp_hold_packet && !rxm_be[3];
+
   wire pay_in_range = ({1'b0, rxm_offset} + 15'd3) >= {1'b0, hp_pay_start};
-  wire pay_out = word_pay && pay_in_range && !hp_eop_done;
+  wire pay_out = word_pay && pay_in_range && !hp_eop_done && !pay_absent;
   wire pay_last = {2'd0, word_bytes} >= hp_pay_end;
 
   // Sequence bytes in this word
@@ -476,7 +499,7 @@ module amb_hdr_parser #(
       hp_ctx_type_w2 <= match_ctx[CX_TYPE_W2];
       hp_ctx_type_le <= match_ctx[CX_TYPE_LE];
       hp_ctx_len_adj <= match_ctx[CX_LEN_ADJ+:AMB_LEN_ADJ_W];
-      hp_ctx_type_valid <= match_ctx[CX_TYPE_VALID+:AMB_DESC_PER_FEED];
+      hp_ctx_type_valid <= match_type_valid;
       hp_ctx_plen <= plen_sat;
       hp_seq_off <= match_ctx[CX_SEQ_OFF+:SEQ_OFF_W];
       hp_seq_wm1 <= match_ctx[CX_SEQ_WM1+:SEQ_WM1_W];
@@ -544,6 +567,36 @@ module amb_hdr_parser #(
     end
   end
 
+  // Held header outcomes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hp_hold_not_udp <= 1'b0;
+      hp_hold_ip_err <= 1'b0;
+      hp_hold_csum_err <= 1'b0;
+      hp_hold_no_feed <= 1'b0;
+      hp_hold_packet <= 1'b0;
+      hp_hold_full <= 1'b0;
+      hp_counted <= 1'b0;
+    end else if (rxm_verdict_valid || (rxm_valid && rxm_sof)) begin
+      hp_hold_not_udp <= 1'b0;
+      hp_hold_ip_err <= 1'b0;
+      hp_hold_csum_err <= 1'b0;
+      hp_hold_no_feed <= 1'b0;
+      hp_hold_packet <= 1'b0;
+      hp_counted <= 1'b0;
+    end else if (rxm_valid) begin
+      hp_hold_not_udp <= ip0_not_ipv4 || early_not_udp;
+      hp_hold_ip_err <= early_ip_err || decide_ip_err;
+      hp_hold_csum_err <= decide_csum_err;
+      hp_hold_no_feed <= decide_no_feed;
+      hp_hold_packet <= decide_match;
+      hp_hold_full <= !word_ip0;
+      if (hp_hold_packet && held_present) begin
+        hp_counted <= 1'b1;
+      end
+    end
+  end
+
   // Header events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -554,12 +607,12 @@ module amb_hdr_parser #(
       hp_ev_packet <= 1'b0;
       hp_ev_truncated <= 1'b0;
     end else begin
-      hp_ev_not_udp <= ip0_not_ipv4 || early_not_udp;
-      hp_ev_ip_err <= early_ip_err || decide_ip_err;
-      hp_ev_ip_csum_err <= decide_csum_err;
-      hp_ev_no_feed <= decide_no_feed;
-      hp_ev_packet <= decide_match;
-      hp_ev_truncated <= rxm_verdict_valid && frame_truncated;
+      hp_ev_not_udp <= hp_hold_not_udp && held_present;
+      hp_ev_ip_err <= hp_hold_ip_err && held_present;
+      hp_ev_ip_csum_err <= hp_hold_csum_err && held_present;
+      hp_ev_no_feed <= hp_hold_no_feed && held_present;
+      hp_ev_packet <= hp_hold_packet && held_present;
+      hp_ev_truncated <= rxm_verdict_valid && frame_truncated && hp_counted;
     end
   end
 
@@ -567,16 +620,35 @@ module amb_hdr_parser #(
   reg hp_su_go_s1;
   reg [FEED_AW-1:0] hp_su_feed_s1;
   reg [SEQ_W-1:0] hp_su_value_s1;
+  reg [SEQ_WM1_W-1:0] hp_su_wm1_s1;
   reg hp_su_go_s2;
   reg [FEED_AW-1:0] hp_su_feed_s2;
-  reg [SEQ_W-1:0] hp_su_value_s2;
-  reg [SEQ_W-1:0] hp_su_expected_s2;
+  reg [SEQ_W-1:0] hp_su_next_s2;
+  reg [SEQ_W-1:0] hp_su_diff_s2;
+  reg [SEQ_WM1_W-1:0] hp_su_wm1_s2;
   reg hp_su_known_s2;
 
   wire su_start = rxm_verdict_valid && rxm_verdict_pass && !frame_truncated && hp_matched &&
       hp_seq_check;
-  wire su_equal = hp_su_value_s2 == hp_su_expected_s2;
-  wire su_above = hp_su_value_s2 > hp_su_expected_s2;
+
+  // Field width masks
+  reg [SEQ_W-1:0] su_mask_s1;
+  reg [SEQ_W-1:0] su_mask_s2;
+
+  integer seq_byte;
+  always @* begin
+    for (seq_byte = 0; seq_byte < SEQ_W / 8; seq_byte = seq_byte + 1) begin
+      su_mask_s1[seq_byte*8+:8] = {8{seq_byte[SEQ_WM1_W-1:0] <= hp_su_wm1_s1}};
+      su_mask_s2[seq_byte*8+:8] = {8{seq_byte[SEQ_WM1_W-1:0] <= hp_su_wm1_s2}};
+    end
+  end
+
+  // We subtract in the read stage, so the write stage, which fans out to every state flop,
+  // only tests the difference.
+  wire [SEQ_W-1:0] su_diff = hp_su_value_s1 - hp_seq_expected[hp_su_feed_s1*SEQ_W+:SEQ_W];
+  wire su_sign = hp_su_diff_s2[{hp_su_wm1_s2, 3'b111}];
+  wire su_equal = (hp_su_diff_s2 & su_mask_s2) == {SEQ_W{1'b0}};
+  wire su_above = !su_equal && !su_sign;
   wire su_advance = !hp_su_known_s2 || su_equal || su_above;
 
   always @(posedge clk or negedge rst_n) begin
@@ -597,11 +669,13 @@ module amb_hdr_parser #(
     if (su_start) begin
       hp_su_feed_s1  <= hp_ctx_feed;
       hp_su_value_s1 <= hp_seq_value;
+      hp_su_wm1_s1   <= hp_seq_wm1;
     end
     if (hp_su_go_s1) begin
-      hp_su_feed_s2 <= hp_su_feed_s1;
-      hp_su_value_s2 <= hp_su_value_s1;
-      hp_su_expected_s2 <= hp_seq_expected[hp_su_feed_s1*SEQ_W+:SEQ_W];
+      hp_su_feed_s2  <= hp_su_feed_s1;
+      hp_su_next_s2  <= (hp_su_value_s1 + 64'd1) & su_mask_s1;
+      hp_su_diff_s2  <= su_diff;
+      hp_su_wm1_s2   <= hp_su_wm1_s1;
       hp_su_known_s2 <= hp_seq_valid[hp_su_feed_s1];
     end
   end
@@ -618,7 +692,6 @@ module amb_hdr_parser #(
   wire host_feed_write = host_serve && ta_we && (ta_table == AMB_TBL_FEED);
 
   wire [CX_W-1:0] host_ctx = {
-    ta_wdata[AMB_FEED_TYPE_VALID_LSB+:AMB_DESC_PER_FEED],
     ta_wdata[AMB_FEED_LEN_ADJ_LSB+:AMB_LEN_ADJ_W],
     ta_wdata[AMB_FEED_TYPE_LE],
     ta_wdata[AMB_FEED_TYPE_W2],
@@ -669,7 +742,7 @@ module amb_hdr_parser #(
       host_read[AMB_FEED_TYPE_LE] = read_ctx[CX_TYPE_LE];
       host_read[AMB_FEED_LEN_ADJ_LSB+:AMB_LEN_ADJ_W] = read_ctx[CX_LEN_ADJ+:AMB_LEN_ADJ_W];
       host_read[AMB_FEED_TYPE_VALID_LSB+:AMB_DESC_PER_FEED] =
-          read_ctx[CX_TYPE_VALID+:AMB_DESC_PER_FEED];
+          hp_feed_type_valid[host_feed*AMB_DESC_PER_FEED+:AMB_DESC_PER_FEED];
     end
   end
 
@@ -677,12 +750,15 @@ module amb_hdr_parser #(
     if (!rst_n) begin
       hp_ta_ack <= 1'b0;
       hp_feed_valid <= {FEEDS{1'b0}};
+      hp_feed_type_valid <= {(FEEDS * AMB_DESC_PER_FEED) {1'b0}};
       hp_seq_valid <= {FEEDS{1'b0}};
     end else begin
       hp_ta_ack <= host_serve;
       if (host_feed_write) begin
         hp_feed_valid[host_feed] <= ta_wdata[AMB_FEED_VALID];
-        hp_seq_valid[host_feed]  <= 1'b0;
+        hp_feed_type_valid[host_feed*AMB_DESC_PER_FEED+:AMB_DESC_PER_FEED] <=
+            ta_wdata[AMB_FEED_TYPE_VALID_LSB+:AMB_DESC_PER_FEED];
+        hp_seq_valid[host_feed] <= 1'b0;
       end else if (hp_su_go_s2 && su_advance) begin
         hp_seq_valid[hp_su_feed_s2] <= 1'b1;
       end
@@ -699,7 +775,7 @@ module amb_hdr_parser #(
       hp_feed_ctx[host_feed*CX_W+:CX_W] <= host_ctx;
     end
     if (hp_su_go_s2 && su_advance) begin
-      hp_seq_expected[hp_su_feed_s2*SEQ_W+:SEQ_W] <= hp_su_value_s2 + 64'd1;
+      hp_seq_expected[hp_su_feed_s2*SEQ_W+:SEQ_W] <= hp_su_next_s2;
     end
   end
 

@@ -30,6 +30,11 @@ module amb_hdr_parser_chk (
   reg chk_open;
   reg [1:0] chk_verdicts;
   reg chk_short;
+  reg chk_match_q;
+  reg chk_withdrawn;
+
+  // A match that is not counted the next cycle had its UDP length in the FCS
+  wire chk_withdrawn_now = chk_withdrawn || (chk_match_q && !hp_ev_packet);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -37,7 +42,11 @@ module amb_hdr_parser_chk (
       chk_open <= 1'b0;
       chk_verdicts <= 2'd0;
       chk_short <= 1'b0;
+      chk_match_q <= 1'b0;
+      chk_withdrawn <= 1'b0;
     end else begin
+      chk_match_q   <= hp_match;
+      chk_withdrawn <= chk_withdrawn_now && !(hp_valid && hp_eop);
       if (hp_valid && hp_eop) begin
         chk_short <= 1'b0;
       end else if (hp_valid && !hp_be[3]) begin
@@ -94,8 +103,11 @@ module amb_hdr_parser_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {hp_ev_not_udp, hp_ev_ip_err, hp_ev_ip_csum_err, hp_ev_no_feed, hp_ev_packet}
   ));
-  a_packet_is_match :
-  assert property (@(posedge clk) disable iff (!rst_n) hp_ev_packet == hp_match);
+  a_packet_after_match :
+  assert property (@(posedge clk) disable iff (!rst_n) hp_ev_packet |-> chk_match_q);
+  a_withdrawn_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hp_valid && chk_withdrawn_now |-> hp_sop && hp_eop && hp_cut && hp_be == 4'h0);
   a_truncated_fails :
   assert property (@(posedge clk) disable iff (!rst_n)
       hp_ev_truncated |-> ##1 hp_verdict_valid && !hp_verdict_pass);

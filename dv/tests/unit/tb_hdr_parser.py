@@ -2,6 +2,7 @@
 
 import random
 import struct
+import zlib
 
 import cocotb
 from cocotb.clock import Clock
@@ -77,25 +78,38 @@ def build_frame(group, port, payload, vlan=False, ihl=5, ethertype=0x0800, versi
     return frame + b"\xAA\xBB\xCC\xDD"
 
 
+def with_fcs(data):
+    return bytes(data) + zlib.crc32(bytes(data)).to_bytes(4, "little")
+
+
 def expect_frame(frame, feeds):
-    """Header outcome of a frame (FCS bytes included) against {index: entry fields}."""
+    """Header outcome of a frame against {index: entry fields}.
+
+    The last four bytes are the FCS, and a header field that reaches into them is absent.
+    The parser raises hp_match on a UDP length that it later finds absent, and then only
+    closes the stream with an empty cut word ("withdrawn").
+    """
     n = len(frame)
+    end = n - 4
     frame = bytes(frame) + bytes(128)
+    absent = {"event": None, "withdrawn": False}
 
     def be16(i):
         return (frame[i] << 8) | frame[i + 1]
 
-    if n <= 12:
-        return {"event": None}
+    if end <= 13:
+        return absent
     off = 14
     etype = be16(12)
     if etype == 0x8100:
+        if end <= 17:
+            return absent
         etype = be16(16)
         off = 18
     if etype != 0x0800:
         return {"event": "not_udp"}
-    if n <= off + 6:
-        return {"event": None}
+    if end <= off + 9:
+        return absent
     version, ihl = frame[off] >> 4, frame[off] & 0xF
     total, frag, proto = be16(off + 2), be16(off + 6), frame[off + 9]
     if proto != 17:
@@ -103,13 +117,7 @@ def expect_frame(frame, feeds):
     if version != 4 or ihl < 5 or frag & 0x3FFF or total < 4 * ihl + 8:
         return {"event": "ip_err"}
     udp = off + 4 * ihl
-    if n <= udp + 2:
-        return {"event": None}
     port, udp_len = be16(udp + 2), be16(udp + 4)
-    if udp_len < 8 or udp_len > total - 4 * ihl:
-        return {"event": "ip_err"}
-    if ones_sum(frame[off:udp]) != 0xFFFF:
-        return {"event": "ip_csum_err"}
     group = struct.unpack(">I", frame[off + 16:off + 20])[0]
     index = None
     for i in sorted(feeds):
@@ -117,6 +125,17 @@ def expect_frame(frame, feeds):
         if f["valid"] and f["group"] == group and f["port"] == port:
             index = i
             break
+    length_bad = udp_len < 8 or udp_len > total - 4 * ihl
+    csum_bad = ones_sum(frame[off:udp]) != 0xFFFF
+    if end <= udp + 5:
+        # Lanes that the MAC did not forward are driven as zero
+        absent["withdrawn"] = (n > udp + 2 and not length_bad and not csum_bad
+                               and index is not None)
+        return absent
+    if length_bad:
+        return {"event": "ip_err"}
+    if csum_bad:
+        return {"event": "ip_csum_err"}
     if index is None:
         return {"event": "no_feed"}
     pay_start, pay_end = udp + 8, udp + udp_len
@@ -238,6 +257,16 @@ class ParserTb:
         await self.host(FEED_TABLE, index, write=True, wdata=entry)
         return entry
 
+    async def reset(self):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        await RisingEdge(dut.clk)
+        self.feeds, self.seq_state = {}, {}
+
     async def send(self, frame, mac_pass=True, bank=0, verdict_gap=1, gap=3, cut_at=None):
         """Drive one frame's words, then its verdict; cut_at drops the bytes from there on."""
         dut = self.dut
@@ -280,12 +309,13 @@ class ParserTb:
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
 
-    async def check(self, frame, mac_pass=True, bank=0, cut_at=None, label=""):
+    async def check(self, frame, mac_pass=True, bank=0, cut_at=None, verdict_gap=1, label=""):
         """Send one frame and compare every parser output with the expected outcome."""
         self.clear()
         sent = frame if cut_at is None else frame[:cut_at]
         exp = expect_frame(sent, self.feeds)
-        await self.send(frame, mac_pass=mac_pass, bank=bank, cut_at=cut_at)
+        await self.send(frame, mac_pass=mac_pass, bank=bank, cut_at=cut_at,
+                        verdict_gap=verdict_gap)
         await self.settle()
         ts = self.ts
         header = {name: self.events[name] for name in HEADER_EVENTS}
@@ -295,9 +325,15 @@ class ParserTb:
         verdict = self.verdicts[0]
         assert verdict["bank"] == bank, label
         if exp["event"] != "packet":
+            assert self.events["truncated"] == 0, label
+            if exp.get("withdrawn"):
+                assert len(self.matches) == 1, "%s: %d matches" % (label, len(self.matches))
+                assert [(w["sop"], w["eop"], w["cut"], w["be"]) for w in self.words] == \
+                    [(1, 1, 1, 0)], "%s: withdrawn match words %s" % (label, self.words)
+                assert verdict["passed"] == 0, label
+                return exp
             assert not self.matches and not self.words, "%s: unexpected payload" % label
             assert verdict["passed"] == int(mac_pass), label
-            assert self.events["truncated"] == 0, label
             return exp
         assert len(self.matches) == 1, label
         match = self.matches[0]
@@ -337,12 +373,13 @@ class ParserTb:
         fields = self.feeds[exp["feed"]]
         seq = seq_of(exp["payload"], fields) if len(exp["payload"]) == exp["plen"] else None
         if seq is not None and mac_pass and not exp["truncated"]:
+            modulus = 1 << (8 * fields["seq_width"])
             state = self.seq_state.get(exp["feed"])
             if state is None or seq == state:
-                self.seq_state[exp["feed"]] = (seq + 1) & (2 ** 64 - 1)
-            elif seq > state:
+                self.seq_state[exp["feed"]] = (seq + 1) % modulus
+            elif (seq - state) % modulus < modulus // 2:
                 want["seq_gap"] = 1
-                self.seq_state[exp["feed"]] = (seq + 1) & (2 ** 64 - 1)
+                self.seq_state[exp["feed"]] = (seq + 1) % modulus
             else:
                 want["seq_repeat"] = 1
         got = {"seq_gap": self.events["seq_gap"], "seq_repeat": self.events["seq_repeat"]}
@@ -555,3 +592,86 @@ async def host_during_frame(dut):
         assert ack_cycle > tb.matches[0]["cycle"], "%s: write landed inside the header" % label
         await tb.check(frame, label="after write in " + label)
         assert tb.matches[0]["mult"] == new_mult
+
+
+@cocotb.test()
+async def fields_past_frame_end(dut):
+    """Frames that end before their EtherType, protocol or UDP length count nothing."""
+    tb = await setup(dut)
+    frame = build_frame(GROUP_A, 5000, payload_bytes(40, 9))
+    for n, label in [(18, "protocol in the idle lanes"), (12, "EtherType in the FCS"),
+                     (36, "UDP length in the FCS")]:
+        exp = await tb.check(with_fcs(frame[:n]), mac_pass=False, label=label)
+        assert exp["event"] is None, "%s: model says %s" % (label, exp["event"])
+        assert not any(tb.events.values()), "%s: events %s" % (label, tb.events)
+    exp = await tb.check(frame, mac_pass=False, cut_at=40, verdict_gap=0, label="aborted")
+    assert exp["event"] is None and exp["withdrawn"]
+    assert not any(tb.events.values()), "aborted: events %s" % tb.events
+
+    # Every frame end around the header fields, with and without a tag
+    for vlan in (False, True):
+        for ihl in (5, 6):
+            frame = build_frame(GROUP_A, 5000, payload_bytes(40, 10), vlan=vlan, ihl=ihl)
+            other = build_frame(GROUP_A, 5000, payload_bytes(40, 10), vlan=vlan, ihl=ihl,
+                                ethertype=0x86DD)
+            udp_port = len(frame) - 4 - 40 - 6
+            for n in range(10, udp_port + 10):
+                label = "vlan %d ihl %d n %d" % (vlan, ihl, n)
+                exp = await tb.check(with_fcs(frame[:n]), mac_pass=False, label=label)
+                assert (exp["event"] == "packet") == (n >= udp_port + 4), label
+                if n <= 17 + 4 * vlan:
+                    await tb.check(with_fcs(other[:n]), mac_pass=False, label=label + " IPv6")
+            await tb.check(frame, mac_pass=False, cut_at=udp_port + 4, verdict_gap=0,
+                           label="vlan %d ihl %d aborted" % (vlan, ihl))
+    exp = await tb.check(with_fcs(build_frame(GROUP_A, 5000, b"")[:42]), label="no payload")
+    assert exp["event"] == "packet" and not exp["truncated"]
+
+
+@cocotb.test()
+async def type_valid_reset(dut):
+    """After reset every feed entry is invalid with no TYPE_VALID bit, whatever it held."""
+    tb = ParserTb(dut)
+    await tb.start()
+
+    async def read_back(label):
+        for index in range(64):
+            entry = await tb.host(FEED_TABLE, index)
+            assert not entry >> 48 & 1, "%s: FEED[%d] valid" % (label, index)
+            assert entry >> 160 == 0, "%s: FEED[%d] TYPE_VALID %08x" % (
+                label, index, entry >> 160)
+            assert await tb.host(SEQ_TABLE, index) == 0, "%s: SEQ[%d]" % (label, index)
+
+    await read_back("power-up")
+    for index in range(64):
+        await tb.host(FEED_TABLE, index, write=True, wdata=(1 << 192) - 1)
+    await tb.write_feed(1, group=GROUP_B, port=6000, seq_en=True, type_valid=0xFFFFFFFF)
+    await tb.check(build_frame(GROUP_B, 6000, struct.pack(">I", 40) + payload_bytes(20, 11)),
+                   label="before reset")
+    await tb.check_seq_table(1)
+    await tb.reset()
+    await read_back("second reset")
+
+
+@cocotb.test()
+async def sequence_wrap(dut):
+    """Narrow sequence numbers wrap, and gaps and repeats are judged in the field's width."""
+    tb = await setup(dut)
+    for width in (1, 2, 8):
+        await tb.write_feed(5, group=GROUP_B, port=6001, seq_en=True, seq_offset=2,
+                            seq_width=width, seq_le=width == 2)
+        top = 1 << (8 * width)
+        half = top >> 1
+        steps = [
+            (top - 2, None), (top - 1, None), (0, None), (1, None), (2, None),
+            (top - 1, "seq_repeat"), (top - 3, "seq_repeat"), (5, "seq_gap"),
+            (5 + half, "seq_gap"), (6, "seq_repeat"), (half + 5, "seq_repeat"),
+            (top - 2, "seq_gap"), (1, "seq_gap"), (top - 1, "seq_repeat"), (2, None),
+        ]
+        for seq, event in steps:
+            raw = seq.to_bytes(width, "little" if width == 2 else "big")
+            frame = build_frame(GROUP_B, 6001, payload_bytes(2, 12) + raw + payload_bytes(9, 13))
+            label = "width %d seq %x" % (width, seq)
+            await tb.check(frame, label=label)
+            got = [name for name in ("seq_gap", "seq_repeat") if tb.events[name]]
+            assert got == ([event] if event else []), "%s: %s" % (label, got)
+            await tb.check_seq_table(5)

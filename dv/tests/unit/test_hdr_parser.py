@@ -42,3 +42,15 @@ def test_verdict_stream():
 
 def test_host_during_frame():
     _run("host_during_frame")
+
+
+def test_fields_past_frame_end():
+    _run("fields_past_frame_end")
+
+
+def test_type_valid_reset():
+    _run("type_valid_reset")
+
+
+def test_sequence_wrap():
+    _run("sequence_wrap")
