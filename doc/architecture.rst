@@ -161,8 +161,8 @@ with no data when its preamble word has passed.
 Parser to extractor (``hp_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``hp_match`` pulses once per accepted packet, after the header checksum has passed and the
-feed has matched, and no later than the cycle before the first payload word. It loads
+``hp_match`` pulses once per packet whose header checksum has passed and whose feed has
+matched, no later than the cycle before the first payload word. It loads
 the frame context ``hp_ctx_*``: the feed index, bank, policy, timestamp, multiplier, key
 space, header length, length and type field layout, size adjustment, ``TYPE_VALID`` mask,
 and ``hp_ctx_plen``, the UDP payload length in bytes. The context is valid in the
@@ -183,12 +183,25 @@ a UDP length of 8 gets one word with both and no byte enables, and a cut stream 
 not started gets a cut word with both. Verdicts leave the parser two cycles after the MAC
 verdict, which leaves room for the cut word in between. ``hp_match`` comes from the word
 with the UDP destination port and length, so it is always in the cycle just before the
-first payload word. The word with the IPv4 protocol decides ``RX_NOT_UDP`` and the IPv4
-field errors of ``RX_IP_ERR`` (an EtherType that is not IPv4 is decided at once), and the
-port word decides the rest. A frame that ends before its deciding word counts in no header
-counter. The parser serves its host port only while it is not walking a header and no
-sequence update is in flight, so a feed entry never changes between the group compare and
-the port compare of one packet.
+first payload word. The parser serves its host port only while it is not walking a
+header and no sequence update is in flight, so a feed entry never changes between the
+group compare and the port compare of one packet.
+
+The word with the EtherType decides an EtherType that is not IPv4, the word with the IPv4
+protocol decides ``RX_NOT_UDP`` and the IPv4 field errors of ``RX_IP_ERR``, and the port
+word decides the rest. The FCS is only known at the frame's end, so each outcome is held
+until the next word shows that the deciding bytes lie before it. They do when the next
+word has the lane of their last byte, which is lane 1 for the EtherType and lane 3 for
+the protocol and the UDP length. The counter event then leaves in the cycle after that
+word. A shorter next word or the verdict drops the outcome, and the frame counts in no
+header counter.
+
+``hp_match`` does not wait for the next word, because the first payload word follows it
+at once. When the word after the port word lacks lane 3, we withdraw the match. That word
+is not forwarded, the stream ends at the verdict with an empty cut word and a fail
+verdict, and the frame counts in neither ``RX_PACKETS`` nor ``RX_TRUNCATED``. For
+example, an untagged frame with IHL 5 that is aborted right after byte 39 raises
+``hp_match``, and then gets only the cut word.
 
 Extractor to lookup (``fx_key_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -400,7 +413,8 @@ ones stay as flops.
      - host transmit buffer
      - 512 x 32
 
-Feed entries and sequence state are flops in the parser.
+Feed entries and sequence state are flops in the parser. Their ``VALID`` bits and the
+``TYPE_VALID`` bits are reset, and the other fields are written only by the host.
 
 Type matching
 -------------
@@ -463,6 +477,14 @@ Sequence state
 The parser holds each packet's sequence number until its frame's verdict and updates the
 feed's sequence state only on a pass. A failed frame then leaves no trace in the sequence
 state, so a packet lost to a bad FCS shows up as a gap at the next good packet.
+
+The update takes two stages after the verdict. The first reads the feed's expected value,
+subtracts it from the sequence number in 64 bits and forms ``seq + 1`` masked to the
+field's width. The second masks the difference to the field's width, tests it for zero
+and takes its top bit as the sign, then writes the state and the counter event. The
+state is therefore always below 2^N for the feed's width. A 64-bit subtract and the
+compare behind it would not fit one stage together with the write enables of all 64
+entries.
 
 Flow control and queues
 -----------------------

@@ -40,7 +40,8 @@ Features
    * - Header parser: Ethernet with one VLAN tag, IPv4 checks and options, UDP, feed
        match, sequence numbers, payload forwarding, cut streams
      - ``hdr_parser`` ``headers_match``, ``header_errors``, ``feed_table``,
-       ``truncation``, ``sequence_numbers``, ``verdict_stream``, ``host_during_frame``;
+       ``truncation``, ``sequence_numbers``, ``verdict_stream``, ``host_during_frame``,
+       ``fields_past_frame_end``, ``type_valid_reset``, ``sequence_wrap``;
        top ``random_traffic``, ``review_seq_gap``
    * - Field extractor over its whole range: length and type fields at offsets 0 to 7,
        1 and 2 bytes, either order, messages of 8 to 512 bytes, 8 fields of 1 to 8 bytes,
