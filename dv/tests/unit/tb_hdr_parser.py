@@ -621,8 +621,12 @@ async def fields_past_frame_end(dut):
                 assert (exp["event"] == "packet") == (n >= udp_port + 4), label
                 if n <= 17 + 4 * vlan:
                     await tb.check(with_fcs(other[:n]), mac_pass=False, label=label + " IPv6")
-            await tb.check(frame, mac_pass=False, cut_at=udp_port + 4, verdict_gap=0,
-                           label="vlan %d ihl %d aborted" % (vlan, ihl))
+            # The UDP length's own bytes taken as FCS, the next word absent or partial
+            for n in range(udp_port + 4, udp_port + 9):
+                label = "vlan %d ihl %d cut %d" % (vlan, ihl, n)
+                exp = await tb.check(frame, mac_pass=False, cut_at=n, verdict_gap=0,
+                                     label=label)
+                assert bool(exp.get("withdrawn")) == (n < udp_port + 8), label
     exp = await tb.check(with_fcs(build_frame(GROUP_A, 5000, b"")[:42]), label="no payload")
     assert exp["event"] == "packet" and not exp["truncated"]
 
