@@ -540,8 +540,33 @@ an RST first, then a SYN, a FIN, a probe and an ACK, and one ACK settles an owed
 acknowledgement, duplicate acknowledgement and window update together.
 
 The admission queue holds 16 messages, and an admission that finds it full goes to the
-backlog class. ``WAIT_BOUND`` is kept by one counter of the cycles in which a frame of class
-2, 3 or 4 is ready and none is chosen.
+backlog class.
+
+``WAIT_BOUND`` is kept by 33 wait counters of 12 bits. Wait c is class 2 of connection c,
+wait 16 + c is class 3 of connection c, and wait 32 is the raw frame. A counter runs only
+in cycles in which its class could be chosen, so it holds still while its connection is
+stale. A class 1 frame clears the class 2 wait of its connection because both send at
+SND.PTR, and so does a descriptor read that returns a live message that cannot be sent
+yet. A connection stuck on a closed window therefore never counts for long. A counter that
+passes ``or_wait_bound`` sets its wait's late flag, and a late wait enters the late queue
+at the next edge, lowest number first when several are late together. Each wait is queued
+at most once, so the queue has 33 entries.
+
+While the late queue holds a wait, only the frame of its front can be chosen, and class 1
+is held back. A class 2 front steers the descriptor read to its connection and drops a
+candidate held for another one, and a class 3 front masks the round robin to its
+connection. The front leaves the queue one cycle after its late flag clears, and nothing
+is chosen in that cycle. A queued wait that is not at the front is not cleared when
+nothing is due, which keeps its place until its turn. The queue front and the late flags
+are flops, so the choice gains only a mask ahead of each round robin pick and no search.
+The wire can idle for a few cycles while a class 2 front waits for its read, which is the
+price of keeping the backlog search out of the decision cycle.
+
+For example, with ``WAIT_BOUND`` at 100 and six connections sending 8-byte messages back to
+back, each connection sends about every 130 cycles. Every class 2 wait then passes the
+bound, and the frames leave in the order of the late queue, still at line rate. An ACK
+owed on a seventh connection passes the bound 101 cycles after it became owed and leaves
+after the frame on the wire and the few class 2 waits queued before it.
 
 ``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
 ``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for

@@ -324,12 +324,21 @@ At every frame boundary the engine chooses one frame, in this order:
 4. The host's raw frames, one whole frame at a time.
 
 A frame of class 2, 3 or 4 that has waited more than ``WAIT_BOUND`` cycles goes next,
-ahead of every frame that has waited less, and of several such frames the one that has
-waited longest goes first. A frame's wait starts when it becomes due on its connection
-(for a raw frame, at its ``RAW_TX_SEND``), so no frame of these classes waits much longer
-than ``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each frame that
-passed the bound before it. There is no congestion control: the peer's receive window is the only limit on
-sending, and the window check applies to every data segment.
+ahead of every frame that has waited less, and such frames go in the order in which they
+passed the bound. The wait is kept per connection for classes 2 and 3, and once for raw
+frames. It counts the cycles in which the class has a frame due, and starts again from
+zero when the class sends a frame or has none due. Class 2 has a frame due while SND.PTR
+is before SND.NXT in a state that sends data. Every data frame of the connection counts
+as sent, and a message at SND.PTR that is found not ready, outside the window or held for
+the gate (see Gate rejects) counts as none due. Class 3 has a frame due while a segment
+without data is owed, and class 4 from ``RAW_TX_SEND`` until its frame is chosen. A wait
+that has passed the bound keeps its place in that order until its frame is chosen, or
+until its turn comes with none due. So no frame of these classes waits much longer than
+``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each wait that passed
+the bound before it.
+
+There is no congestion control: the peer's receive window is the only limit on sending,
+and the window check applies to every data segment.
 
 Receive
 -------

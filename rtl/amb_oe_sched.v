@@ -3,8 +3,9 @@
 // sent when it sits at its connection's send pointer, is ready and fits the window, or
 // leaves the queue for the backlog class. One descriptor read at a time prefetches a
 // backlog candidate, connections taken round robin, and skips removed or acknowledged
-// descriptors. Control segments and raw frames come next, and a class that has waited
-// past the bound goes ahead of the queue.
+// descriptors. Control segments and raw frames come next. Each class 2 and class 3
+// connection and the raw frames keep a wait count, and a wait past the bound joins a late
+// queue whose front is then the only frame chosen.
 module amb_oe_sched (
     clk,
     rst_n,
@@ -92,6 +93,12 @@ module amb_oe_sched (
   localparam integer WTW = AMB_OE_WAIT_W;
   localparam integer AQ_DEPTH = 16;
   localparam integer AQ_AW = 4;
+
+  // Waits: class 2 of connection c is wait c, class 3 is wait CONNS + c, raw frames the last
+  localparam integer WAITS = 2 * CONNS + 1;
+  localparam integer WIW = CW + 2;
+  localparam integer WAIT_LAST = 2 * CONNS;
+  localparam [WIW-1:0] WAIT_RAW = WAIT_LAST[WIW-1:0];
 
   localparam [FW-1:0] FL_ACK = 6'd1 << AMB_OE_FLAG_ACK;
   localparam [FW-1:0] FL_DATA = FL_ACK | (6'd1 << AMB_OE_FLAG_PSH);
@@ -251,6 +258,22 @@ module amb_oe_sched (
 
   wire boundary = otx_idle && !sch_frm_valid;
 
+  // Wait counters and late queue front
+  reg [WAITS*WTW-1:0] wait_count;
+  reg [WAITS-1:0] late;
+  reg [WAITS-1:0] queued;
+  reg [WAITS*WIW-1:0] late_queue;
+  reg [WIW-1:0] late_count;
+
+  wire late_any = (late_count != {WIW{1'b0}});
+  wire [WIW-1:0] late_front = late_queue[WIW-1:0];
+  wire front_live = late_any && late[late_front];
+  wire front2 = front_live && (late_front < CONNS[WIW-1:0]);
+  wire front3 = front_live && (late_front >= CONNS[WIW-1:0]) && (late_front != WAIT_RAW);
+  wire front4 = front_live && (late_front == WAIT_RAW);
+  wire [CW-1:0] front_conn = late_front[CW-1:0];
+  wire [CONNS-1:0] front_mask = {{(CONNS - 1) {1'b0}}, 1'b1} << front_conn;
+
   // Admission queue
   reg [CW-1:0] aq_conn[0:AQ_DEPTH-1];
   reg [DW-1:0] aq_desc[0:AQ_DEPTH-1];
@@ -308,17 +331,21 @@ module amb_oe_sched (
   reg [RWD-1:0] pf_row;
   reg pf_sent;
 
+  reg [CONNS-1:0] has_backlog;
   reg [CONNS-1:0] backlog;
   integer b;
 
   always @* begin
     for (b = 0; b < CONNS; b = b + 1) begin
-      backlog[b] = data_state(con_state[b*STW+:STW]) && !stale[b] && !gate_block[b] &&
+      has_backlog[b] = data_state(con_state[b*STW+:STW]) && !gate_block[b] &&
           seq_lt(con_snd_ptr[b*SW+:SW], acc_snd_nxt[b*SW+:SW]);
+      backlog[b] = has_backlog[b] && !stale[b];
     end
   end
 
-  wire [CW:0] pf_pick = rr_pick(backlog, pf_rr);
+  // A late class 2 front steers the read to its own connection
+  wire [CONNS-1:0] pf_req = front2 ? (backlog & front_mask) : backlog;
+  wire [CW:0] pf_pick = rr_pick(pf_req, pf_rr);
   wire pf_issue = (pf_state == PF_IDLE) && pf_pick[CW];
   wire [CW-1:0] pf_pick_conn = pf_pick[CW-1:0];
 
@@ -330,11 +357,13 @@ module amb_oe_sched (
   wire pf_return = (pf_state == PF_READ) && !pf_wait && acc_desc_valid;
   wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_idx;
   wire pf_skip = pf_return && pf_current && (!acc_desc_live || !seq_lt(pf_una, rd_end));
-  wire pf_good = pf_return && pf_current && acc_desc_live && seq_lt(
-      pf_una, rd_end
-  ) && acc_desc_ready && fits_window(
+  wire pf_open = pf_return && pf_current && acc_desc_live && seq_lt(pf_una, rd_end);
+  wire rd_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], acc_desc_seq);
+  wire pf_sendable = acc_desc_ready && !rd_gate && fits_window(
       acc_desc_seq, acc_desc_len, pf_una, pf_wnd
   );
+  wire pf_good = pf_open && pf_sendable;
+  wire pf_fail = pf_open && !pf_sendable;
 
   wire pf_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], pf_seq);
   wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && !pf_gate && data_state(
@@ -344,22 +373,25 @@ module amb_oe_sched (
   );
 
   // Control segments
+  reg [CONNS-1:0] owed;
   reg [CONNS-1:0] due_any;
   integer d;
 
   always @* begin
     for (d = 0; d < CONNS; d = d + 1) begin
-      due_any[d] = !stale[d] && (con_due_rst[d] ||
+      owed[d] = con_due_rst[d] ||
           (con_due_syn[d] && con_state[d*STW+:STW] == AMB_OE_ST_SYN_SENT) ||
           (synchronized(con_state[d*STW+:STW]) &&
           (con_due_probe[d] || con_due_ack[d] || con_due_dupack[d] || con_due_wupd[d] ||
            (con_due_fin[d] && !acc_group_open[d] && con_snd_ptr[d*SW+:SW] == acc_snd_nxt[d*SW+:SW]))
-          ));
+          );
+      due_any[d] = owed[d] && !stale[d];
     end
   end
 
   reg [CW-1:0] c3_rr;
-  wire [CW:0] c3_pick = rr_pick(due_any, c3_rr);
+  wire [CONNS-1:0] c3_req = late_any ? (due_any & {CONNS{front3}} & front_mask) : due_any;
+  wire [CW:0] c3_pick = rr_pick(c3_req, c3_rr);
   wire c3_ok = c3_pick[CW];
   wire [CW-1:0] c3_conn = c3_pick[CW-1:0];
   wire [STW-1:0] c3_state = con_state[c3_conn*STW+:STW];
@@ -397,16 +429,11 @@ module amb_oe_sched (
   reg raw_taken;
   wire c4_ok = or_raw_pending && !raw_taken;
 
-  // Wait bound over classes 2 to 4
-  reg [WTW:0] wait_count;
-  wire others = c2_ok || c3_ok || c4_ok;
-  wire late = wait_count > {1'b0, or_wait_bound};
-
-  // Choice
-  wire take1 = boundary && c1_ok && !(late && others);
-  wire take2 = boundary && !take1 && c2_ok;
-  wire take3 = boundary && !take1 && !take2 && c3_ok;
-  wire take4 = boundary && !take1 && !take2 && !take3 && c4_ok;
+  // Choice. While the late queue holds a wait, only its front may be chosen.
+  wire take1 = boundary && !late_any && c1_ok;
+  wire take2 = boundary && c2_ok && (late_any ? front2 && pf_conn == front_conn : !c1_ok);
+  wire take3 = boundary && c3_ok && (late_any || (!c1_ok && !c2_ok));
+  wire take4 = boundary && c4_ok && (late_any ? front4 : !c1_ok && !c2_ok && !c3_ok);
   wire take_other = take2 || take3 || take4;
 
   // The head leaves when sent, when it fails at a boundary, or when it was killed
@@ -490,7 +517,7 @@ module amb_oe_sched (
           end
         end
         PF_HOLD: begin
-          if (take2 || !c2_ok) begin
+          if (take2 || !c2_ok || (front2 && pf_conn != front_conn)) begin
             pf_state <= PF_IDLE;
           end
         end
@@ -511,12 +538,11 @@ module amb_oe_sched (
     end
   end
 
-  // Round robin pointers, raw flag and wait count
+  // Round robin pointer and raw flag
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       c3_rr <= {CW{1'b0}};
       raw_taken <= 1'b0;
-      wait_count <= {(WTW + 1) {1'b0}};
     end else begin
       if (take3) begin
         c3_rr <= c3_conn;
@@ -526,11 +552,90 @@ module amb_oe_sched (
       end else if (!or_raw_pending) begin
         raw_taken <= 1'b0;
       end
-      if (take_other || !others) begin
-        wait_count <= {(WTW + 1) {1'b0}};
-      end else if (!late) begin
-        wait_count <= wait_count + 1'b1;
+    end
+  end
+
+  // Wait inputs. A read that finds the message unready, outside the window or gated ends
+  // the class 2 wait, so a connection that cannot send never holds the late front.
+  reg [WAITS-1:0] wait_ready;
+  reg [WAITS-1:0] wait_owed;
+  reg [WAITS-1:0] wait_sent;
+  integer w;
+
+  always @* begin
+    for (w = 0; w < CONNS; w = w + 1) begin
+      wait_ready[w] = backlog[w];
+      wait_owed[w] = has_backlog[w] && !(pf_fail && pf_conn == w[CW-1:0]);
+      wait_sent[w] = (take1 && hd_conn == w[CW-1:0]) || (take2 && pf_conn == w[CW-1:0]);
+      wait_ready[CONNS+w] = due_any[w];
+      wait_owed[CONNS+w] = owed[w];
+      wait_sent[CONNS+w] = take3 && c3_conn == w[CW-1:0];
+    end
+    wait_ready[WAIT_RAW] = c4_ok;
+    wait_owed[WAIT_RAW]  = c4_ok;
+    wait_sent[WAIT_RAW]  = take4;
+  end
+
+  // Late queue
+  wire [WAITS-1:0] late_new = late & ~queued;
+  reg late_push;
+  reg [WIW-1:0] late_index;
+  integer p;
+
+  always @* begin
+    late_push  = 1'b0;
+    late_index = {WIW{1'b0}};
+    for (p = WAITS - 1; p >= 0; p = p - 1) begin
+      if (late_new[p]) begin
+        late_push  = 1'b1;
+        late_index = p[WIW-1:0];
       end
+    end
+  end
+
+  // The front leaves one cycle after its late flag clears, and nothing is chosen in that
+  // cycle. This keeps the queue update off the decision path.
+  wire late_pop = late_any && !late[late_front];
+  wire [WIW-1:0] late_slot = late_count - {{(WIW - 1) {1'b0}}, late_pop};
+
+  // Wait counts. A queued wait is cleared for want of a frame only at the front, which
+  // keeps its place when its frame is settled and another becomes due before its turn.
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_count <= {(WAITS * WTW) {1'b0}};
+      late <= {WAITS{1'b0}};
+      queued <= {WAITS{1'b0}};
+      late_count <= {WIW{1'b0}};
+    end else begin
+      for (n = 0; n < WAITS; n = n + 1) begin
+        if (wait_sent[n] || (!wait_owed[n] && (!queued[n] || late_front == n[WIW-1:0]))) begin
+          wait_count[n*WTW+:WTW] <= {WTW{1'b0}};
+          late[n] <= 1'b0;
+        end else if (wait_ready[n] && !late[n]) begin
+          if (wait_count[n*WTW+:WTW] >= or_wait_bound) begin
+            late[n] <= 1'b1;
+          end else begin
+            wait_count[n*WTW+:WTW] <= wait_count[n*WTW+:WTW] + 1'b1;
+          end
+        end
+        if (late_push && late_index == n[WIW-1:0]) begin
+          queued[n] <= 1'b1;
+        end else if (late_pop && late_front == n[WIW-1:0]) begin
+          queued[n] <= 1'b0;
+        end
+      end
+      late_count <= late_count + {{(WIW - 1) {1'b0}}, late_push} - {{(WIW - 1) {1'b0}}, late_pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (late_pop) begin
+      late_queue <= {{WIW{1'b0}}, late_queue[WAITS*WIW-1:WIW]};
+    end
+    if (late_push) begin
+      late_queue[late_slot*WIW+:WIW] <= late_index;
     end
   end
 

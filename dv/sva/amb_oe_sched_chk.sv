@@ -38,7 +38,12 @@ module amb_oe_sched_chk (
     input logic take2,
     input logic take3,
     input logic take4,
-    input logic [15:0] stale
+    input logic [15:0] stale,
+    input logic [3:0] pf_conn,
+    input logic [3:0] c3_conn,
+    input logic [32:0] queued,
+    input logic [5:0] late_count,
+    input logic [5:0] late_front
 );
 
   localparam logic [3:0] KIND_DATA = 4'd1;
@@ -49,6 +54,8 @@ module amb_oe_sched_chk (
   localparam logic [3:0] KIND_RAW = 4'd8;
   localparam logic [3:0] ST_SYN_SENT = 4'd1;
   localparam logic [1:0] PF_READ = 2'd1;
+  localparam logic [5:0] WAIT_CLASS3 = 6'd16;
+  localparam logic [5:0] WAIT_RAW = 6'd32;
 
   logic reset_seen = 1'b0;
   always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
@@ -169,6 +176,25 @@ module amb_oe_sched_chk (
   a_queue_bound :
   assert property (@(posedge clk) disable iff (checks_off) aq_count <= 5'd16);
 
+  // Late queue: one entry per queued wait, and only the front is chosen
+  wire late_any = late_count != 6'd0;
+  a_late_count :
+  assert property (@(posedge clk) disable iff (checks_off) late_count == 6'($countones(queued)));
+  a_late_front_queued :
+  assert property (@(posedge clk) disable iff (checks_off) late_any |-> queued[late_front]);
+  a_late_no_first :
+  assert property (@(posedge clk) disable iff (checks_off) late_any |-> !take1);
+  a_late_class2 :
+  assert property (@(posedge clk) disable iff (checks_off)
+      late_any && take2 |-> late_front < WAIT_CLASS3 && pf_conn == late_front[3:0]);
+  a_late_class3 :
+  assert property (@(posedge clk) disable iff (checks_off)
+      late_any && take3 |->
+      late_front >= WAIT_CLASS3 && late_front < WAIT_RAW && c3_conn == late_front[3:0]);
+  a_late_raw :
+  assert property (@(posedge clk) disable iff (checks_off)
+      late_any && take4 |-> late_front == WAIT_RAW);
+
   c_class1 :
   cover property (@(posedge clk) disable iff (checks_off) take1);
   c_class2 :
@@ -177,6 +203,12 @@ module amb_oe_sched_chk (
   cover property (@(posedge clk) disable iff (checks_off) sch_ev_valid && sch_ev_skip);
   c_read :
   cover property (@(posedge clk) disable iff (checks_off) pf_state == PF_READ);
+  c_late_class2 :
+  cover property (@(posedge clk) disable iff (checks_off) late_any && take2);
+  c_late_class3 :
+  cover property (@(posedge clk) disable iff (checks_off) late_any && take3);
+  c_late_raw :
+  cover property (@(posedge clk) disable iff (checks_off) late_any && take4);
 
 endmodule
 
@@ -219,5 +251,10 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .take2(take2),
     .take3(take3),
     .take4(take4),
-    .stale(stale)
+    .stale(stale),
+    .pf_conn(pf_conn),
+    .c3_conn(c3_conn),
+    .queued(queued),
+    .late_count(late_count),
+    .late_front(late_front)
 );

@@ -564,3 +564,87 @@ async def rewind_removes(dut):
     await env.settle()
     assert env.descs[more].sent
     assert env.skips == 3, f"{env.skips} skips over the three removed descriptors"
+
+
+def frame_cycles(frm):
+    """Cycles from a frame's choice to the next possible choice in this testbench."""
+    return 21 + frm["len"] // 4 + 2
+
+
+def check_wait(frames, what, due, chosen, bound, ahead):
+    """Once a wait has passed the bound, its frame follows the frame then on the wire and at
+    most one frame for each of the other waits that passed the bound before it."""
+    passed = due + bound + 1
+    # The late flag and the queue take two edges before the choice sees them
+    queued = passed + 2
+    if chosen <= queued:
+        return
+    over = [f for f in frames if queued <= f["cycle"] < chosen]
+    assert len(over) <= ahead, \
+        f"{what}: due at {due}, chosen at {chosen} after {len(over)} frames chosen late: {over}"
+    # The longest frame of these tests is the 64-byte raw frame. A class-2 frame from the
+    # queue may wait for its descriptor read with the wire idle.
+    limit = queued + 40 + sum(frame_cycles(f) + 6 for f in over)
+    assert chosen <= limit, f"{what}: due at {due}, chosen at {chosen}, limit {limit}"
+
+
+@cocotb.test()
+async def starved_classes(dut):
+    """Class 2 stays busy on four connections: a raw frame, an owed ACK and every backlog
+    connection still leave within the wait bound."""
+    env = Env(dut, seed=17, peer_wnd=60000)
+    await env.start()
+    busy = (0, 1, 2, 3)
+    for c in busy + (7,):
+        await env.open(c)
+    await env.settle()
+    peer_seq = (IRS + 1) & MASK
+
+    # At bound 200 only the two requests pass the bound. At bound 30 the backlog
+    # connections pass it too, and each wait can have the five others ahead of it.
+    for bound, ahead, backlog_ahead in ((200, 1, 2), (30, 5, 5)):
+        dut.or_wait_bound.value = bound
+        start = len(env.frames)
+        raw_due = ack_due = None
+        for k in range(4 * 40):
+            if k == 100:
+                env.raw_pending, env.raw_len = 1, 64
+                raw_due = env.cycle
+                env.segment(7, env.cycle, seq=peer_seq, ack=env.nxt[7], len=20, taken=20,
+                            data=1)
+                peer_seq = (peer_seq + 20) & MASK
+            env.admit(busy[k % len(busy)], 8)
+            await env.step()
+            if ack_due is None and raw_due is not None and env.con("con_due_ack", 0, 16) >> 7 & 1:
+                ack_due = env.cycle
+
+        def request(kind, conn, due):
+            return [f for f in env.frames[start:] if f["kind"] == kind and f["conn"] == conn
+                    and f["cycle"] > due]
+
+        for _ in range(1500):
+            if request(K_RAW, 0, raw_due) and request(K_ACK, 7, ack_due):
+                break
+            await env.step()
+        raws, acks = request(K_RAW, 0, raw_due), request(K_ACK, 7, ack_due)
+        assert raws, f"bound {bound}: the raw frame due at {raw_due} did not leave"
+        assert acks, f"bound {bound}: the ACK owed at {ack_due} did not leave"
+        frames = env.frames[start:]
+        dut._log.info("bound %d: raw frame waited %d cycles, ACK %d", bound,
+                      raws[0]["cycle"] - raw_due, acks[0]["cycle"] - ack_due)
+        # Class 2 always has a frame, so neither request goes before its bound
+        assert raws[0]["cycle"] - raw_due > bound and acks[0]["cycle"] - ack_due > bound, \
+            f"bound {bound}: a request went ahead of class 2 before its bound"
+        check_wait(frames, f"bound {bound} raw frame", raw_due, raws[0]["cycle"], bound, ahead)
+        check_wait(frames, f"bound {bound} ACK", ack_due, acks[0]["cycle"], bound, ahead)
+        await env.settle()
+        burst = [f for f in env.frames[start:] if f["kind"] in (K_DATA, K_RESEND)]
+        assert max(raws[0]["cycle"], acks[0]["cycle"]) < burst[-20]["cycle"], \
+            "the backlog was not busy while the requests waited"
+        # Every backlog connection: each data frame's wait starts at the one before
+        for c in busy:
+            own = [f for f in env.frames[start:] if f["kind"] in (K_DATA, K_RESEND)
+                   and f["conn"] == c]
+            for before, after in zip(own, own[1:]):
+                check_wait(env.frames[start:], f"bound {bound} conn {c}", before["cycle"],
+                           after["cycle"], bound, backlog_ahead)
