@@ -111,10 +111,11 @@ the groups and the gate queue. ``amb_oe_conn`` writes every other connection fie
 ``amb_oe_receive`` writes the receive rings' tails and ``amb_oe_deliver`` their heads. Events of
 one connection in one cycle are applied in the order of the specification, Events that
 meet: ``amb_oe_accept`` applies admission, resolve, gate reject and abort in that order
-within its cycle, and ``amb_oe_conn`` applies a rewind, a segment event, a transmit event, a
-timer expiry and a host command in that order within its cycle. An event between the two
-units is registered once, so ``amb_oe_conn`` sees a rewind one cycle after ``amb_oe_accept``
-applied it, and ``amb_oe_accept`` sees an abort one cycle after ``amb_oe_conn`` applied it.
+within its cycle, and ``amb_oe_conn`` applies a rewind, a gate reject, a segment event, a
+transmit event, a frame end, a timer expiry and a host command in that order within its
+cycle. An event between the two units is registered once, so ``amb_oe_conn`` sees a rewind
+or a gate reject one cycle after ``amb_oe_accept`` applied it, and ``amb_oe_accept`` sees an
+abort one cycle after ``amb_oe_conn`` applied it.
 
 The sender pointer
 ------------------
@@ -339,6 +340,8 @@ Signal                                                    Width      Meaning
                                                                      Rewinds
 ``acc_rewind_wait`` [c]                                   1          a rewind of the connection has been applied
                                                                      and has not yet left on ``acc_rewind_*``
+``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
+                                                                     entry's connection, whether it rewound or not
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -472,7 +475,8 @@ start of the cycle, between the values SND.PTR, SND.MAX and SND.UNA can take dur
 (their values at the start, the rewind's sequence number, the acknowledgement, SND.UNA and
 the frame's end), and only the selects run through the events in order. For example, a
 frame event after a rewind picks the precomputed comparison of the frame's end with the
-rewind's sequence number instead of comparing with the rewound SND.PTR.
+rewind's sequence number instead of comparing with the rewound SND.PTR. The window fit of
+the persist timer is likewise computed from the registered state at the start of the cycle.
 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
@@ -492,10 +496,18 @@ The walker's head moves by at most one descriptor a cycle, so we keep last cycle
 the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
-nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. The timer
-follows the state one cycle late. A timer expires on the first tick after its count has
-reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any
-other event of its connection in a cycle waits for the scanner's next visit. On that visit
+nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
+at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). We learn that
+message's length from the scheduler's descriptor reads. ``sch_desc_idx`` is kept for two
+cycles, and read data (``acc_desc_*``) of a live descriptor that is ``PTR.DESC`` and starts
+at SND.PTR gives the length, which is kept until an event gives SND.PTR or ``PTR.DESC`` a
+new value. The message also counts as fitting when all data up to SND.NXT fits, which is
+all we can tell before its length is known. For example, with SND.WND 2,000 a lone 1,400-byte message still waiting for its payload
+never arms the timer, and a second message of 1,000 bytes behind it arms the timer only
+until the first one's descriptor has been read. The timer follows the state one cycle
+late. A timer expires on the first tick after its count has reached zero, and the scanner
+takes the expiry within 16 cycles. An expiry that meets any other event of its connection
+in a cycle waits for the scanner's next visit. On that visit
 it is taken after the cycle's other events unless an acknowledgement of that cycle moved
 SND.UNA or the connection was aborted, so an expiry is taken at most 33 cycles after its
 tick, also with a tick every cycle. The retry limit is checked at the timeout,
@@ -509,9 +521,19 @@ only an ACK frame clears an owed duplicate acknowledgement. A flag raised in the
 a transmit event arrives is kept, because the frame's header was formed before it. Only an
 owed RST survives the move to CLOSED, and OPEN clears it.
 
+A data frame can still fail to reach the peer, so we keep per connection the acknowledgement
+and window update flags that its transmit event cleared. Only one frame is on the wire at a
+time, and its end comes before the next transmit event. A frame end of the connection drops
+the record, and when the end is poisoned the recorded flags are owed again. A gate reject
+that matches a queue entry (``acc_reject_valid``) owes an acknowledgement on the entry's
+connection, also when the reject does not rewind. Both are taken only on a synchronized
+connection. A control frame never leaves poisoned, so its transmit event records nothing.
+
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
-and every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
+``sch_desc_idx`` and ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq`` and
+``acc_desc_len`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
+field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~

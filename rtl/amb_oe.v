@@ -232,6 +232,8 @@ module amb_oe (
   wire [AMB_OE_SEQ_W-1:0] acc_rewind_seq;
   wire [AMB_OE_MDESC_AW-1:0] acc_rewind_desc;
   wire [AMB_OE_CONNS-1:0] acc_rewind_wait;
+  wire acc_reject_valid;
+  wire [AMB_OE_CONN_W-1:0] acc_reject_conn;
   wire [AMB_OE_CONNS-1:0] acc_gate_hold;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_gate_seq;
   wire [AMB_OE_CONNS-1:0] acc_group_open;
@@ -627,6 +629,8 @@ module amb_oe (
       .acc_rewind_seq(acc_rewind_seq),
       .acc_rewind_desc(acc_rewind_desc),
       .acc_rewind_wait(acc_rewind_wait),
+      .acc_reject_valid(acc_reject_valid),
+      .acc_reject_conn(acc_reject_conn),
       .acc_gate_hold(acc_gate_hold),
       .acc_gate_seq(acc_gate_seq),
       .acc_group_open(acc_group_open),
@@ -691,6 +695,12 @@ module amb_oe (
       .acc_rewind_conn(acc_rewind_conn),
       .acc_rewind_seq(acc_rewind_seq),
       .acc_rewind_desc(acc_rewind_desc),
+      .acc_reject_valid(acc_reject_valid),
+      .acc_reject_conn(acc_reject_conn),
+      .acc_desc_valid(acc_desc_valid),
+      .acc_desc_live(acc_desc_live),
+      .acc_desc_seq(acc_desc_seq),
+      .acc_desc_len(acc_desc_len),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -713,6 +723,7 @@ module amb_oe (
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
       .sch_ev_skip(sch_ev_skip),
+      .sch_desc_idx(sch_desc_idx),
       .otx_end_valid(otx_end_valid),
       .otx_end_conn(otx_end_conn),
       .otx_end_kind(otx_end_kind),

@@ -87,6 +87,8 @@ module amb_oe_accept (
     output reg [31:0] acc_rewind_seq,
     output reg [9:0] acc_rewind_desc,
     output wire [15:0] acc_rewind_wait,
+    output reg acc_reject_valid,
+    output reg [3:0] acc_reject_conn,
     output wire [15:0] acc_gate_hold,
     output wire [511:0] acc_gate_seq,
     output wire [15:0] acc_group_open,
@@ -509,6 +511,8 @@ module amb_oe_accept (
       acc_ev_drop_buffer <= 1'b0;
       acc_ev_gate_reject <= 1'b0;
       acc_ev_gate_ignored <= 1'b0;
+      acc_reject_valid <= 1'b0;
+      acc_reject_conn <= 4'd0;
       acc_ev_underrun <= 1'b0;
       acc_ev_sum_mismatch <= 1'b0;
     end else begin
@@ -544,6 +548,10 @@ module amb_oe_accept (
           no_buffer;
       acc_ev_gate_reject <= gr_go;
       acc_ev_gate_ignored <= rj_valid_q && !gr_go;
+
+      // Every reject that finds its frame, for the acknowledgement that frame carried
+      acc_reject_valid <= rj_valid_q && gq_hit;
+      acc_reject_conn <= gq_hit_conn;
       acc_ev_underrun <= end_data && otx_end_poison == AMB_OE_POISON_UNDERRUN;
       acc_ev_sum_mismatch <= end_data && otx_end_poison == AMB_OE_POISON_SUM;
     end

@@ -1,10 +1,10 @@
 // TCP state of every connection.
-// Each cycle we take at most one rewind, one segment event, one transmit event, one frame
-// end, one timer expiry and one host command, each possibly on a different connection,
-// and apply those that meet on one connection in that order, each reading what the one
-// before left. The sequence comparisons are all made at the start of the cycle, so only
-// selects run through that chain. Timers count down on the tick in parallel, and a scanner
-// takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
+// Each cycle we take at most one rewind, one gate reject, one segment event, one transmit
+// event, one frame end, one timer expiry and one host command, each possibly on a different
+// connection, and apply those that meet on one connection in that order, each reading what
+// the one before left. The sequence comparisons are all made at the start of the cycle, so
+// only selects run through that chain. Timers count down on the tick in parallel, and a
+// scanner takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
 module amb_oe_conn (
     clk,
     rst_n,
@@ -25,6 +25,12 @@ module amb_oe_conn (
     acc_rewind_conn,
     acc_rewind_seq,
     acc_rewind_desc,
+    acc_reject_valid,
+    acc_reject_conn,
+    acc_desc_valid,
+    acc_desc_live,
+    acc_desc_seq,
+    acc_desc_len,
     rcv_ev_valid,
     rcv_ev_conn,
     rcv_ev_seq,
@@ -47,6 +53,7 @@ module amb_oe_conn (
     sch_ev_len,
     sch_ev_desc,
     sch_ev_skip,
+    sch_desc_idx,
     otx_end_valid,
     otx_end_conn,
     otx_end_kind,
@@ -155,6 +162,12 @@ module amb_oe_conn (
   input wire [CW-1:0] acc_rewind_conn;
   input wire [SW-1:0] acc_rewind_seq;
   input wire [DW-1:0] acc_rewind_desc;
+  input wire acc_reject_valid;
+  input wire [CW-1:0] acc_reject_conn;
+  input wire acc_desc_valid;
+  input wire acc_desc_live;
+  input wire [SW-1:0] acc_desc_seq;
+  input wire [LW-1:0] acc_desc_len;
 
   input wire rcv_ev_valid;
   input wire [CW-1:0] rcv_ev_conn;
@@ -179,6 +192,7 @@ module amb_oe_conn (
   input wire [LW-1:0] sch_ev_len;
   input wire [DW-1:0] sch_ev_desc;
   input wire sch_ev_skip;
+  input wire [DW-1:0] sch_desc_idx;
 
   input wire otx_end_valid;
   input wire [CW-1:0] otx_end_conn;
@@ -233,6 +247,19 @@ module amb_oe_conn (
     end
   endfunction
 
+  // A message of len bytes from seq ends at or before una + wnd
+  function fits_window;
+    input [SW-1:0] seq;
+    input [LW-1:0] len;
+    input [SW-1:0] una;
+    input [WW-1:0] wnd;
+    reg [SW-1:0] over;
+    begin
+      over = seq + {{(SW - LW) {1'b0}}, len} - una;
+      fits_window = (over[SW-1:WW] == {(SW - WW) {1'b0}}) && (over[WW-1:0] <= wnd);
+    end
+  endfunction
+
   // Next descriptor in an aligned ring of 2^log2 entries
   function [DW-1:0] ring_next;
     input [DW-1:0] desc;
@@ -253,6 +280,13 @@ module amb_oe_conn (
     end
   endfunction
 
+  function synchronized;
+    input [STW-1:0] state;
+    begin
+      synchronized = (state != AMB_OE_ST_CLOSED) && (state != AMB_OE_ST_SYN_SENT);
+    end
+  endfunction
+
   function fin_state;
     input [STW-1:0] state;
     begin
@@ -268,6 +302,7 @@ module amb_oe_conn (
     input [SW-1:0] ptr;
     input [SW-1:0] max;
     input [SW-1:0] nxt;
+    input fits;
     begin
       if (state == AMB_OE_ST_TIME_WAIT) begin
         timer_want = TK_TIME_WAIT;
@@ -275,7 +310,7 @@ module amb_oe_conn (
         timer_want = TK_NONE;
       end else if (seq_lt(una, max)) begin
         timer_want = TK_RETX;
-      end else if (data_state(state) && seq_lt(ptr, nxt)) begin
+      end else if (data_state(state) && seq_lt(ptr, nxt) && !fits) begin
         timer_want = TK_PERSIST;
       end else begin
         timer_want = TK_NONE;
@@ -295,6 +330,12 @@ module amb_oe_conn (
   reg [CONNS*DW-1:0] cn_head;
   reg [CONNS-1:0] cn_abort_pend;
   reg [CW-1:0] cn_scan;
+  reg [CONNS-1:0] cn_wire_ack;
+  reg [CONNS-1:0] cn_wire_wupd;
+  reg [CONNS*LW-1:0] cn_ptr_len;
+  reg [CONNS-1:0] cn_ptr_len_valid;
+  reg [DW-1:0] cn_read_desc1;
+  reg [DW-1:0] cn_read_desc2;
 
   // Next values
   reg [CONNS*STW-1:0] state_d;
@@ -320,6 +361,10 @@ module amb_oe_conn (
   reg [CONNS-1:0] dupack_d;
   reg [CONNS-1:0] wupd_d;
   reg [CONNS-1:0] probe_d;
+  reg [CONNS-1:0] wire_ack_d;
+  reg [CONNS-1:0] wire_wupd_d;
+  reg [CONNS*LW-1:0] plen_d;
+  reg [CONNS-1:0] plen_valid_d;
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
   reg [CONNS-1:0] texp_d;
@@ -380,6 +425,14 @@ module amb_oe_conn (
   reg set_dupack;
   reg set_wupd;
   reg set_probe;
+
+  // What the data frame on the wire settled, owed again if it leaves poisoned
+  reg wire_ack;
+  reg wire_wupd;
+
+  // Length of the message at SND.PTR, as the scheduler last read its descriptor
+  reg read_hit;
+  reg ptr_fits;
 
   reg [SW-1:0] una_before;
   reg new_ack;
@@ -461,6 +514,10 @@ module amb_oe_conn (
     dupack_d = con_due_dupack;
     wupd_d = con_due_wupd;
     probe_d = con_due_probe;
+    wire_ack_d = cn_wire_ack;
+    wire_wupd_d = cn_wire_wupd;
+    plen_d = cn_ptr_len;
+    plen_valid_d = cn_ptr_len_valid;
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
@@ -511,6 +568,8 @@ module amb_oe_conn (
       set_dupack = 1'b0;
       set_wupd = 1'b0;
       set_probe = 1'b0;
+      wire_ack = cn_wire_ack[c];
+      wire_wupd = cn_wire_wupd[c];
       rearm = 1'b0;
       aborted = 1'b0;
       new_ack = 1'b0;
@@ -518,14 +577,22 @@ module amb_oe_conn (
       una_moved = 1'b0;
       rto_double = {TW{1'b0}};
 
-      // Timer kind asked for by the state at the start of the cycle
+      // Timer kind asked for by the state at the start of the cycle. The message at SND.PTR
+      // fits when all data up to SND.NXT fits, or when its length is known and it fits. Until
+      // the scheduler has read it, a window too small for the backlog arms the persist timer.
+      ptr_fits = fits_window(nxt, {LW{1'b0}}, con_snd_una[c*SW+:SW], con_snd_wnd[c*WW+:WW]) ||
+          (cn_ptr_len_valid[c] && fits_window(con_snd_ptr[c*SW+:SW], cn_ptr_len[c*LW+:LW],
+                                              con_snd_una[c*SW+:SW], con_snd_wnd[c*WW+:WW]));
       want = timer_want(
         con_state[c*STW+:STW],
         con_snd_una[c*SW+:SW],
         con_snd_ptr[c*SW+:SW],
         con_snd_max[c*SW+:SW],
-        nxt
+        nxt,
+        ptr_fits
       );
+      read_hit = acc_desc_valid && acc_desc_live && cn_read_desc2 == con_ptr_desc[c*DW+:DW] &&
+          acc_desc_seq == con_snd_ptr[c*SW+:SW];
 
       // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
       // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
@@ -599,6 +666,11 @@ module amb_oe_conn (
           max = acc_rewind_seq;
           max_src = SRC_REWIND;
         end
+      end
+
+      // Gate reject of a frame, whose acknowledgement never reached the peer
+      if (acc_reject_valid && acc_reject_conn == c[CW-1:0] && synchronized(st)) begin
+        set_ack = 1'b1;
       end
 
       // Segment
@@ -749,6 +821,8 @@ module amb_oe_conn (
         end else if (tx_data) begin
           // A frame met by a rewind at or before its start leaves poisoned and changes
           // nothing, not even an owed ACK
+          wire_ack  = 1'b0;
+          wire_wupd = 1'b0;
           if (!frame_dropped) begin
             // An acknowledgement met in this cycle may already have passed the frame
             if (pdesc_is_tx[pdesc_src] && data_state(st)) begin
@@ -763,8 +837,10 @@ module amb_oe_conn (
               max = tx_end;
               max_src = SRC_TX_END;
             end
-            own_ack  = 1'b0;
-            own_wupd = 1'b0;
+            wire_ack  = own_ack;
+            wire_wupd = own_wupd;
+            own_ack   = 1'b0;
+            own_wupd  = 1'b0;
           end
         end else if (sch_ev_kind == AMB_OE_KIND_SYN) begin
           own_syn = 1'b0;
@@ -803,6 +879,16 @@ module amb_oe_conn (
         end
       end
 
+      // Poisoned frame end, owing again what the frame settled
+      if (otx_end_valid && otx_end_conn == c[CW-1:0]) begin
+        if (otx_end_poison != AMB_OE_POISON_NONE && synchronized(st)) begin
+          set_ack  = set_ack || wire_ack;
+          set_wupd = set_wupd || wire_wupd;
+        end
+        wire_ack  = 1'b0;
+        wire_wupd = 1'b0;
+      end
+
       // Frame end poisoned by the engine itself
       if (una_moved) begin
         poison_before_una = poison_before_ack;
@@ -837,7 +923,9 @@ module amb_oe_conn (
             end else begin
               ev_rto = 1'b1;
               ptr = una;
+              ptr_src = SRC_UNA;
               pdesc = head;
+              pdesc_src = PD_HEAD;
               if (st == AMB_OE_ST_SYN_SENT) begin
                 set_syn = 1'b1;
               end
@@ -911,6 +999,17 @@ module amb_oe_conn (
       if (st == AMB_OE_ST_CLOSED) begin
         {own_syn, own_fin, own_ack, own_dupack, own_wupd, own_probe} = 6'd0;
         {set_syn, set_fin, set_ack, set_dupack, set_wupd, set_probe} = 6'd0;
+        wire_ack = 1'b0;
+        wire_wupd = 1'b0;
+      end
+
+      // A length read for SND.PTR holds until SND.PTR or PTR.DESC moves
+      if (read_hit) begin
+        plen_d[c*LW+:LW] = acc_desc_len;
+        plen_valid_d[c]  = 1'b1;
+      end
+      if (ptr_src != SRC_START || pdesc_src != PD_START || !data_state(st)) begin
+        plen_valid_d[c] = 1'b0;
       end
 
       // Timer, one cycle behind the state it follows
@@ -962,6 +1061,8 @@ module amb_oe_conn (
       dupack_d[c] = own_dupack || set_dupack;
       wupd_d[c] = own_wupd || set_wupd;
       probe_d[c] = own_probe || set_probe;
+      wire_ack_d[c] = wire_ack;
+      wire_wupd_d[c] = wire_wupd;
     end
   end
 
@@ -1032,6 +1133,12 @@ module amb_oe_conn (
       cn_rearm <= {CONNS{1'b0}};
       cn_abort_pend <= {CONNS{1'b0}};
       cn_scan <= {CW{1'b0}};
+      cn_wire_ack <= {CONNS{1'b0}};
+      cn_wire_wupd <= {CONNS{1'b0}};
+      cn_ptr_len <= {(CONNS * LW) {1'b0}};
+      cn_ptr_len_valid <= {CONNS{1'b0}};
+      cn_read_desc1 <= {DW{1'b0}};
+      cn_read_desc2 <= {DW{1'b0}};
     end else begin
       con_state <= state_d;
       con_snd_una <= una_d;
@@ -1065,6 +1172,12 @@ module amb_oe_conn (
       cn_rearm <= rearm_d;
       cn_abort_pend <= abort_all & ~abort_pick;
       cn_scan <= cn_scan + 1'b1;
+      cn_wire_ack <= wire_ack_d;
+      cn_wire_wupd <= wire_wupd_d;
+      cn_ptr_len <= plen_d;
+      cn_ptr_len_valid <= plen_valid_d;
+      cn_read_desc1 <= sch_desc_idx;
+      cn_read_desc2 <= cn_read_desc1;
     end
   end
 

@@ -11,12 +11,20 @@ module amb_oe_conn_chk (
     input logic rcv_ev_valid,
     input logic [3:0] rcv_ev_conn,
     input logic sch_ev_valid,
+    input logic [3:0] sch_ev_conn,
     input logic sch_ev_skip,
     input logic [3:0] sch_ev_kind,
+    input logic acc_reject_valid,
+    input logic [3:0] acc_reject_conn,
+    input logic [511:0] acc_snd_nxt,
+    input logic otx_end_valid,
+    input logic [3:0] otx_end_conn,
+    input logic [2:0] otx_end_poison,
     input logic [63:0] con_state,
     input logic [511:0] con_snd_una,
     input logic [511:0] con_snd_ptr,
     input logic [511:0] con_snd_max,
+    input logic [255:0] con_snd_wnd,
     input logic [175:0] con_send_limit,
     input logic [15:0] con_due_syn,
     input logic [15:0] con_due_fin,
@@ -35,17 +43,24 @@ module amb_oe_conn_chk (
     input logic con_irq_state,
     input logic [15:0] cn_abort_pend,
     input logic [31:0] cn_tmr_kind,
-    input logic [15:0] cn_tmr_expired
+    input logic [15:0] cn_tmr_expired,
+    input logic [15:0] cn_wire_ack,
+    input logic [15:0] cn_wire_wupd,
+    input logic [175:0] cn_ptr_len,
+    input logic [15:0] cn_ptr_len_valid
 );
 
   localparam logic [3:0] ST_CLOSED = 4'd0;
   localparam logic [3:0] ST_SYN_SENT = 4'd1;
+  localparam logic [3:0] ST_ESTABLISHED = 4'd2;
   localparam logic [3:0] ST_FIN_WAIT_1 = 4'd3;
   localparam logic [3:0] ST_CLOSING = 4'd5;
   localparam logic [3:0] ST_TIME_WAIT = 4'd6;
+  localparam logic [3:0] ST_CLOSE_WAIT = 4'd7;
   localparam logic [3:0] ST_LAST_ACK = 4'd8;
   localparam logic [2:0] CMD_OPEN = 3'd3;
   localparam logic [1:0] TK_NONE = 2'd0;
+  localparam logic [1:0] TK_PERSIST = 2'd2;
   localparam logic [1:0] TK_TIME_WAIT = 2'd3;
 
   logic reset_seen = 1'b0;
@@ -56,6 +71,14 @@ module amb_oe_conn_chk (
     logic [31:0] diff;
     diff = b - a;
     return !diff[31];
+  endfunction
+
+  // A message of len bytes from seq ends at or before una + wnd
+  function automatic logic fits(input logic [31:0] seq, input logic [10:0] len,
+                                input logic [31:0] una, input logic [15:0] wnd);
+    logic [31:0] over;
+    over = seq + {21'd0, len} - una;
+    return over[31:16] == 16'd0 && over[15:0] <= wnd;
   endfunction
 
   // Inputs: segments of one connection at least 4 cycles apart, commands only as regs
@@ -140,6 +163,33 @@ module amb_oe_conn_chk (
       a_expiry_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_tmr_expired[g] && !cn_tmr_expired_q[g] |-> ##[1:34] !cn_tmr_expired[g]);
+      // The persist timer never runs for a message at SND.PTR that fits. The timer kind is
+      // the one the state of the cycle before asked for.
+      a_persist_unfit :
+      assert property (@(posedge clk) disable iff (checks_off)
+          fits(acc_snd_nxt[g*32+:32], 11'd0, con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]) ||
+          (cn_ptr_len_valid[g] && fits(con_snd_ptr[g*32+:32], cn_ptr_len[g*11+:11],
+                                       con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]))
+          |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
+      a_length_data_state :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_ptr_len_valid[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
+          st == ST_CLOSING || st == ST_CLOSE_WAIT || st == ST_LAST_ACK);
+
+      // What a poisoned frame end or a gate reject leaves owed. In the engine a frame ends
+      // before the next transmit event, so the end is checked only without one.
+      a_wire_record_open :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_wire_ack[g] || cn_wire_wupd[g] |-> st != ST_CLOSED);
+      a_poisoned_end_owes :
+      assert property (@(posedge clk) disable iff (checks_off)
+          otx_end_valid && otx_end_conn == g && otx_end_poison != 3'd0 && synced &&
+          cn_wire_ack[g] && !(sch_ev_valid && sch_ev_conn == g) |=>
+          con_due_ack[g] || st == ST_CLOSED);
+      a_reject_owes :
+      assert property (@(posedge clk) disable iff (checks_off)
+          acc_reject_valid && acc_reject_conn == g && synced |=> con_due_ack[g] || st == ST_CLOSED);
+
       a_retries_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           $stable(or_retry_limit) |-> con_retries[g*4+:4] <= or_retry_limit);
@@ -174,12 +224,20 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .rcv_ev_valid(rcv_ev_valid),
     .rcv_ev_conn(rcv_ev_conn),
     .sch_ev_valid(sch_ev_valid),
+    .sch_ev_conn(sch_ev_conn),
     .sch_ev_skip(sch_ev_skip),
     .sch_ev_kind(sch_ev_kind),
+    .acc_reject_valid(acc_reject_valid),
+    .acc_reject_conn(acc_reject_conn),
+    .acc_snd_nxt(acc_snd_nxt),
+    .otx_end_valid(otx_end_valid),
+    .otx_end_conn(otx_end_conn),
+    .otx_end_poison(otx_end_poison),
     .con_state(con_state),
     .con_snd_una(con_snd_una),
     .con_snd_ptr(con_snd_ptr),
     .con_snd_max(con_snd_max),
+    .con_snd_wnd(con_snd_wnd),
     .con_send_limit(con_send_limit),
     .con_due_syn(con_due_syn),
     .con_due_fin(con_due_fin),
@@ -198,5 +256,9 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .con_irq_state(con_irq_state),
     .cn_abort_pend(cn_abort_pend),
     .cn_tmr_kind(cn_tmr_kind),
-    .cn_tmr_expired(cn_tmr_expired)
+    .cn_tmr_expired(cn_tmr_expired),
+    .cn_wire_ack(cn_wire_ack),
+    .cn_wire_wupd(cn_wire_wupd),
+    .cn_ptr_len(cn_ptr_len),
+    .cn_ptr_len_valid(cn_ptr_len_valid)
 );

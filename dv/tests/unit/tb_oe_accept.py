@@ -99,6 +99,7 @@ class Model:
         self.gq = []
         self.events = {name: 0 for name in EVENTS}
         self.rewinds = {c: [] for c in range(CONNS)}
+        self.reject_conn = None
         self.admitted = []
         self.by_tag = {}
 
@@ -177,12 +178,14 @@ class Model:
             con.open = None
 
     def reject(self, edge, session, seq):
+        """Apply a reject, and return the connection of the frame it matched, or None."""
         for e in self.gq:
             if e["used"] or not (e["edge"] <= edge < e["edge"] + self.window):
                 continue
             if e["session"] == session and e["seq"] == seq:
                 e["used"] = True
                 m = e["msg"]
+                self.reject_conn = m.conn
                 con = self.conns[m.conn]
                 if e["first"] and e["live"] and m.live and m.reason is None and \
                         seq_le(con.una, m.seq):
@@ -259,6 +262,8 @@ class Env:
         self.adm_expect = []
         self.ready_seen = set()
         self.dut_rewinds = []
+        self.reject_expect = None
+        self.rejects_seen = 0
         self.direct = {}
         self.next_tag = 1
         self.errors = []
@@ -430,7 +435,9 @@ class Env:
             if prev["res"] is not None:
                 model.resolve(*prev["res"])
             if prev["rej"] is not None:
+                model.reject_conn = None
                 model.reject(self.edge - 1, *prev["rej"])
+                self.reject_expect = model.reject_conn
         # A host send is admitted in a cycle without a first beat in the input stage
         host = self.host_next
         if host is not None and (prev is None or prev["first"] is None):
@@ -479,6 +486,12 @@ class Env:
             self.dut_rewinds.append((int(dut.acc_rewind_conn.value),
                                      int(dut.acc_rewind_seq.value),
                                      int(dut.acc_rewind_desc.value)))
+        # A reject that found its frame names the frame's connection
+        got = int(dut.acc_reject_conn.value) if int(dut.acc_reject_valid.value) else None
+        self.check(got == self.reject_expect,
+                   f"reject of a frame of {got}, expected {self.reject_expect}")
+        self.rejects_seen += int(got is not None)
+        self.reject_expect = None
         if int(dut.acc_hrep_valid.value):
             self.on_report((int(dut.acc_hrep_conn.value), int(dut.acc_hrep_tag.value),
                             int(dut.acc_hrep_reason.value)), port="hrep")
@@ -912,6 +925,8 @@ async def gate_rejects(dut):
     await env.cycle(rej=(session, m8.seq))
     await env.run(4)
     env.check(m8.reason is None, "model: a resend's reject must not rewind")
+    # Every reject but the late one and the one without an entry found its frame
+    env.check(env.rejects_seen == 7, f"{env.rejects_seen} rejects found their frames")
     env.ack_all(c)
     await env.drain()
     env.finish()

@@ -39,6 +39,11 @@ def le(a, b):
     return a == b or lt(a, b)
 
 
+def fits_window(seq, length, una, wnd):
+    """A message of length bytes from seq ends at or before una + wnd."""
+    return ((seq + length - una) & MASK) <= wnd
+
+
 class Config:
     def __init__(self, tick=4, rto_init=3, rto_max=12, retry_limit=3, persist=5, time_wait=6,
                  log2=6):
@@ -70,6 +75,10 @@ class Conn:
         self.rto = 0
         self.retries = 0
         self.due = {name: False for name in DUES}
+        # What the data frame on the wire settled, and the length read for SND.PTR
+        self.wire = set()
+        self.plen = 0
+        self.plen_valid = False
         self.tkind = T_NONE
         self.tcount = 0
         self.texp = False
@@ -90,22 +99,31 @@ class Model:
         self.head_prev = [0] * CONNS
         self.abort_pend = set()
         self.pulses = {}
+        self.reads = [0, 0]
+        self.stats = {"reowed": 0, "reject_ack": 0, "length_read": 0, "persist_held": 0}
 
     @staticmethod
-    def timer_want(state, una, ptr, snd_max, nxt):
+    def timer_want(state, una, ptr, snd_max, nxt, fits):
         if state == TIME_WAIT:
             return T_TIME_WAIT
         if state == CLOSED:
             return T_NONE
         if lt(una, snd_max):
             return T_RETX
-        if state in DATA_STATES and lt(ptr, nxt):
+        if state in DATA_STATES and lt(ptr, nxt) and not fits:
             return T_PERSIST
         return T_NONE
 
     def ring_next(self, c, desc):
         mask = (1 << self.cfg.log2[c]) - 1
         return (desc & ~mask & 0x3FF) | ((desc + 1) & mask)
+
+    @staticmethod
+    def ptr_fits(s, nxt):
+        """The message at SND.PTR fits the window: all data up to SND.NXT fits, or its length
+        has been read and it fits."""
+        return (fits_window(nxt, 0, s.una, s.wnd)
+                or (s.plen_valid and fits_window(s.ptr, s.plen, s.una, s.wnd)))
 
     def go_back(self, s, head, sets):
         s.ptr = s.una
@@ -131,10 +149,16 @@ class Model:
             rearm = False
             aborted = False
             send_rst = False
+            fits = self.ptr_fits(s, nxt)
+            rd = inp.get("desc")
+            read_hit = bool(rd and rd["live"] and self.reads[1] == s.pdesc and rd["seq"] == s.ptr)
+            # SND.PTR or PTR.DESC given a new value by any step below
+            moved = False
 
             # PTR.DESC behind the walker's head is taken as the head
             if s.pdesc == self.head_prev[c] and head != self.head_prev[c]:
                 s.pdesc = head
+                moved = True
 
             # Rewind: SND.PTR and SND.MAX back to the new SND.NXT
             rw = inp.get("rewind")
@@ -143,8 +167,15 @@ class Model:
                 if not lt(s.ptr, rw["seq"]):
                     s.ptr = rw["seq"]
                     s.pdesc = rw["desc"]
+                    moved = True
                 if lt(rw["seq"], s.max):
                     s.max = rw["seq"]
+
+            # A gate reject owes an acknowledgement on its frame's connection
+            rj = inp.get("reject")
+            if rj is not None and rj == c and s.state not in (CLOSED, SYN_SENT):
+                sets.add("ack")
+                self.stats["reject_ack"] += 1
 
             # Segment
             seg = inp.get("seg")
@@ -160,6 +191,7 @@ class Model:
                         s.una = seg["ack"]
                         if lt(s.ptr, s.una):
                             s.ptr = s.una
+                            moved = True
                         if lt(s.max, s.una):
                             s.max = s.una
                         s.wnd = seg["wnd"]
@@ -198,6 +230,7 @@ class Model:
                                 rearm = True
                                 if lt(s.ptr, s.una):
                                     s.ptr = s.una
+                                    moved = True
                                 if lt(s.max, s.una):
                                     s.max = s.una
                             elif (ack == s.una and seg["len"] == 0 and not fl & F_FIN
@@ -207,6 +240,7 @@ class Model:
                                     ev["fast"] = 1
                                     s.ptr = s.una
                                     s.pdesc = head
+                                    moved = True
                                     if s.state in FIN_STATES and s.fsent:
                                         sets.add("fin")
                                 s.dup = min(3, s.dup + 1)
@@ -243,25 +277,32 @@ class Model:
                 if tx["skip"]:
                     if s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
+                        moved = True
                 elif tx["kind"] in (K_DATA, K_RESEND):
-                    # A frame met by a rewind at or before its start is dropped
+                    # A frame met by a rewind at or before its start is dropped and settles
+                    # nothing
+                    s.wire = set()
                     if not (rewound and not lt(tx["seq"], rw["seq"])):
                         if s.pdesc == tx["desc"] and s.state in DATA_STATES:
                             if lt(s.ptr, end):
                                 s.ptr = end
                             s.pdesc = self.ring_next(c, s.pdesc)
+                            moved = True
                         if lt(s.max, end):
                             s.max = end
+                        s.wire = {name for name in ("ack", "wupd") if s.due[name]}
                         s.due["ack"] = s.due["wupd"] = False
                 elif tx["kind"] == K_SYN:
                     s.due["syn"] = False
                     if s.state == SYN_SENT:
+                        moved = True
                         s.ptr = (tx["seq"] + 1) & MASK
                         if lt(s.max, s.ptr):
                             s.max = s.ptr
                 elif tx["kind"] == K_FIN:
                     s.due["fin"] = s.due["ack"] = s.due["wupd"] = False
                     if s.state in FIN_STATES:
+                        moved = True
                         s.fseq = tx["seq"]
                         s.fsent = True
                         s.ptr = (tx["seq"] + 1) & MASK
@@ -274,18 +315,28 @@ class Model:
                 elif tx["kind"] == K_ACK:
                     s.due["ack"] = s.due["dupack"] = s.due["wupd"] = False
 
-            # Frame end poisoned for an underrun or a wrong sum
+            # A frame that ends poisoned settled nothing
             fe = inp.get("end")
+            if fe and fe["conn"] == c:
+                if fe["poison"] != P_NONE and s.state not in (CLOSED, SYN_SENT):
+                    sets |= s.wire
+                    self.stats["reowed"] += int(bool(s.wire))
+                s.wire = set()
+
+            # Frame end poisoned for an underrun or a wrong sum
             if (fe and fe["conn"] == c and not aborted and fe["kind"] in (K_DATA, K_RESEND)
                     and fe["poison"] in (P_UNDERRUN, P_SUM) and s.state in DATA_STATES
                     and not lt(fe["seq"], s.una) and lt(fe["seq"], nxt) and lt(fe["seq"], s.ptr)):
                 s.ptr = fe["seq"]
                 s.pdesc = fe["desc"]
+                moved = True
 
             # Timer expiry, left for the next visit once when another event meets it
             touched = any(inp.get(k) and inp[k]["conn"] == c
                           for k in ("rewind", "seg", "tx", "end", "cmd"))
-            want = self.timer_want(*start[:4], nxt)
+            want = self.timer_want(*start[:4], nxt, fits)
+            if want == T_NONE and self.timer_want(*start[:4], nxt, False) == T_PERSIST:
+                self.stats["persist_held"] += 1
             due = self.scan == c and s.texp and not s.rearm and want == s.tkind
             expire = due and (not touched
                               or (s.waited and not aborted and s.una == start[1]))
@@ -297,6 +348,7 @@ class Model:
                     else:
                         ev["rto"] = 1
                         self.go_back(s, head, sets)
+                        moved = True
                         s.rto = min(2 * s.rto, cfg.rto_max)
                         s.retries += 1
                         rearm = True
@@ -348,8 +400,17 @@ class Model:
                     if name != "rst":
                         s.due[name] = False
                 sets &= {"rst"}
+                s.wire = set()
             for name in sets:
                 s.due[name] = True
+
+            # The length read for SND.PTR holds until SND.PTR or PTR.DESC moves
+            if read_hit:
+                s.plen = rd["len"]
+                s.plen_valid = True
+                self.stats["length_read"] += 1
+            if moved or s.state not in DATA_STATES:
+                s.plen_valid = False
 
             # Timer, following the state as it stood at the start of the cycle
             load = {T_RETX: start[4], T_PERSIST: cfg.persist,
@@ -368,6 +429,7 @@ class Model:
             changed |= s.state != before
 
         self.head_prev = list(inp["head"])
+        self.reads = [inp.get("read", 0), self.reads[0]]
         pend = self.abort_pend | new_aborts
         abort = min(pend) if pend else None
         self.abort_pend = pend - {abort}
@@ -398,6 +460,7 @@ class Bench:
         self.last_seg = [-100] * CONNS
         self.counts = {}
         self.pending_open = []
+        self.reads = []
 
     async def start(self):
         dut = self.dut
@@ -458,6 +521,16 @@ class Bench:
         dut.sch_ev_len.value = tx.get("len", 0)
         dut.sch_ev_desc.value = tx.get("desc", 0)
         dut.sch_ev_skip.value = tx.get("skip", 0)
+        rj = inp.get("reject")
+        dut.acc_reject_valid.value = int(rj is not None)
+        dut.acc_reject_conn.value = rj or 0
+        dut.sch_desc_idx.value = inp.get("read", 0)
+        rd = inp.get("desc")
+        dut.acc_desc_valid.value = int(bool(rd))
+        rd = rd or {}
+        dut.acc_desc_live.value = rd.get("live", 0)
+        dut.acc_desc_seq.value = rd.get("seq", 0)
+        dut.acc_desc_len.value = rd.get("len", 0)
         fe = inp.get("end")
         dut.otx_end_valid.value = int(bool(fe))
         fe = fe or {}
@@ -1019,6 +1092,139 @@ async def owed_ack_meets_frame(dut):
     await b.idle(5)
 
 
+@cocotb.test()
+async def poisoned_frame_settles_nothing(dut):
+    """An acknowledgement or window update settled by a frame that leaves poisoned is owed
+    again at its end."""
+    b = Bench(dut, Config(tick=100, rto_init=100, rto_max=100))
+    await b.start()
+    await b.open(4)
+    await b.step({"tx": {"conn": 4, "kind": K_ACK, "seq": b.conn(4).ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    s = b.conn(4)
+    assert not s.due["ack"]
+    # Data in order owes an acknowledgement, and a speculative frame carries it
+    await b.idle(3)
+    await b.step({"seg": b.segment(4, length=10, taken=10, data=1)})
+    assert s.due["ack"]
+    await b.send(4, 40)
+    assert not s.due["ack"]
+    await b.idle(20)
+    assert not s.due["ack"]
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": s.una,
+                          "poison": P_CANCEL}})
+    assert s.due["ack"] and not s.due["wupd"]
+    await b.step({"tx": {"conn": 4, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert not s.due["ack"]
+    # A window update, and an end of the same frame that comes good
+    await b.step({"wupd": 4})
+    assert s.due["wupd"]
+    first = await b.send(4, 40)
+    await b.idle(5)
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": first,
+                          "poison": P_UNDERRUN}})
+    assert s.due["wupd"] and not s.due["ack"]
+    await b.step({"tx": {"conn": 4, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    await b.step({"wupd": 4})
+    await b.send(4, 40)
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": first, "poison": P_NONE}})
+    assert not s.due["wupd"]
+    # The frame's record goes with its end, so a second poisoned end owes nothing
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": first,
+                          "poison": P_CANCEL}})
+    assert not s.due["ack"] and not s.due["wupd"]
+    # A frame that owed nothing when it was chosen owes nothing at its poisoned end
+    await b.send(4, 40)
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": first,
+                          "poison": P_CANCEL}})
+    assert not s.due["ack"]
+    await b.idle(5)
+
+
+@cocotb.test()
+async def gate_reject_owes_ack(dut):
+    """A gate reject of a frame owes an acknowledgement on that frame's connection."""
+    b = Bench(dut, Config(tick=100, rto_init=100, rto_max=100))
+    await b.start()
+    await b.open(6)
+    await b.step({"tx": {"conn": 6, "kind": K_ACK, "seq": b.conn(6).ptr, "len": 0, "desc": 0,
+                         "skip": 0}})
+    assert not b.conn(6).due["ack"]
+    await b.step({"reject": 6})
+    assert b.conn(6).due["ack"]
+    assert not any(b.conn(c).due["ack"] for c in range(CONNS) if c != 6)
+    # Not on a connection that is not synchronized
+    await b.step({"cmd": {"cmd": CMD_OPEN, "conn": 7}})
+    await b.step({"reject": 7})
+    assert not b.conn(7).due["ack"]
+    await b.step({"reject": 8})
+    assert not b.conn(8).due["ack"]
+    # A reject in the cycle of an ACK frame stays owed, since that frame was formed before
+    await b.step({"reject": 6, "tx": {"conn": 6, "kind": K_ACK, "seq": b.conn(6).ptr,
+                                      "len": 0, "desc": 0, "skip": 0}})
+    assert b.conn(6).due["ack"]
+    await b.idle(5)
+
+
+@cocotb.test()
+async def persist_waits_for_fit(dut):
+    """The persist timer runs only when the message at SND.PTR does not fit the window, so a
+    message that fits but is not ready sends no probe."""
+    b = Bench(dut, Config(tick=1, persist=6))
+    await b.start()
+    await b.open(2, wnd=2000)
+    s = b.conn(2)
+    # One message of 1,400 bytes that is not ready: everything up to SND.NXT fits
+    b.nxt[2] = (b.nxt[2] + 1400) & MASK
+    for _ in range(100):
+        await b.step()
+        assert s.tkind == T_NONE and not s.due["probe"]
+    # A second message makes the backlog too large, so the timer runs until the first
+    # message's descriptor has been read
+    b.nxt[2] = (b.nxt[2] + 1000) & MASK
+    await b.step()
+    await b.step()
+    assert s.tkind == T_PERSIST
+    await b.step({"read": s.pdesc})
+    await b.step()
+    await b.step({"desc": {"live": 1, "seq": s.ptr, "len": 1400}})
+    assert s.plen_valid
+    await b.step()
+    assert s.tkind == T_NONE
+    for _ in range(100):
+        await b.step()
+        assert s.tkind == T_NONE and not s.due["probe"]
+    # A removed descriptor, or one of another sequence number, tells nothing
+    await b.step({"read": s.pdesc})
+    await b.step()
+    await b.step({"desc": {"live": 0, "seq": s.ptr, "len": 1800}})
+    await b.step({"read": s.pdesc})
+    await b.step()
+    await b.step({"desc": {"live": 1, "seq": s.ptr + 4, "len": 1800}})
+    assert s.plen == 1400
+    # The peer's window closes below the message, and probes follow
+    await b.idle(3)
+    await b.step({"seg": b.segment(2, wnd=1000)})
+    probes = 0
+    for _ in range(150):
+        await b.step()
+        if s.due["probe"]:
+            probes += 1
+            await b.step({"tx": {"conn": 2, "kind": K_PROBE, "seq": b.nxt[2] - 1, "len": 0,
+                                 "desc": 0, "skip": 0}})
+    assert probes >= 3
+    # Sending the message forgets its length
+    await b.step({"seg": b.segment(2, wnd=2000)})
+    await b.step({"tx": {"conn": 2, "kind": K_DATA, "seq": s.ptr, "len": 1400, "desc": s.pdesc,
+                         "skip": 0}})
+    assert not s.plen_valid
+    await b.step()
+    assert s.tkind == T_RETX
+    await b.idle(5)
+
+
 # Random mix
 
 def random_inputs(b):
@@ -1093,6 +1299,21 @@ def random_inputs(b):
     if live and rng.random() < 0.05:
         inp["wupd"] = rng.choice(live)
 
+    if rng.random() < 0.03:
+        inp["reject"] = rng.choice(live or list(range(CONNS)))
+
+    # Descriptor reads of the scheduler, answered two cycles later, mostly for SND.PTR
+    if b.reads and b.reads[0][0] == b.cycle:
+        _, c = b.reads.pop(0)
+        s = conns[c]
+        seq = s.ptr if rng.random() < 0.8 else rng.getrandbits(32)
+        inp["desc"] = {"live": int(rng.random() < 0.9), "seq": seq,
+                       "len": rng.choice([rng.randint(1, 1460), rng.randint(1, 100)])}
+    if rng.random() < 0.2:
+        c = rng.choice(live or list(range(CONNS)))
+        inp["read"] = conns[c].pdesc if rng.random() < 0.9 else rng.randrange(1024)
+        b.reads.append((b.cycle + 2, c))
+
     if rng.random() < 0.3:
         c = rng.choice(range(CONNS))
         s = conns[c]
@@ -1161,5 +1382,8 @@ async def random_mix(dut):
     for name in ("open", "abort", "rto", "fast", "rst_drop", "syn_drop", "ack_unsent",
                  "dup_acks"):
         assert b.counts.get(name, 0) > 0, f"random mix never produced {name}: {b.counts}"
+    for name, value in b.model.stats.items():
+        assert value > 0, f"random mix never produced {name}: {b.model.stats}"
     states = {s.state for s in b.model.conns}
-    dut._log.info("random mix counts %s, states at the end %s", b.counts, sorted(states))
+    dut._log.info("random mix counts %s %s, states at the end %s", b.counts, b.model.stats,
+                  sorted(states))

@@ -20,6 +20,8 @@ CASES = [
     ("rewind_and_poisoned_end", 1), ("persist_probe", 1), ("skips_and_ring_wrap", 1),
     ("ack_meets_timeout", 1), ("owed_ack_meets_frame", 1), ("frame_event_rules", 1),
     ("head_passes_ptr_desc", 1), ("timer_bound_when_busy", 1),
+    ("poisoned_frame_settles_nothing", 1), ("gate_reject_owes_ack", 1),
+    ("persist_waits_for_fit", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 
