@@ -208,6 +208,11 @@ verdict, and the frame counts in neither ``RX_PACKETS`` nor ``RX_TRUNCATED``. Fo
 example, an untagged frame with IHL 5 that is aborted right after byte 39 raises
 ``hp_match``, and then gets only the cut word.
 
+The extractor counts nothing for a withdrawn match. It counts a payload shorter than
+``HDR_LEN`` on the first payload word, which for a kept packet is always in the cycle after
+``hp_match``, and not when that word is a cut word. The type codes read at the withdrawn
+match stay unused until the next match reads them again.
+
 Extractor to lookup (``fx_key_*``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

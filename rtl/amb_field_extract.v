@@ -99,10 +99,7 @@ module amb_field_extract #(
   input wire [AMB_BE_W-1:0] hp_be;
   input wire hp_sop;
   input wire hp_eop;
-  // A cut ends the stream short of its payload, and delivered bytes alone decide what is framed
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire hp_cut;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire hp_match;
   input wire [FEED_AW-1:0] hp_ctx_feed;
   input wire hp_ctx_bank;
@@ -201,6 +198,7 @@ module amb_field_extract #(
       .hp_be(hp_be),
       .hp_sop(hp_sop),
       .hp_eop(hp_eop),
+      .hp_cut(hp_cut),
       .hp_match(hp_match),
       .hp_ctx_hdr_len(hp_ctx_hdr_len),
       .hp_ctx_len_off(hp_ctx_len_off),

@@ -13,6 +13,7 @@ module amb_fx_frame #(
     hp_be,
     hp_sop,
     hp_eop,
+    hp_cut,
     hp_match,
     hp_ctx_hdr_len,
     hp_ctx_len_off,
@@ -50,6 +51,7 @@ module amb_fx_frame #(
   input wire [AMB_BE_W-1:0] hp_be;
   input wire hp_sop;
   input wire hp_eop;
+  input wire hp_cut;
   input wire hp_match;
   input wire [AMB_HDR_LEN_W-1:0] hp_ctx_hdr_len;
   input wire [AMB_MSG_FIELD_OFF_W-1:0] hp_ctx_len_off;
@@ -201,18 +203,22 @@ module amb_fx_frame #(
 
   wire any_hit_s0 = code_hit_s0 != 32'd0;
 
+  // Bytes left after the packet header
+  wire [AMB_FOFF_W:0] hdr_rem = {1'b0, hp_ctx_plen} - {6'd0, hp_ctx_hdr_len};
+  wire hdr_short = hdr_rem[AMB_FOFF_W];
+  wire hdr_empty = hdr_rem == {(AMB_FOFF_W + 1) {1'b0}};
+
+  // A payload shorter than the header counts on its first word. The only word of a
+  // withdrawn match is an empty cut word, and it must count nothing.
+  wire hdr_bad_s0 = fx_fr_hdr_bad && hp_valid && hp_sop && !hp_cut;
+
   assign fx_hd_go_s0 = good_s0 && any_hit_s0;
   assign fx_hd_pos_s0 = fx_fr_pos;
   assign fx_hd_size_s0 = size_s0[AMB_MSIZE_W-1:0];
   assign fx_hd_msg_s0 = good_s0 || (part_s0 && part_good_s0);
   assign fx_hd_unknown_s0 = good_s0 && !any_hit_s0;
-  assign fx_hd_malformed_s0 = fx_fr_hdr_bad || trail_s0 || (msg_s0 && size_bad_s0) ||
+  assign fx_hd_malformed_s0 = hdr_bad_s0 || trail_s0 || (msg_s0 && size_bad_s0) ||
       (part_s0 && !part_good_s0);
-
-  // Bytes left after the packet header
-  wire [AMB_FOFF_W:0] hdr_rem = {1'b0, hp_ctx_plen} - {6'd0, hp_ctx_hdr_len};
-  wire hdr_short = hdr_rem[AMB_FOFF_W];
-  wire hdr_empty = hdr_rem == {(AMB_FOFF_W + 1) {1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,7 +230,6 @@ module amb_fx_frame #(
       fx_fr_trail <= 1'b0;
       fx_fr_len_seen <= 1'b0;
     end else begin
-      fx_fr_hdr_bad <= 1'b0;
       if (hp_match || (last_s0 < POS_FLOOR + POS_STEP)) begin
         fx_fr_last <= POS_FLOOR;
       end else begin
@@ -236,6 +241,9 @@ module amb_fx_frame #(
         fx_fr_hdr_bad <= hdr_short;
         fx_fr_ended <= 1'b0;
       end else begin
+        if (hp_valid && hp_sop) begin
+          fx_fr_hdr_bad <= 1'b0;
+        end
         if (hp_valid && hp_sop && fx_fr_armed) begin
           fx_fr_on <= 1'b1;
           fx_fr_armed <= 1'b0;

@@ -6,6 +6,7 @@ module amb_field_extract_chk (
     input wire [3:0] hp_be,
     input wire hp_sop,
     input wire hp_eop,
+    input wire hp_cut,
     input wire hp_match,
     input wire [7:0] hp_ctx_keyspace,
     input wire hp_ctx_bank,
@@ -22,7 +23,10 @@ module amb_field_extract_chk (
     input wire fx_cx_on,
     input wire fx_cx_load_s1,
     input wire fx_cx_end_s2,
-    input wire [2:0] fx_malformed_pend
+    input wire [2:0] fx_malformed_pend,
+    input wire fx_ev_msg,
+    input wire fx_ev_malformed,
+    input wire fx_ev_unknown_type
 );
 
   localparam [1:0] REC_NORMAL = 2'd0;
@@ -41,6 +45,8 @@ module amb_field_extract_chk (
   reg chk_verdict_seen;
   reg chk_open;
   reg chk_gap;
+  reg chk_before_sop;
+  reg chk_withdrawn;
 
   wire rec_keyed = fx_rec_valid && (fx_rec_kind != REC_NOKEY);
   wire rec_nokey = fx_rec_valid && (fx_rec_kind == REC_NOKEY);
@@ -53,6 +59,8 @@ module amb_field_extract_chk (
       chk_verdict_seen <= 1'b0;
       chk_open <= 1'b0;
       chk_gap <= 1'b0;
+      chk_before_sop <= 1'b0;
+      chk_withdrawn <= 1'b0;
     end else begin
       if (fx_key_valid) begin
         chk_key_wait <= 1'b1;
@@ -74,6 +82,13 @@ module amb_field_extract_chk (
         chk_gap  <= 1'b0;
       end else if (chk_open && !hp_valid) begin
         chk_gap <= 1'b1;
+      end
+      if (hp_match) begin
+        chk_before_sop <= 1'b1;
+        chk_withdrawn  <= 1'b0;
+      end else if (hp_valid && hp_sop) begin
+        chk_before_sop <= 1'b0;
+        chk_withdrawn  <= hp_cut && (hp_be == 4'h0);
       end
     end
   end
@@ -121,6 +136,11 @@ module amb_field_extract_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       hp_valid && chk_gap |-> hp_eop && (hp_be == 4'h0));
 
+  // A stream that starts with its empty cut word had its match withdrawn and counts nothing
+  a_withdrawn_quiet :
+  assert property (@(posedge clk) disable iff (checks_off)
+      chk_before_sop || chk_withdrawn |-> !fx_ev_msg && !fx_ev_malformed && !fx_ev_unknown_type);
+
   // Host port
   a_ack_on_request :
   assert property (@(posedge clk) disable iff (checks_off) fx_ta_ack |-> $past(ta_fx_req));
@@ -134,6 +154,7 @@ bind amb_field_extract amb_field_extract_chk u_amb_field_extract_chk (
     .hp_be(hp_be),
     .hp_sop(hp_sop),
     .hp_eop(hp_eop),
+    .hp_cut(hp_cut),
     .hp_match(hp_match),
     .hp_ctx_keyspace(hp_ctx_keyspace),
     .hp_ctx_bank(hp_ctx_bank),
@@ -150,5 +171,8 @@ bind amb_field_extract amb_field_extract_chk u_amb_field_extract_chk (
     .fx_cx_on(fx_cx_on),
     .fx_cx_load_s1(fx_cx_load_s1),
     .fx_cx_end_s2(fx_cx_end_s2),
-    .fx_malformed_pend(fx_malformed_pend)
+    .fx_malformed_pend(fx_malformed_pend),
+    .fx_ev_msg(fx_ev_msg),
+    .fx_ev_malformed(fx_ev_malformed),
+    .fx_ev_unknown_type(fx_ev_unknown_type)
 );

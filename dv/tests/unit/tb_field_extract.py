@@ -322,6 +322,39 @@ class Env:
         await self._verdict(passed, bank)
         await self.idle(GAP_MIN)
 
+    async def withdrawn(self, feed, plen, lead, host_task=None):
+        """A match that the parser takes back: no payload word, then an empty cut word and
+        a fail verdict in the next cycle."""
+        dut = self.dut
+        self.frames.append({"packet": None, "pass": False, "bank": feed.ctx["bank"]})
+        # started here, a host command asks in the match cycle
+        if host_task is not None:
+            self.mid_task = cocotb.start_soon(host_task())
+        await RisingEdge(dut.clk)
+        self.drive_ctx(feed.ctx, plen)
+        dut.hp_match.value = 1
+        await RisingEdge(dut.clk)
+        dut.hp_match.value = 0
+        for _ in range(lead):
+            await RisingEdge(dut.clk)
+        dut.hp_valid.value = 1
+        dut.hp_data.value = self.rng.getrandbits(32)
+        dut.hp_be.value = 0
+        dut.hp_sop.value = 1
+        dut.hp_eop.value = 1
+        dut.hp_cut.value = 1
+        await RisingEdge(dut.clk)
+        dut.hp_valid.value = 0
+        dut.hp_sop.value = 0
+        dut.hp_eop.value = 0
+        dut.hp_cut.value = 0
+        dut.hp_verdict_valid.value = 1
+        dut.hp_verdict_pass.value = 0
+        dut.hp_verdict_bank.value = feed.ctx["bank"]
+        await RisingEdge(dut.clk)
+        dut.hp_verdict_valid.value = 0
+        await self.idle(GAP_MIN)
+
     async def _verdict(self, passed, bank):
         dut = self.dut
         await RisingEdge(dut.clk)
@@ -419,6 +452,8 @@ class Env:
                 errors.append("frame %d: verdict pass %d bank %d, expected pass %d bank %d" % (
                     i, verdict["pass"], verdict["bank"], frame["pass"], frame["bank"]))
             packet = frame["packet"]
+            if packet is None and any(seen_events.values()):
+                errors.append("frame %d with no payload: events %s" % (i, seen_events))
             want_keys, want_recs = [], []
             if packet is not None:
                 messages, events = packet.expected()
@@ -682,6 +717,45 @@ async def malformed_and_unknown(dut):
             await env.send(Packet(feed, feed.header() + body, lane=lane))
     # payload shorter than the packet header
     await env.send(Packet(feed, b"\x01\x02", lane=2))
+    await env.idle(40)
+    env.check()
+
+
+@cocotb.test()
+async def withdrawn_match(dut):
+    """A match taken back before its first payload word counts nothing, whatever its UDP
+    length, and leaves the type codes of the next packet and a host read alone."""
+    env = Env(dut, seed=19, watchdog_cycles=200000)
+    await env.start()
+    rng = env.rng
+    feed = Feed(21, rng, type_off=1, type_w2=False, hdr_len=12)
+    feed.codes[2] = 0x33
+    feed.set_desc(2, L.pack_desc([L.desc_field(4, 4, L.ROLE_INSTR),
+                                  L.desc_field(8, 4, L.ROLE_BID_PX)], evaluate=True))
+    feed.set_type_valid(1 << 2)
+    await env.program(feed)
+    # the same code on another descriptor, so a packet framed with these codes shows it
+    other = Feed(22, rng, type_off=1, type_w2=False, hdr_len=12)
+    other.codes[5] = 0x33
+    other.set_desc(5, L.pack_desc([L.desc_field(0, 8, L.ROLE_INSTR)]))
+    other.set_type_valid(1 << 5)
+    await env.program(other)
+    plens = list(range(0, 12)) + [12, 13, 19, 20, 64, 1000]
+    for n, plen in enumerate(plens):
+        for lead in (0, 1):
+            host_task = None
+            if n % 3 == 0:
+                async def host_task():
+                    data = await env.host(L.TBL_TYPES, feed.index, 0)
+                    if data != L.pack_types(feed.codes):
+                        env.errors.append("TYPES %d read 0x%x during a withdrawn match" % (
+                            feed.index, data))
+            await env.withdrawn(other, plen, lead, host_task=host_task)
+            if env.mid_task is not None:
+                await env.mid_task
+                env.mid_task = None
+            payload = feed.header() + b"".join(feed.message(d=2, size=16) for _ in range(2))
+            await env.send(Packet(feed, payload, lane=2), match_lead=0)
     await env.idle(40)
     env.check()
 

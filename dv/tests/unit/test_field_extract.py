@@ -13,7 +13,8 @@ from tb.runner import RTL, SVA, run  # noqa: E402
 
 TESTS = ["random_layouts", "type_offsets_and_early_fields", "back_to_back_short_messages",
          "field_straddles_packet_end", "cut_packets", "malformed_and_unknown",
-         "table_readback_and_timing", "cut_inside_word", "two_byte_codes_one_bit_apart"]
+         "table_readback_and_timing", "cut_inside_word", "two_byte_codes_one_bit_apart",
+         "withdrawn_match"]
 
 
 def sources():
