@@ -46,11 +46,13 @@ Features
        top ``random_traffic``, ``review_seq_gap``
    * - Field extractor over its whole range: length and type fields at offsets 0 to 7,
        1 and 2 bytes, either order, messages of 8 to 512 bytes, 8 fields of 1 to 8 bytes,
-       signs, roles, side codes, malformed and unknown messages, cut packets
+       signs, roles, side codes, malformed and unknown messages, cut packets, withdrawn
+       matches
      - ``field_extract`` ``random_layouts``, ``type_offsets_and_early_fields``,
        ``back_to_back_short_messages``, ``field_straddles_packet_end``, ``cut_packets``,
        ``cut_inside_word``, ``malformed_and_unknown``, ``table_readback_and_timing``,
-       ``two_byte_codes_one_bit_apart``; ``fx_smoke`` every case; top ``cut_messages``,
+       ``two_byte_codes_one_bit_apart``, ``withdrawn_match``; ``fx_smoke`` every case;
+       ``a_withdrawn_quiet`` in the extractor checker; top ``cut_messages``,
        ``random_line_rate``, ``latency_sweep_*``
    * - Price scaling and saturation
      - ``price_scale``; top ``multipliers``
