@@ -227,6 +227,11 @@ class Segment:
     def rows(self):
         return 0 if self.eos else rows_of(len(self.data))
 
+    @property
+    def end(self):
+        """The first sequence number after the segment, the FIN counted at seq - 1."""
+        return self.seq if self.eos else seq_add(self.seq, len(self.data))
+
 
 class Conn:
     def __init__(self, index):
@@ -257,6 +262,7 @@ class Conn:
         self.rst_due = False
         self.rst_seq = None
         self.rx_pending = collections.deque()
+        self.rx_segments = []
         self.rx_stream = bytearray()
         self.rx_eos = False
         self.delivered = bytearray()
@@ -268,6 +274,9 @@ class Conn:
         self.abort_edge = None
         self.fast_retransmit_due = False
         self.controls = []
+        self.ack_owed = None
+        self.update_owed = None
+        self.owed_log = []
 
     # Entry fields
     @property
@@ -325,6 +334,11 @@ class Conn:
             return 0
         return min(65535, 8 * (rows - self.rx_rows_used))
 
+    @property
+    def update_threshold(self):
+        """T of the window update rule: the send limit or half the region's bytes."""
+        return min(self.send_limit, 4 * self.region("RXB")[1])
+
     def message_at(self, seq):
         """The live message holding sequence number seq."""
         for m in self.messages:
@@ -361,6 +375,7 @@ class GateEntry:
     def __init__(self, session, seq, good, first_good, message, edge):
         self.conn = message.conn
         self.closed = False
+        self.closed_edge = None
         self.session = session
         self.seq = seq
         self.good = good
@@ -399,6 +414,7 @@ class OeModel:
         self.raw_tx_pending = collections.deque()
         self.raw_rx = collections.deque()
         self.gate_queue = collections.deque()
+        self.last_match = None
         self.messages = []
         self.errors = []
 
@@ -547,6 +563,8 @@ class OeModel:
             c.state = state
             c.state_edge = edge
             self.irq_status |= IRQ_STATE
+        if state == CLOSED:
+            c.ack_owed = c.update_owed = None
 
     # Commands
     def command(self, edge, conn, cmd):
@@ -585,6 +603,7 @@ class OeModel:
             kept = (c.entry, c.held, c.messages, c.rx_pending, c.delivered, c.rows_history)
             c.clear_live()
             c.entry, c.held, c.messages, c.rx_pending, c.delivered, c.rows_history = kept
+            c.rx_segments = []
             c.snd_una = c.snd_max = c.iss
             c.snd_nxt = c.snd_ptr = seq_add(c.iss, 1)
             c.rto = self.regs["RTO_INIT"]
@@ -614,6 +633,7 @@ class OeModel:
                 self._end(m, ABORTED, edge)
         c.group = None
         c.abort_edge = edge
+        c.ack_owed = c.update_owed = None
         if send_rst:
             c.rst_due = True
             c.rst_seq = c.snd_max
@@ -718,7 +738,9 @@ class OeModel:
         c.snd_max = seq_min(c.snd_max, first)
 
     def gate_reject(self, edge, session, seq, tcp=True):
-        """Return 'rewind', 'ignored' or None for a reject beat taken at edge."""
+        """Return 'rewind', 'ignored' or None for a reject beat taken at edge, and leave
+        the queue entry it matched in last_match."""
+        self.last_match = None
         if not self.ready(edge) or not tcp or not self.regs["CTRL"] & 1:
             return None
         window = self.regs["GATE_WINDOW"]
@@ -726,8 +748,12 @@ class OeModel:
             self.gate_queue.popleft()
         match = next((e for e in self.gate_queue if e.session == session and e.seq == seq
                       and not e.closed), None)
+        self.last_match = match
         if match is not None:
             match.closed = True
+            match.closed_edge = edge
+            # The rejected frame never reached the peer, so neither did its acknowledgement
+            self.owe_ack(self.conns[match.conn], edge)
         if match is None or not match.first_good or not match.message.live:
             self.count("GATE_IGNORED")
             return "ignored"
@@ -903,9 +929,11 @@ class OeModel:
         elif c.rcv_history:
             if ack not in self.rcv_nxt_values(c, start):
                 problems.append("%s: ack 0x%x, RCV.NXT 0x%x" % (where, ack, c.rcv_nxt))
-            low, high = self.rcv_wnd_bounds(c, start)
+            low, high = self.rcv_wnd_bounds(c, start, ack)
             if not low <= window <= high:
                 problems.append("%s: window %d outside %d to %d" % (where, window, low, high))
+            if good:
+                self.settle(c, start, ack)
 
         # Segment kinds
         if payload or flag_byte == 0x18:
@@ -1088,7 +1116,29 @@ class OeModel:
             if not c.rst_due:
                 problems.append("RST on conn %d not owed" % c.index)
             c.rst_due = False
+        elif seq == seq_add(c.snd_nxt, MASK32) and seq != c.snd_ptr:
+            m = c.message_at(c.snd_ptr)
+            right = self.lowest_right_edge(c, start - self.persist_cycles(), start - 8)
+            if m is not None and m.edge <= start - self.persist_cycles() \
+                    and right is not None and seq_le(m.end_seq, right):
+                problems.append("zero-window probe on conn %d at edge %d while %r fits the "
+                                "window up to 0x%x" % (c.index, start, m, right))
         return problems
+
+    def persist_cycles(self):
+        return self.regs["PERSIST_TIME"] * self.regs["TICK_PERIOD"]
+
+    def lowest_right_edge(self, c, first, last):
+        """The lowest SND.UNA + SND.WND in force at any edge from first to last."""
+        before = [v for e, v in c.edge_history if e <= first]
+        values = before[-1:] + [v for e, v in c.edge_history if first < e <= last]
+        if not values:
+            return None
+        low = values[0]
+        for v in values[1:]:
+            if seq_lt(v, low):
+                low = v
+        return low
 
     # Receive
     def counter_range(self, name):
@@ -1183,6 +1233,7 @@ class OeModel:
                 c.rcv_history.append((edge, c.rcv_nxt))
                 c.edge_history.append((edge, seq_add(c.snd_una, c.snd_wnd)))
                 self.set_state(c, ESTABLISHED, edge)
+                self.owe_ack(c, edge)
                 return "synack"
             if "R" in flags:
                 self.count("RX_RST_DROP")
@@ -1209,6 +1260,7 @@ class OeModel:
         if "A" in flags:
             if seq_lt(c.snd_max, ack):
                 self.count("RX_ACK_UNSENT")
+                self.owe_ack(c, edge)
                 return "ack unsent"
             if seq_lt(c.snd_una, ack):
                 c.snd_una = ack
@@ -1244,9 +1296,11 @@ class OeModel:
             end = seq_add(seq, len(payload))
             if seq_lt(c.rcv_nxt, seq):
                 self.count("RX_OUT_OF_ORDER")
+                self.owe_ack(c, edge)
                 return "out of order"
             if seq_le(end, c.rcv_nxt):
                 self.count("RX_DUPLICATE")
+                self.owe_ack(c, edge)
                 result = "duplicate"
             else:
                 data = payload[seq_diff(c.rcv_nxt, seq):]
@@ -1255,12 +1309,15 @@ class OeModel:
                     data = data[:wnd]
                     trimmed_end = True
                 if data:
-                    c.rx_pending.append(Segment(c.rcv_nxt, data, False, edge))
+                    segment = Segment(c.rcv_nxt, data, False, edge)
+                    c.rx_pending.append(segment)
+                    c.rx_segments.append(segment)
                     c.rx_stream += data
                     c.rcv_nxt = seq_add(c.rcv_nxt, len(data))
                     c.rcv_history.append((edge, c.rcv_nxt))
                     c.rows_history.append((edge, rows_of(len(data)), 1))
                     self.count("RX_SEGMENTS")
+                    self.owe_ack(c, edge)
                     result = "data"
 
         # FIN
@@ -1268,7 +1325,9 @@ class OeModel:
                 and c.state in RECEIVING:
             c.rcv_nxt = seq_add(c.rcv_nxt, 1)
             c.rcv_history.append((edge, c.rcv_nxt))
-            c.rx_pending.append(Segment(c.rcv_nxt, b"", True, edge))
+            marker = Segment(c.rcv_nxt, b"", True, edge)
+            c.rx_pending.append(marker)
+            c.rx_segments.append(marker)
             c.rows_history.append((edge, 0, 1))
             if c.state == ESTABLISHED:
                 self.set_state(c, CLOSE_WAIT, edge)
@@ -1276,8 +1335,51 @@ class OeModel:
                 self.set_state(c, CLOSING, edge)
             elif c.state == FIN_WAIT_2:
                 self.set_state(c, TIME_WAIT, edge)
+            self.owe_ack(c, edge)
             result = "fin"
         return result
+
+    # Acknowledgements and window updates owed
+    def owe_ack(self, c, edge):
+        """Owe an acknowledgement of RCV.NXT as it stands now. The first edge is kept for
+        the wait, the last for the frames that may settle it."""
+        if c.state not in SYNCHRONIZED:
+            return
+        if c.ack_owed is None:
+            c.ack_owed = [edge, edge, c.rcv_nxt]
+        else:
+            c.ack_owed[1:] = [edge, c.rcv_nxt]
+
+    def owe_update(self, c, edge):
+        if c.update_owed is None:
+            c.update_owed = [edge, edge]
+        else:
+            c.update_owed[1] = edge
+
+    def settle(self, c, start, ack):
+        """A good segment settles what was owed before its header was formed. A poisoned
+        one never reaches the peer and settles nothing."""
+        formed = start + HEADER_CYCLES
+        if c.ack_owed is not None and formed >= c.ack_owed[1] and seq_le(c.ack_owed[2], ack):
+            c.owed_log.append(("ack", c.ack_owed[0], start))
+            c.ack_owed = None
+        if c.update_owed is not None and formed >= c.update_owed[1]:
+            c.owed_log.append(("update", c.update_owed[0], start))
+            c.update_owed = None
+
+    def owed_problems(self):
+        """What a quiet engine still owes its peers."""
+        problems = []
+        for c in self.conns:
+            if c.state not in SYNCHRONIZED:
+                continue
+            if c.ack_owed is not None:
+                problems.append("conn %d: acknowledgement of 0x%x owed since edge %d never "
+                                "sent" % (c.index, c.ack_owed[2], c.ack_owed[0]))
+            if c.update_owed is not None:
+                problems.append("conn %d: window update owed since edge %d never sent, "
+                                "RCV.WND %d" % (c.index, c.update_owed[0], c.rcv_wnd()))
+        return problems
 
     def _fin_acked(self, c, edge):
         if c.fin_seq is None or not seq_lt(c.fin_seq, c.snd_una):
@@ -1307,8 +1409,12 @@ class OeModel:
         c = self.conns[conn]
         if not c.rx_pending:
             return ["burst of %d bytes on conn %d with nothing committed" % (len(data), conn)]
+        before = c.rcv_wnd()
         segment = c.rx_pending.popleft()
         segment.delivered_edge = edge
+        threshold = c.update_threshold
+        if before < threshold <= c.rcv_wnd() and c.state in RECEIVING:
+            self.owe_update(c, edge)
         if eos:
             c.rx_eos = True
         else:
@@ -1321,11 +1427,20 @@ class OeModel:
                                                            segment.data.hex())]
         return []
 
-    def rcv_wnd_bounds(self, c, start, span=256):
+    def rcv_wnd_bounds(self, c, start, ack=None, span=256):
         """The receive windows a frame formed near edge start may carry. The engine may
-        free a delivered segment's rows some cycles after its last beat."""
+        free a delivered segment's rows some cycles after its last beat. A window must
+        count every segment that its acknowledgement number covers and that was still
+        undelivered when the header was formed."""
         rows = c.region("RXB")[1]
         formed = start + HEADER_CYCLES
+        high = min(65535, 8 * rows)
+        if ack is not None:
+            held = [s for s in c.rx_segments if seq_le(s.end, ack)
+                    and (s.delivered_edge is None or s.delivered_edge > formed)]
+            high = min(high, 8 * (rows - sum(s.rows for s in held)))
+            if len(held) >= c.region("RSEG")[1]:
+                high = 0
         used = sum(rows_delta for e, rows_delta, _ in c.rows_history if e <= formed)
         freed = -sum(rows_delta for e, rows_delta, _ in c.rows_history
                      if start - span < e <= formed and rows_delta < 0)
@@ -1335,7 +1450,7 @@ class OeModel:
         low = 8 * (rows - used - freed)
         if segments + recent >= c.region("RSEG")[1] - 1:
             low = 0
-        return max(0, min(65535, low)), min(65535, 8 * rows)
+        return max(0, min(65535, low)), high
 
     def rcv_nxt_values(self, c, start, span=64):
         """RCV.NXT as it stood at some edge from a little before the frame to the cycle its

@@ -754,6 +754,9 @@ class OeEnv:
         for m in self.model.messages:
             if m.admitted and not m.host and m.reported_edge is None and drain:
                 self.error("%r never reported" % m)
+        if drain:
+            for problem in self.model.owed_problems():
+                self.error(problem)
         if self.monitor.errors:
             self.errors += self.monitor.errors
         self.log.info("checked %d frames, %d reports, %d bursts" % (

@@ -88,6 +88,7 @@ class Peer:
         self.dut_mss = None
         self.dut_ack = None
         self.dut_wnd = 0
+        self.views = []
         self.send_buffer = bytearray()
         self.snd_una = seq_add(self.iss, 1)
         self.snd_nxt = seq_add(self.iss, 1)
@@ -196,6 +197,7 @@ class Peer:
         self.owe_ack(end)
 
     def _take_ack(self, edge, ack, window):
+        self.views.append((edge, ack, window))
         if self.dut_ack is None or seq_le(self.dut_ack, ack):
             self.dut_ack = ack
             self.dut_wnd = window

@@ -59,42 +59,12 @@ class Renamed:
         return getattr(self._dut, self._names.get(name, name))
 
 
-class SystemOeModel(M.OeModel):
-    """The engine model that also notes which queue entry a reject matched and the edge
-    that closed it, for the order check on the link."""
-
-    def gate_reject(self, edge, session, seq, tcp=True):
-        self.last_match = None
-        if not self.ready(edge) or not tcp or not self.regs["CTRL"] & 1:
-            return None
-        window = self.regs["GATE_WINDOW"]
-        while self.gate_queue and self.gate_queue[0].edge + window <= edge:
-            self.gate_queue.popleft()
-        match = next((e for e in self.gate_queue if e.session == session and e.seq == seq
-                      and not e.closed), None)
-        self.last_match = match
-        if match is not None:
-            match.closed = True
-            match.closed_edge = edge
-        if match is None or not match.first_good or not match.message.live:
-            self.count("GATE_IGNORED")
-            return "ignored"
-        m = match.message
-        c = self.conns[m.conn]
-        behind = [x for x in c.messages if x.live and x.number >= m.number]
-        c.group = None
-        self._remove(c, behind, M.BEHIND_REJECT, edge, first_reason=M.GATE_REJECTED)
-        self.count("GATE_REJECT")
-        return "rewind"
-
-
 class SystemOeEnv(OeEnv):
     """The engine's environment with its transmit port on the link: frames there go to the
     model only, and the peers take theirs from the gate's output."""
 
     def __init__(self, dut, seed=1, watchdog_cycles=40000):
         super().__init__(dut, seed=seed, watchdog_cycles=watchdog_cycles)
-        self.model = SystemOeModel()
         self.gate_frames = []
         self.order_checked = 0
         self.early_ports = []

@@ -514,6 +514,94 @@ def test_receive_window_counts_rows_and_descriptors():
     assert c.rcv_wnd() == 8 * (8 - 4)
 
 
+def test_window_counts_the_segment_its_ack_covers():
+    b = Bench()
+    regions = b.model.conns[0].entry[6:]
+    regions[3] = 0 | (1 << 16)          # 2 segment descriptors
+    peer = b.open(0, regions=regions)
+    c = b.model.conns[0]
+    peer.manual = True
+    peer.send(payload(300))
+    rx_data(b, 0, 0, 100)
+    stale = b.engine(0, "A", c.snd_nxt, window=8 * 512)
+    assert any("window 4096 outside" in p for p in stale), stale
+    assert b.engine(0, "A", c.snd_nxt) == [] and c.rcv_wnd() == 8 * (512 - 13)
+    rx_data(b, 0, 100, 100)
+    assert any("window" in p for p in b.engine(0, "A", c.snd_nxt, window=8 * (512 - 13)))
+    assert b.engine(0, "A", c.snd_nxt, window=0) == []
+    # A window formed before the second segment, with its older acknowledgement, is fine
+    assert b.engine(0, "A", c.snd_nxt, ack=c.rx_segments[0].end,
+                    window=8 * (512 - 13)) == []
+
+
+def test_owed_ack_outlives_a_poisoned_frame():
+    b = Bench()
+    peer = b.open(0)
+    c = b.model.conns[0]
+    assert b.model.owed_problems() == []
+    peer.manual = True
+    peer.send(payload(10))
+    rx_data(b, 0, 0, 10)
+    owed = c.ack_owed[0]
+    assert c.ack_owed[2] == c.rcv_nxt
+    m = b.message(0, payload(20), spec=True, group=1)
+    cancel = b.step()
+    b.model.resolve(cancel, 1, False)
+    assert b.send(0, m, poison=True, start=cancel) == []
+    assert b.model.owed_problems() != [] and c.ack_owed[0] == owed
+    assert b.engine(0, "A", c.snd_nxt) == []
+    assert b.model.owed_problems() == []
+    assert c.owed_log[-1][:2] == ("ack", owed)
+
+
+def test_gate_reject_owes_an_ack():
+    b = gate_bench()
+    c = b.model.conns[0]
+    m = b.message(0, payload(12))
+    assert b.send(0, m) == [] and c.ack_owed is None
+    assert b.model.gate_reject(b.step(), 0, m.seq) == "rewind"
+    assert c.ack_owed is not None and b.model.last_match.message is m
+    assert b.engine(0, "A", c.snd_nxt) == [] and c.ack_owed is None
+    # A reject that matches no queue entry owes nothing
+    assert b.model.gate_reject(b.step(), 0, m.seq) == "ignored"
+    assert c.ack_owed is None
+
+
+def test_window_update_threshold_of_a_small_region():
+    b = Bench()
+    regions = b.model.conns[0].entry[6:]
+    regions[2] = 0 | (7 << 16)          # 128 rows, 1,024 bytes
+    peer = b.open(0, regions=regions)
+    c = b.model.conns[0]
+    assert c.send_limit == 1460 and c.update_threshold == 512
+    peer.manual = True
+    peer.send(payload(1024))
+    for k in range(8):
+        rx_data(b, 0, 128 * k, 128)
+    assert c.rcv_wnd() == 0
+    assert b.engine(0, "A", c.snd_nxt) == [] and c.ack_owed is None
+    for k in range(3):
+        b.model.deliver(b.step(), 0, payload(1024)[128 * k:128 * (k + 1)], False)
+    assert c.rcv_wnd() == 384 and c.update_owed is None
+    b.model.deliver(b.step(), 0, payload(1024)[384:512], False)
+    assert c.rcv_wnd() == 512 and c.update_owed is not None
+    assert [p for p in b.model.owed_problems() if "window update" in p]
+    assert b.engine(0, "A", c.snd_nxt) == [] and c.update_owed is None
+
+
+@pytest.mark.parametrize("window,probe_allowed", [(65535, False), (1516, False), (1000, True)])
+def test_probe_only_while_the_message_does_not_fit(window, probe_allowed):
+    b = Bench()
+    b.write(REG["TICK_PERIOD"], 1)
+    b.write(REG["PERSIST_TIME"], 100)
+    b.open(0, window=window)
+    c = b.model.conns[0]
+    b.message(0, payload(1400))
+    b.step(110)
+    problems = b.engine(0, "A", seq_add(c.snd_nxt, M.MASK32))
+    assert bool([p for p in problems if "probe" in p]) != probe_allowed, problems
+
+
 def test_peer_fin_and_our_close():
     b = Bench()
     peer = b.open(0)
