@@ -5,10 +5,12 @@ from pathlib import Path
 
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
+from scapy.all import Ether, Raw
 
 from model import amb_oe_model as M
+from model.amb_oe_model import REG, seq_add
 from tb.oe_env import LOCAL_MAC, cycle_now, start_env
-from tb.oe_peer import Peer
+from tb.oe_peer import Peer, mac_text
 
 ROOT = Path(__file__).resolve().parents[3]
 FIGURES = ROOT / "build" / "perf"
@@ -18,6 +20,9 @@ MAX_GAP = 15
 MIN_GAP = 12
 LATE_ACK = 6250
 EQUAL_DESCRIPTORS = 64
+BURST_WAIT_BOUND = 100
+FRAME_GAP = 4
+DUE_SLACK = 8
 
 
 def payload(n, fill=0):
@@ -308,6 +313,93 @@ async def throughput_send(dut):
                  "RX_MAC_FAIL", "TX_RESEND"):
         if await env.counter(name):
             env.error("%s counted" % name)
+    await env.finish()
+
+
+def ack_of(body):
+    offset = 18 if body[12:14] == b"\x81\x00" else 14
+    return struct.unpack_from("!I", body, offset + 20 + 8)[0]
+
+
+def latest_start(frames, due, bound, own_start, passed_at):
+    """Latest /S/ the wait bound allows a frame due at edge due: the rest of the frame on
+    the wire when its wait passes the bound, then every frame whose wait passed the bound
+    earlier (passed_at maps a frame's /S/ to that edge)."""
+    passed = due + bound
+    latest = passed
+    for frame in frames:
+        if frame.start_cycle <= passed <= frame.end_cycle + FRAME_GAP:
+            latest = frame.end_cycle + FRAME_GAP
+    for frame in frames:
+        if passed <= frame.start_cycle < own_start \
+                and passed_at.get(frame.start_cycle, passed) < passed:
+            latest += frame.end_cycle - frame.start_cycle + FRAME_GAP
+    return latest + DUE_SLACK
+
+
+@cocotb.test()
+async def wait_bound_under_a_burst(dut):
+    """300 cycles into a burst of 8-byte messages at line rate on six connections, the
+    host sends a raw frame and the peer of a seventh connection sends 20 bytes. Neither
+    the raw frame nor the acknowledgement may wait for the end of the burst."""
+    env = await prompt_env(dut, seed=46, watchdog=30000)
+    await env.reg_write(REG["WAIT_BOUND"], BURST_WAIT_BOUND)
+    conns = tuple(range(6))
+    for conn in conns:
+        await env.open(conn, capacity=60000)
+    quiet = await env.open(7)
+    quiet.manual = True
+    quiet.send(payload(20, 7))
+    target = seq_add(quiet.snd_nxt, 20)
+    raw = bytes(Ether(dst="ff:ff:ff:ff:ff:ff", src=mac_text(LOCAL_MAC), type=0x88B5)
+                / Raw(payload(50, 9)))
+    for k in range(0, len(raw), 4):
+        await env.reg_write(REG["RAW_TX_DATA"], int.from_bytes(raw[k:k + 4], "little"))
+    await env.drain()
+    await env.tx_idle()
+    meter = GapMeter(dut)
+
+    start = cycle_now()
+    source = cocotb.start_soon(line_rate_source(env, meter, conns, 240))
+    await env.until(start + 300)
+    await env.reg_write(REG["RAW_TX_SEND"], len(raw), expect_err=0)
+    raw_due = env.apb.last_access_cycle
+    quiet.segment(cycle_now(), 0, 20)
+    sent = await source
+    messages = [await env.settle(s) for s in sent]
+    await env.wait_for(lambda: all(m.reason is not None for m in messages), "acks", 4000)
+    await env.drain()
+
+    # When each became due and when it left
+    c = env.model.conns[7]
+    ack_due = next(edge for edge, value in c.rcv_history if value == target)
+    raw_frame = next(f for f in env.tx_frames if bytes(f.raw[7:-4]) == raw)
+    ack_frame = next(f for f in env.tx_frames if f.start_cycle >= ack_due - M.HEADER_CYCLES
+                     and env._peer_of(bytes(f.raw[7:-4])) is quiet
+                     and ack_of(bytes(f.raw[7:-4])) == target)
+    passed_at = {m.frames[0][0]: m.edge + BURST_WAIT_BOUND for m in messages
+                 if m.frames and m.frames[0][0] - m.edge > BURST_WAIT_BOUND}
+    passed_at[raw_frame.start_cycle] = raw_due + BURST_WAIT_BOUND
+    passed_at[ack_frame.start_cycle] = ack_due + BURST_WAIT_BOUND
+    frames = sorted(env.tx_frames, key=lambda f: f.start_cycle)
+    burst_end = max(m.frames[0][0] for m in messages if m.frames)
+    results = []
+    for name, due, frame in (("raw frame", raw_due, raw_frame),
+                             ("acknowledgement on conn 7", ack_due, ack_frame)):
+        latest = latest_start(frames, due, BURST_WAIT_BOUND, frame.start_cycle, passed_at)
+        results.append("%s %d cycles after it was due (at most %d)" % (
+            name, frame.start_cycle - due, latest - due))
+        if frame.start_cycle > latest:
+            env.error("%s due at edge %d started at edge %d, after the latest start %d; the "
+                      "burst's last frame started at %d" % (name, due, frame.start_cycle, latest,
+                                                          burst_end))
+    report(env, "wait_bound_under_a_burst", "wait bound %d under a burst of %d messages: %s" % (
+        BURST_WAIT_BOUND, len(messages), ", ".join(results)))
+
+    # The burst itself
+    for m in messages:
+        if m.reason != M.ACKED or len(m.frames) != 1 or not m.frames[0][2]:
+            env.error("%r left in frames %s" % (m, m.frames))
     await env.finish()
 
 

@@ -4,7 +4,7 @@ import cocotb
 
 from model import amb_oe_model as M
 from model import amb_rg_model as RM
-from model.amb_oe_model import REG
+from model.amb_oe_model import REG, seq_add
 from tb.oe_env import cycle_now, peer_ip
 from tb.oe_rg_env import SystemEnv, data_frame_fields
 from model.amb_rg_model import LIMIT
@@ -80,6 +80,11 @@ async def on_the_wire(env, pending, limit):
         c = env.oe.model.find_conn(ip_dst, dport, sport)
         return c is not None and c.index == message.conn and seq == message.seq
     await env.oe.wait_for(started, "message frame on the wire", limit)
+
+
+def ack_field(body):
+    l3 = 18 if body[12:14] == b"\x81\x00" else 14
+    return int.from_bytes(body[l3 + 28:l3 + 32], "big")
 
 
 def check_streams(env, peers, messages):
@@ -507,5 +512,52 @@ async def mixed_traffic(dut):
 
     for _, index in (FREE, SMALL_QTY, SMALL_OPEN):
         await env.rg.exposure(index)
+    await env.finish()
+    check_streams(env, peers, msgs)
+
+
+@cocotb.test()
+async def ack_after_a_gate_reject(dut):
+    """10 bytes from the peer arrive while a long message is on the link. The next message
+    carries their acknowledgement and the gate rejects it, so the acknowledgement never
+    reaches the peer and must be sent again once the reject arrives."""
+    env, peers = await system(dut, seed=12, conns=(0,))
+    oe = env.oe
+    peer, = peers
+    peer.manual = True
+    peer.send(bytes(range(10)))
+    target = seq_add(peer.snd_nxt, 10)
+    await oe.drain()
+    await oe.tx_idle()
+
+    since = cycle_now()
+    long = cocotb.start_soon(oe.message(0, orders((FREE[0], BUY, 1)) + heartbeat() * 36, tag=1))
+    await oe.wait_for(lambda: oe.monitor.current is not None, "the long frame", 50)
+    peer.segment(cycle_now(), 0, 10)
+    rejected = await oe.message(0, orders((SMALL_QTY[0], BUY, 100)), tag=2)
+    first = await long
+    reject = await rewound(env, 0, since)
+    m = rejected.value
+    frame = next(f for f in oe.tx_frames if f.start_cycle == m.frames[0][0])
+    carried = ack_field(bytes(frame.raw[7:-4]))
+    if carried != target:
+        oe.error("the rejected frame carried ack 0x%x, not 0x%x" % (carried, target))
+    early = [edge for edge, ack, _ in peer.views if edge >= since and ack == target]
+    if early:
+        oe.error("the 10 bytes were acknowledged at edge %d, before the reject" % early[0])
+
+    # A 64-byte frame with its preamble and gap takes 21 cycles
+    latest = reject["cycle"] + oe.model.regs["WAIT_BOUND"] + 21 + 8
+    try:
+        await oe.wait_for(lambda: peer.dut_ack == target, "acknowledgement", 1500)
+        edge = next(edge for edge, ack, _ in peer.views if ack == target)
+        if edge > latest:
+            oe.error("the 10 bytes acknowledged at edge %d, %d cycles after the reject" % (
+                edge, edge - reject["cycle"]))
+    except AssertionError:
+        oe.error("the 10 bytes are not acknowledged 1,500 cycles after the reject at edge %d"
+                 % reject["cycle"])
+    msgs = await oe.reported([first, rejected])
+    assert [x.reason for x in msgs] == [M.ACKED, M.GATE_REJECTED], msgs
     await env.finish()
     check_streams(env, peers, msgs)

@@ -20,6 +20,7 @@ CASES = [
     ("throughput_receive", 43),
     ("oe1_whole_store", 44),
     ("oe1_equal_split", 45),
+    ("wait_bound_under_a_burst", 46),
 ]
 
 

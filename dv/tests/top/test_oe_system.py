@@ -25,6 +25,7 @@ from tb.runner import run_oe_rg_top  # noqa: E402
     ("retransmission_waits_for_the_first_frame", 9),
     ("rejected_retransmission_keeps_the_message", 10),
     ("abort_with_a_reject_in_flight", 11),
+    ("ack_after_a_gate_reject", 12),
 ])
 def test_oe_system(testcase, seed):
     run_oe_rg_top("tb_oe_system", testcase, seed)

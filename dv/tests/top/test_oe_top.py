@@ -53,3 +53,15 @@ def test_oe_basic(testcase, seed):
 ])
 def test_oe_random(testcase, seed):
     run_oe_top("tb_oe_random", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("window_counts_the_acknowledged_segment", 51),
+    ("ack_after_a_cancelled_frame", 52),
+    ("ack_after_a_resolve_timeout", 53),
+    ("window_update_after_a_cancelled_frame", 54),
+    ("window_update_of_a_small_region", 55),
+    ("no_probe_while_the_message_is_written", 56),
+])
+def test_oe_acks(testcase, seed):
+    run_oe_top("tb_oe_acks", testcase, seed)
