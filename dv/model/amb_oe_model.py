@@ -69,6 +69,7 @@ CONNS = DEFS["AMB_OE_CONNS"]
 SLACK = DEFS["AMB_OE_MSG_SLACK"]
 MSS_MAX = DEFS["AMB_OE_MSS_MAX"]
 DEFAULT_PEER_MSS = 536
+DELIVER_QUEUE_ROWS = 4
 INIT_CYCLES = 1100
 CMD_CYCLES = 4
 HREP_DEPTH = DEFS["AMB_OE_HREP_DEPTH"]
@@ -221,6 +222,7 @@ class Segment:
         self.data = bytes(data)
         self.eos = eos
         self.edge = edge
+        self.started_edge = None
         self.delivered_edge = None
 
     @property
@@ -277,6 +279,8 @@ class Conn:
         self.ack_owed = None
         self.update_owed = None
         self.owed_log = []
+        self.last_sent = None
+        self.last_commit = None
 
     # Entry fields
     @property
@@ -933,7 +937,7 @@ class OeModel:
             if not low <= window <= high:
                 problems.append("%s: window %d outside %d to %d" % (where, window, low, high))
             if good:
-                self.settle(c, start, ack)
+                self.settle(c, start, ack, window)
 
         # Segment kinds
         if payload or flag_byte == 0x18:
@@ -1043,6 +1047,10 @@ class OeModel:
             if not good:
                 self.count("SUM_MISMATCH")
                 m.resend_due = True
+        elif m.reason == ACKED:
+            freed = m.end_edge if m.host else m.reported_edge
+            if freed is not None and freed <= end:
+                want = "either"
         if want == "good" and not good:
             problems.append("%r left poisoned at edge %d" % (m, fcs_edge))
         if want == "poisoned" and good:
@@ -1057,7 +1065,8 @@ class OeModel:
             self.count("TX_POISONED")
         # A resend that does not continue from SND.PTR is a rewind, by a third duplicate
         # acknowledgement when one is due and by a timeout otherwise
-        if not first and m.live and not m.resend_due and seq != c.snd_ptr:
+        live_at_start = m.live or (m.reason == ACKED and m.end_edge > start)
+        if not first and live_at_start and not m.resend_due and seq != c.snd_ptr:
             if c.fast_retransmit_due:
                 c.fast_retransmit_due = False
             else:
@@ -1312,6 +1321,7 @@ class OeModel:
                     segment = Segment(c.rcv_nxt, data, False, edge)
                     c.rx_pending.append(segment)
                     c.rx_segments.append(segment)
+                    c.last_commit = edge
                     c.rx_stream += data
                     c.rcv_nxt = seq_add(c.rcv_nxt, len(data))
                     c.rcv_history.append((edge, c.rcv_nxt))
@@ -1351,19 +1361,27 @@ class OeModel:
             c.ack_owed[1:] = [edge, c.rcv_nxt]
 
     def owe_update(self, c, edge):
+        seen = c.last_sent
+        if seen is not None and seen[1] >= c.update_threshold \
+                and (c.last_commit is None or seen[0] + HEADER_CYCLES >= c.last_commit):
+            return
         if c.update_owed is None:
             c.update_owed = [edge, edge]
         else:
             c.update_owed[1] = edge
 
-    def settle(self, c, start, ack):
+    def settle(self, c, start, ack, window):
         """A good segment settles what was owed before its header was formed. A poisoned
         one never reaches the peer and settles nothing."""
         formed = start + HEADER_CYCLES
+        c.last_sent = (start, window)
         if c.ack_owed is not None and formed >= c.ack_owed[1] and seq_le(c.ack_owed[2], ack):
             c.owed_log.append(("ack", c.ack_owed[0], start))
             c.ack_owed = None
-        if c.update_owed is not None and formed >= c.update_owed[1]:
+        # The engine frees rows before the consumer takes them, so its update can leave
+        # before the delivery that the model counts the crossing at
+        if c.update_owed is not None and (formed >= c.update_owed[1]
+                                          or window >= c.update_threshold):
             c.owed_log.append(("update", c.update_owed[0], start))
             c.update_owed = None
 
@@ -1404,6 +1422,12 @@ class OeModel:
                 c.state_edge + (ticks + 1) * period + TIMER_SCAN + 8)
 
     # Delivery
+    def burst_started(self, edge, conn):
+        """The first beat of a burst was taken."""
+        c = self.conns[conn]
+        if c.rx_pending and c.rx_pending[0].started_edge is None:
+            c.rx_pending[0].started_edge = edge
+
     def deliver(self, edge, conn, data, eos):
         """A burst taken on the consumer port. Return a list of problems."""
         c = self.conns[conn]
@@ -1436,8 +1460,17 @@ class OeModel:
         formed = start + HEADER_CYCLES
         high = min(65535, 8 * rows)
         if ack is not None:
-            held = [s for s in c.rx_segments if seq_le(s.end, ack)
+            held = [s for s in c.rx_segments if s.edge <= formed
                     and (s.delivered_edge is None or s.delivered_edge > formed)]
+            # Rows are freed once read into the delivery queue, so the burst on the port
+            # and the segments that fit the queue behind it may already be free
+            room = DELIVER_QUEUE_ROWS
+            if held and held[0].started_edge is not None and held[0].started_edge <= formed:
+                held = held[1:]
+            while held and held[0].rows <= room:
+                room -= held[0].rows
+                held = held[1:]
+            held = [s for s in held if seq_le(s.end, ack)]
             high = min(high, 8 * (rows - sum(s.rows for s in held)))
             if len(held) >= c.region("RSEG")[1]:
                 high = 0

@@ -570,6 +570,7 @@ class OeEnv:
         burst = self.current_burst
         if burst is None:
             burst = self.current_burst = Burst(conn, edge)
+            self.at(edge, REPORT, lambda e: self.model.burst_started(e, conn))
         elif burst.conn != conn:
             self.error("consumer burst of conn %d interleaved with conn %d" % (burst.conn, conn))
         if eos:

@@ -455,6 +455,27 @@ def test_data_past_the_window_is_flagged():
     assert any("past the window" in p for p in b.send(0, m))
 
 
+def test_resend_of_an_acknowledged_message():
+    b = Bench()
+    b.open(0)
+    first, second = (b.message(0, payload(40, k), tag=k) for k in (1, 2))
+    # Poisoned only when the report is taken while the resend is on the wire
+    for m in (first, second):
+        b.send(0, m)
+        start = b.step()
+        b.peer_frames(0)
+        assert m.reason == M.ACKED
+        if m is second:
+            assert b.report(0, 2, M.ACKED) == []
+            start = b.edge - 2
+        problems = b.send(0, m, poison=True, start=start)
+        assert bool(problems) == (m is first), problems
+        if m is first:
+            assert b.report(0, 1, M.ACKED) == []
+    # Only the first resend started before its acknowledgement
+    assert b.model.counters["RTO"] == 1
+
+
 def test_retransmission_is_counted_as_a_timeout():
     b = Bench()
     b.open(0)
@@ -532,6 +553,23 @@ def test_window_counts_the_segment_its_ack_covers():
     # A window formed before the second segment, with its older acknowledgement, is fine
     assert b.engine(0, "A", c.snd_nxt, ack=c.rx_segments[0].end,
                     window=8 * (512 - 13)) == []
+
+
+def test_rows_in_the_delivery_queue_may_be_free():
+    b = Bench()
+    peer = b.open(0)
+    c = b.model.conns[0]
+    peer.manual = True
+    peer.send(payload(200))
+    rx_data(b, 0, 0, 32)                # 4 rows, fits the delivery queue
+    rx_data(b, 0, 32, 100)
+    assert b.engine(0, "A", c.snd_nxt, window=8 * (512 - 13)) == []
+    assert b.engine(0, "A", c.snd_nxt, window=8 * (512 - 4)) != []
+    # Once the first burst is on the port, the next segment's rows count from its start
+    b.model.burst_started(b.step(), 0)
+    rx_data(b, 0, 132, 24)
+    assert b.engine(0, "A", c.snd_nxt, window=8 * (512 - 16)) == []
+    assert b.engine(0, "A", c.snd_nxt, window=8 * (512 - 13)) != []
 
 
 def test_owed_ack_outlives_a_poisoned_frame():
