@@ -111,10 +111,11 @@ the groups and the gate queue. ``amb_oe_conn`` writes every other connection fie
 ``amb_oe_receive`` writes the receive rings' tails and ``amb_oe_deliver`` their heads. Events of
 one connection in one cycle are applied in the order of the specification, Events that
 meet: ``amb_oe_accept`` applies admission, resolve, gate reject and abort in that order
-within its cycle, and ``amb_oe_conn`` applies a rewind, a segment event, a transmit event, a
-timer expiry and a host command in that order within its cycle. An event between the two
-units is registered once, so ``amb_oe_conn`` sees a rewind one cycle after ``amb_oe_accept``
-applied it, and ``amb_oe_accept`` sees an abort one cycle after ``amb_oe_conn`` applied it.
+within its cycle, and ``amb_oe_conn`` applies a rewind, a gate reject, a segment event, a
+transmit event, a frame end, a timer expiry and a host command in that order within its
+cycle. An event between the two units is registered once, so ``amb_oe_conn`` sees a rewind
+or a gate reject one cycle after ``amb_oe_accept`` applied it, and ``amb_oe_accept`` sees an
+abort one cycle after ``amb_oe_conn`` applied it.
 
 The sender pointer
 ------------------
@@ -348,6 +349,8 @@ Signal                                                    Width      Meaning
                                                                      Rewinds
 ``acc_rewind_wait`` [c]                                   1          a rewind of the connection has been applied
                                                                      and has not yet left on ``acc_rewind_*``
+``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
+                                                                     entry's connection, whether it rewound or not
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -481,7 +484,8 @@ start of the cycle, between the values SND.PTR, SND.MAX and SND.UNA can take dur
 (their values at the start, the rewind's sequence number, the acknowledgement, SND.UNA and
 the frame's end), and only the selects run through the events in order. For example, a
 frame event after a rewind picks the precomputed comparison of the frame's end with the
-rewind's sequence number instead of comparing with the rewound SND.PTR.
+rewind's sequence number instead of comparing with the rewound SND.PTR. The window fit of
+the persist timer is likewise computed from the registered state at the start of the cycle.
 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
 ``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
@@ -501,10 +505,18 @@ The walker's head moves by at most one descriptor a cycle, so we keep last cycle
 the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
-nothing is in flight and SND.PTR is before SND.NXT in a state that sends data. The timer
-follows the state one cycle late. A timer expires on the first tick after its count has
-reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any
-other event of its connection in a cycle waits for the scanner's next visit. On that visit
+nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
+at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). We learn that
+message's length from the scheduler's descriptor reads. ``sch_desc_idx`` is kept for two
+cycles, and read data (``acc_desc_*``) of a live descriptor that is ``PTR.DESC`` and starts
+at SND.PTR gives the length, which is kept until an event gives SND.PTR or ``PTR.DESC`` a
+new value. The message also counts as fitting when all data up to SND.NXT fits, which is
+all we can tell before its length is known. For example, with SND.WND 2,000 a lone 1,400-byte message still waiting for its payload
+never arms the timer, and a second message of 1,000 bytes behind it arms the timer only
+until the first one's descriptor has been read. The timer follows the state one cycle
+late. A timer expires on the first tick after its count has reached zero, and the scanner
+takes the expiry within 16 cycles. An expiry that meets any other event of its connection
+in a cycle waits for the scanner's next visit. On that visit
 it is taken after the cycle's other events unless an acknowledgement of that cycle moved
 SND.UNA or the connection was aborted, so an expiry is taken at most 33 cycles after its
 tick, also with a tick every cycle. The retry limit is checked at the timeout,
@@ -518,9 +530,19 @@ only an ACK frame clears an owed duplicate acknowledgement. A flag raised in the
 a transmit event arrives is kept, because the frame's header was formed before it. Only an
 owed RST survives the move to CLOSED, and OPEN clears it.
 
+A data frame can still fail to reach the peer, so we keep per connection the acknowledgement
+and window update flags that its transmit event cleared. Only one frame is on the wire at a
+time, and its end comes before the next transmit event. A frame end of the connection drops
+the record, and when the end is poisoned the recorded flags are owed again. A gate reject
+that matches a queue entry (``acc_reject_valid``) owes an acknowledgement on the entry's
+connection, also when the reject does not rewind. Both are taken only on a synchronized
+connection. A control frame never leaves poisoned, so its transmit event records nothing.
+
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
-and every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
+``sch_desc_idx`` and ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq`` and
+``acc_desc_len`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
+field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -549,8 +571,33 @@ an RST first, then a SYN, a FIN, a probe and an ACK, and one ACK settles an owed
 acknowledgement, duplicate acknowledgement and window update together.
 
 The admission queue holds 16 messages, and an admission that finds it full goes to the
-backlog class. ``WAIT_BOUND`` is kept by one counter of the cycles in which a frame of class
-2, 3 or 4 is ready and none is chosen.
+backlog class.
+
+``WAIT_BOUND`` is kept by 33 wait counters of 12 bits. Wait c is class 2 of connection c,
+wait 16 + c is class 3 of connection c, and wait 32 is the raw frame. A counter runs only
+in cycles in which its class could be chosen, so it holds still while its connection is
+stale. A class 1 frame clears the class 2 wait of its connection because both send at
+SND.PTR, and so does a descriptor read that returns a live message that cannot be sent
+yet. A connection stuck on a closed window therefore never counts for long. A counter that
+passes ``or_wait_bound`` sets its wait's late flag, and a late wait enters the late queue
+at the next edge, lowest number first when several are late together. Each wait is queued
+at most once, so the queue has 33 entries.
+
+While the late queue holds a wait, only the frame of its front can be chosen, and class 1
+is held back. A class 2 front steers the descriptor read to its connection and drops a
+candidate held for another one, and a class 3 front masks the round robin to its
+connection. The front leaves the queue one cycle after its late flag clears, and nothing
+is chosen in that cycle. A queued wait that is not at the front is not cleared when
+nothing is due, which keeps its place until its turn. The queue front and the late flags
+are flops, so the choice gains only a mask ahead of each round robin pick and no search.
+The wire can idle for a few cycles while a class 2 front waits for its read, which is the
+price of keeping the backlog search out of the decision cycle.
+
+For example, with ``WAIT_BOUND`` at 100 and six connections sending 8-byte messages back to
+back, each connection sends about every 130 cycles. Every class 2 wait then passes the
+bound, and the frames leave in the order of the late queue, still at line rate. An ACK
+owed on a seventh connection passes the bound 101 cycles after it became owed and leaves
+after the frame on the wire and the few class 2 waits queued before it.
 
 ``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
 ``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for
