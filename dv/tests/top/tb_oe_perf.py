@@ -23,6 +23,7 @@ EQUAL_DESCRIPTORS = 64
 BURST_WAIT_BOUND = 100
 FRAME_GAP = 4
 DUE_SLACK = 8
+CHOICE_LEAD = 8
 
 
 def payload(n, fill=0):
@@ -326,12 +327,15 @@ def latest_start(frames, due, bound, own_start, passed_at):
     the wire when its wait passes the bound, then every frame whose wait passed the bound
     earlier (passed_at maps a frame's /S/ to that edge)."""
     passed = due + bound
-    latest = passed
+    # The next frame is chosen some cycles before its /S/, and a segment is owed some
+    # cycles after its frame ends, so a frame that starts just after the wait passes the
+    # bound was already chosen and counts as the one on the wire
+    on_wire = [frame for frame in frames if frame.start_cycle != own_start
+               and frame.start_cycle <= passed + CHOICE_LEAD
+               and passed <= frame.end_cycle + FRAME_GAP]
+    latest = max([passed] + [frame.end_cycle + FRAME_GAP for frame in on_wire])
     for frame in frames:
-        if frame.start_cycle <= passed <= frame.end_cycle + FRAME_GAP:
-            latest = frame.end_cycle + FRAME_GAP
-    for frame in frames:
-        if passed <= frame.start_cycle < own_start \
+        if passed <= frame.start_cycle < own_start and frame not in on_wire \
                 and passed_at.get(frame.start_cycle, passed) < passed:
             latest += frame.end_cycle - frame.start_cycle + FRAME_GAP
     return latest + DUE_SLACK
