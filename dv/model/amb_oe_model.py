@@ -1452,10 +1452,10 @@ class OeModel:
         return []
 
     def rcv_wnd_bounds(self, c, start, ack=None, span=256):
-        """The receive windows a frame formed near edge start may carry. The engine may
-        free a delivered segment's rows some cycles after its last beat. A window must
-        count every segment that its acknowledgement number covers and that was still
-        undelivered when the header was formed."""
+        """The receive windows a frame formed near edge start may carry. The low bound
+        counts rows delivered in the last span cycles as still in use, and the high bound
+        every segment that the acknowledgement number covers and that cannot yet have
+        been read into the delivery queue."""
         rows = c.region("RXB")[1]
         formed = start + HEADER_CYCLES
         high = min(65535, 8 * rows)
