@@ -570,6 +570,7 @@ class OeEnv:
         burst = self.current_burst
         if burst is None:
             burst = self.current_burst = Burst(conn, edge)
+            self.at(edge, REPORT, lambda e: self.model.burst_started(e, conn))
         elif burst.conn != conn:
             self.error("consumer burst of conn %d interleaved with conn %d" % (burst.conn, conn))
         if eos:
@@ -754,6 +755,9 @@ class OeEnv:
         for m in self.model.messages:
             if m.admitted and not m.host and m.reported_edge is None and drain:
                 self.error("%r never reported" % m)
+        if drain:
+            for problem in self.model.owed_problems():
+                self.error(problem)
         if self.monitor.errors:
             self.errors += self.monitor.errors
         self.log.info("checked %d frames, %d reports, %d bursts" % (
