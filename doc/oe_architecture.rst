@@ -561,6 +561,29 @@ passes ``or_wait_bound`` sets its wait's late flag, and a late wait enters the l
 at the next edge, lowest number first when several are late together. Each wait is queued
 at most once, so the queue has 33 entries.
 
+A class 2 wait also holds at zero while the message at SND.PTR has its class 1 turn
+ahead, because class 1 will send it in admission order at line rate. Two registers per
+connection track this:
+
+=================  =====  ============================================================
+Register           Width  Meaning
+=================  =====  ============================================================
+``turn_count``     5      live admission queue entries of the connection
+``turn_missed``    1      an entry left the queue unsent, or a rewind emptied it, since
+                          SND.PTR last reached SND.NXT
+=================  =====  ============================================================
+
+The turn is ahead while ``turn_count`` is not zero, ``turn_missed`` is clear and SND.PTR is
+not before SND.MAX, so a resend always counts. An admission counts up, a live head that
+leaves counts down, and a rewind clears the count and sets ``turn_missed``. A head that
+leaves unsent sets ``turn_missed`` when it is at SND.PTR or when its connection has no turn
+ahead. A head that fails only because an earlier message of its connection overflowed the
+queue leaves the flag clear. Class 2 sends that earlier message in its round robin, and
+its wait starts once the connection has no entry left. ``turn_missed`` clears when SND.PTR
+is not before SND.NXT on a connection that is not stale. Every input of the condition is a
+flop or a compare of ``amb_oe_conn`` flops, and it feeds only the wait counters, so it
+adds nothing to the choice path.
+
 While the late queue holds a wait, only the frame of its front can be chosen, and class 1
 is held back. A class 2 front steers the descriptor read to its connection and drops a
 candidate held for another one, and a class 3 front masks the round robin to its
@@ -572,10 +595,12 @@ The wire can idle for a few cycles while a class 2 front waits for its read, whi
 price of keeping the backlog search out of the decision cycle.
 
 For example, with ``WAIT_BOUND`` at 100 and six connections sending 8-byte messages back to
-back, each connection sends about every 130 cycles. Every class 2 wait then passes the
-bound, and the frames leave in the order of the late queue, still at line rate. An ACK
-owed on a seventh connection passes the bound 101 cycles after it became owed and leaves
-after the frame on the wire and the few class 2 waits queued before it.
+back, each connection sends about every 130 cycles. Its waiting messages are first
+transmissions with entries in the admission queue, so no class 2 wait counts. An ACK owed on a seventh connection
+passes the bound 101 cycles after it became owed and leaves right after the frame on the
+wire. If one of the six connections has a frame poisoned, its resend counts from the
+poisoned frame's end and goes the same way, and the connection's later messages, which
+fail at their turns behind it, count as class 2 until its backlog is empty.
 
 ``sch_ev_*`` is registered in the same cycle as ``sch_frm_*`` for every frame but a raw one.
 ``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for

@@ -332,14 +332,26 @@ ahead of every frame that has waited less, and such frames go in the order in wh
 passed the bound. The wait is kept per connection for classes 2 and 3, and once for raw
 frames. It counts the cycles in which the class has a frame due, and starts again from
 zero when the class sends a frame or has none due. Class 2 has a frame due while SND.PTR
-is before SND.NXT in a state that sends data. Every data frame of the connection counts
-as sent, and a message at SND.PTR that is found not ready, outside the window or held for
-the gate (see Gate rejects) counts as none due. Class 3 has a frame due while a segment
-without data is owed, and class 4 from ``RAW_TX_SEND`` until its frame is chosen. A wait
-that has passed the bound keeps its place in that order until its frame is chosen, or
-until its turn comes with none due. So no frame of these classes waits much longer than
-``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each wait that passed
-the bound before it.
+is before SND.NXT in a state that sends data and the message at SND.PTR has no class 1
+turn ahead. It has one while all of these hold:
+
+- it has never been sent (SND.PTR is at or after SND.MAX),
+- a message of the connection, this one or a later one, still waits for its class 1 turn,
+- since SND.PTR last reached SND.NXT, no message of the connection has failed at its turn
+  and no rewind (cancel or gate reject) has taken the connection's messages out of class 1.
+
+Class 1 holds at most 16 admitted messages, and a message admitted while 16 are held goes
+to class 2. A message that then fails at its turn only because such an earlier message
+of its connection has not been sent does not count as failed. Every data frame of the
+connection counts as sent, and a message at SND.PTR that is found not ready, outside the
+window or held for the gate (see Gate rejects) counts as none due. Class 3 has a frame due
+while a segment without data is owed, and class 4 from ``RAW_TX_SEND`` until its frame is
+chosen. A wait that has passed the bound keeps its place in that order until its frame is
+chosen, or until its turn comes with none due. So no frame of these classes waits much
+longer than ``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each wait
+that passed the bound before it. A first transmission with its class 1 turn ahead waits
+for the messages admitted before it instead, and one that went to class 2 because 16 were
+held waits in the class 2 round robin while later messages of its connection are held.
 
 There is no congestion control: the peer's receive window is the only limit on sending,
 and the window check applies to every data segment.

@@ -331,14 +331,15 @@ module amb_oe_sched (
   reg [RWD-1:0] pf_row;
   reg pf_sent;
 
+  reg [CONNS-1:0] unsent;
   reg [CONNS-1:0] has_backlog;
   reg [CONNS-1:0] backlog;
   integer b;
 
   always @* begin
     for (b = 0; b < CONNS; b = b + 1) begin
-      has_backlog[b] = data_state(con_state[b*STW+:STW]) && !gate_block[b] &&
-          seq_lt(con_snd_ptr[b*SW+:SW], acc_snd_nxt[b*SW+:SW]);
+      unsent[b] = seq_lt(con_snd_ptr[b*SW+:SW], acc_snd_nxt[b*SW+:SW]);
+      has_backlog[b] = data_state(con_state[b*STW+:STW]) && !gate_block[b] && unsent[b];
       backlog[b] = has_backlog[b] && !stale[b];
     end
   end
@@ -555,6 +556,61 @@ module amb_oe_sched (
     end
   end
 
+  // Class 1 turns. The message at SND.PTR that was never sent keeps its class 1 turn, and
+  // its class 2 wait stands still, while live entries of its connection are queued and none
+  // of them has missed its turn since the backlog was last empty. A head that fails only
+  // because an earlier message of its connection overflowed the queue is not counted as
+  // missed. Class 2 sends that message in its round robin, and its wait counts once no
+  // entry of the connection is left.
+  localparam integer TCW = AQ_AW + 1;
+
+  reg [CONNS*TCW-1:0] turn_count;
+  reg [CONNS-1:0] turn_missed;
+  reg [CONNS-1:0] turn_ahead;
+  wire [CONNS-1:0] resend;
+
+  wire adm_counted = aq_push && !adm_killed;
+  wire head_counted = aq_pop && hd_alive;
+  integer t;
+  genvar r;
+
+  generate
+    for (r = 0; r < CONNS; r = r + 1) begin : g_resend
+      assign resend[r] = seq_lt(con_snd_ptr[r*SW+:SW], con_snd_max[r*SW+:SW]);
+    end
+  endgenerate
+
+  always @* begin
+    for (t = 0; t < CONNS; t = t + 1) begin
+      turn_ahead[t] = (turn_count[t*TCW+:TCW] != {TCW{1'b0}}) && !turn_missed[t] && !resend[t];
+    end
+  end
+
+  wire head_missed = hd_pop && !take1 && hd_alive && (hd_seq == hd_ptr || !turn_ahead[hd_conn]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_count  <= {(CONNS * TCW) {1'b0}};
+      turn_missed <= {CONNS{1'b0}};
+    end else begin
+      for (t = 0; t < CONNS; t = t + 1) begin
+        if (acc_rewind_valid && acc_rewind_conn == t[CW-1:0]) begin
+          turn_count[t*TCW+:TCW] <= {TCW{1'b0}};
+        end else begin
+          turn_count[t*TCW+:TCW] <= turn_count[t*TCW+:TCW] +
+              {{(TCW - 1) {1'b0}}, adm_counted && acc_adm_conn == t[CW-1:0]} -
+              {{(TCW - 1) {1'b0}}, head_counted && hd_conn == t[CW-1:0]};
+        end
+        if ((acc_rewind_valid && acc_rewind_conn == t[CW-1:0]) ||
+            (head_missed && hd_conn == t[CW-1:0])) begin
+          turn_missed[t] <= 1'b1;
+        end else if (!stale[t] && !unsent[t]) begin
+          turn_missed[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Wait inputs. A read that finds the message unready, outside the window or gated ends
   // the class 2 wait, so a connection that cannot send never holds the late front.
   reg [WAITS-1:0] wait_ready;
@@ -564,8 +620,8 @@ module amb_oe_sched (
 
   always @* begin
     for (w = 0; w < CONNS; w = w + 1) begin
-      wait_ready[w] = backlog[w];
-      wait_owed[w] = has_backlog[w] && !(pf_fail && pf_conn == w[CW-1:0]);
+      wait_ready[w] = backlog[w] && !turn_ahead[w];
+      wait_owed[w] = has_backlog[w] && !turn_ahead[w] && !(pf_fail && pf_conn == w[CW-1:0]);
       wait_sent[w] = (take1 && hd_conn == w[CW-1:0]) || (take2 && pf_conn == w[CW-1:0]);
       wait_ready[CONNS+w] = due_any[w];
       wait_owed[CONNS+w] = owed[w];

@@ -43,7 +43,11 @@ module amb_oe_sched_chk (
     input logic [3:0] c3_conn,
     input logic [32:0] queued,
     input logic [5:0] late_count,
-    input logic [5:0] late_front
+    input logic [5:0] late_front,
+    input logic [3:0] aq_rd,
+    input logic [15:0] aq_alive,
+    input logic [3:0] aq_conn[16],
+    input logic [79:0] turn_count
 );
 
   localparam logic [3:0] KIND_DATA = 4'd1;
@@ -195,6 +199,23 @@ module amb_oe_sched_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       late_any && take4 |-> late_front == WAIT_RAW);
 
+  // Class 1 turns: each connection's count matches its live entries in the admission queue
+  logic [79:0] live_entries;
+  logic [3:0] slot;
+
+  always_comb begin
+    live_entries = '0;
+    for (int q = 0; q < 16; q++) begin
+      slot = aq_rd + 4'(q);
+      if (5'(q) < aq_count && aq_alive[slot]) begin
+        live_entries[aq_conn[slot]*5+:5] = live_entries[aq_conn[slot]*5+:5] + 5'd1;
+      end
+    end
+  end
+
+  a_turn_count :
+  assert property (@(posedge clk) disable iff (checks_off) turn_count == live_entries);
+
   c_class1 :
   cover property (@(posedge clk) disable iff (checks_off) take1);
   c_class2 :
@@ -256,5 +277,9 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .c3_conn(c3_conn),
     .queued(queued),
     .late_count(late_count),
-    .late_front(late_front)
+    .late_front(late_front),
+    .aq_rd(aq_rd),
+    .aq_alive(aq_alive),
+    .aq_conn(aq_conn),
+    .turn_count(turn_count)
 );

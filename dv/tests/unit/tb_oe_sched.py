@@ -89,6 +89,8 @@ class Env:
         self.frame = None
         self.end = None
         self.poison_rate = 0.0
+        self.poison_descs = set()
+        self.poisoned = []
         # Peer
         self.peer_next = [0] * CONNS
         self.peer_wnds = [peer_wnd] * CONNS
@@ -308,6 +310,10 @@ class Env:
         c = frm["conn"]
         poison = P_NONE
         if frm["kind"] in (K_DATA, K_RESEND) and self.rng.random() < self.poison_rate:
+            poison = P_UNDERRUN
+        if frm["kind"] == K_DATA and frm["desc"] in self.poison_descs:
+            self.poison_descs.discard(frm["desc"])
+            self.poisoned.append((self.cycle, frm))
             poison = P_UNDERRUN
         if frm["kind"] != K_RAW:
             self.end = {"conn": c, "kind": frm["kind"], "desc": frm["desc"], "seq": frm["seq"],
@@ -648,3 +654,68 @@ async def starved_classes(dut):
             for before, after in zip(own, own[1:]):
                 check_wait(env.frames[start:], f"bound {bound} conn {c}", before["cycle"],
                            after["cycle"], bound, backlog_ahead)
+
+
+@cocotb.test()
+async def queued_first_transmissions(dut):
+    """Six connections keep about twelve first transmissions queued, which class 1 sends in
+    admission order, so each connection's turn comes later than the bound. A raw frame, an
+    owed ACK and a resend under that burst still leave within the bound and the frame then
+    on the wire."""
+    bound, resend_bound = 100, 50
+    env = Env(dut, seed=19, peer_wnd=60000, wait_bound=bound)
+    await env.start()
+    busy = tuple(range(6))
+    for c in busy + (7,):
+        await env.open(c)
+    await env.settle()
+    peer_seq = (IRS + 1) & MASK
+    start = len(env.frames)
+    order = []
+    raw_due = ack_due = None
+    for k in range(2400):
+        if k == 600:
+            env.raw_pending, env.raw_len = 1, 64
+            raw_due = env.cycle
+        if k == 900:
+            env.segment(7, env.cycle, seq=peer_seq, ack=env.nxt[7], len=20, taken=20, data=1)
+        # A bound well under a connection's turn, and the newest message of connection 0
+        # leaves poisoned and is owed again
+        if k == 1150:
+            dut.or_wait_bound.value = resend_bound
+        if k == 1200:
+            env.poison_descs.add(max(i for i in order if env.descs[i].conn == 0
+                                     and not env.descs[i].sent))
+        if int(dut.u_sched.aq_count.value) < 12:
+            order.append(env.admit(busy[len(order) % len(busy)], 8))
+        await env.step()
+        if ack_due is None and k >= 900 and env.con("con_due_ack", 0, 16) >> 7 & 1:
+            ack_due = env.cycle
+    assert ack_due is not None, "the ACK was never owed"
+    assert env.poisoned, "the marked message was never sent"
+    await env.settle()
+    frames = env.frames[start:]
+
+    # Class 1 carried the burst up to the poisoned frame
+    cut, poisoned = env.poisoned[0]
+    firsts = [f["desc"] for f in frames if f["kind"] == K_DATA and f["cycle"] < cut]
+    assert firsts == order[:len(firsts)], "first transmissions left out of admission order"
+    assert len(firsts) > 40, f"only {len(firsts)} first transmissions before the poisoned one"
+
+    def first(kind, conn, due, seq=None):
+        found = [f for f in frames if f["kind"] == kind and f["conn"] == conn
+                 and f["cycle"] > due and (seq is None or f["seq"] == seq)]
+        assert found, f"no frame of kind {kind} on connection {conn} after {due}"
+        return found[0]["cycle"]
+
+    # The end of the poisoned frame reaches the connection unit at the next edge
+    resend_due = cut + 1
+    waits = (("raw frame", raw_due, first(K_RAW, 0, raw_due), bound),
+             ("ACK", ack_due, first(K_ACK, 7, ack_due), bound),
+             ("resend", resend_due, first(K_RESEND, 0, resend_due, poisoned["seq"]),
+              resend_bound))
+    for what, due, chosen, limit in waits:
+        dut._log.info("%s waited %d cycles", what, chosen - due)
+        check_wait(frames, what, due, chosen, limit, 0)
+    assert waits[0][2] - raw_due > bound and waits[1][2] - ack_due > bound, \
+        "a request went before its bound while class 1 was busy"

@@ -14,7 +14,8 @@ HERE = Path(__file__).resolve().parent
 SOURCES = [ROOT / "rtl/amb_oe_conn.v", ROOT / "rtl/amb_oe_sched.v", HERE / "amb_oe_sched_tb.v"]
 
 CASES = ["cut_through_latency", "backlog_and_order", "losses_and_go_back", "control_segments",
-         "wait_bound", "gate_hold", "rewind_removes", "starved_classes"]
+         "wait_bound", "gate_hold", "rewind_removes", "starved_classes",
+         "queued_first_transmissions"]
 
 
 @pytest.mark.parametrize("testcase", CASES)
