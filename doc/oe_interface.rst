@@ -567,7 +567,8 @@ Register           Address  Access  Fields and reset value
 ``CONN_SEL``       0x0144   RW      3:0, the connection whose live state ``LIVE`` shows
 ``LIVE``           0x0180   RO      12 words of live state, see below
 ``HMSG_DATA``      0x0200   WO      pushes a word into the host message staging buffer (512 words),
-                                    refused while ``HMSG_STATUS`` bit 16 is set
+                                    refused while ``HMSG_STATUS`` bit 16 is set or 512 words
+                                    are staged
 ``HMSG_SEND``      0x0204   WO      10:0 length, 15:12 connection, 31:16 tag
 ``HMSG_STATUS``    0x0208   RO      9:0 words staged, 16: a host message is being taken
 ``HREP_POP``       0x020C   RO      pops a host report: 15:0 tag, 19:16 connection, 23:20 reason,
