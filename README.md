@@ -140,8 +140,9 @@ by the period over the path's whole delay. For example, a port reached 100 ps af
 clock with 600 ps of logic after it gets a boundary time of 100 x 3,200 / 700 = 457 ps,
 so the driving unit has 457 ps for its 100 ps of logic and the loading unit 2,743 ps for
 its 600 ps. A unit in the middle of a path gets the difference of its two ports' boundary
-times. Block ports keep the block's own delays (20% of the period), every port has a 50 ps
-minimum delay, and delays are counted from a clock pin of one of the unit's flops, since
+times. Block ports keep the block's own delays (20% of the period). Every input has a 50 ps
+minimum delay and every output a -50 ps one, so an output must hold for the 50 ps that
+the input it drives assumes, at a unit boundary as at the block ports. Delays are counted from a clock pin of one of the unit's flops, since
 the flops at the far end of a port share the clock tree with the unit's own. The committed
 budgets were generated from the RTL with the registered unit boundaries, where the worst
 slack of the whole block before placement is +1,593 ps.
@@ -154,8 +155,10 @@ reset and kill synchronizers) is not part of any unit and is not laid out.
 
 `make pnr` ends with `scripts/pnr_report.py`, which reads each unit's reports and prints
 per corner the worst setup and hold slack, WNS and TNS, routed and unrouted nets, router
-DRC violations, and cells and macros (times in ps). It fails when a report is missing, so
-`make pnr` fails until every unit has been routed.
+DRC violations, and cells and macros (times in ps). It fails when a report is missing or
+does not parse, and on any negative slack at either corner, any unrouted net and any router
+violation, naming each failing unit and its faults. So `make pnr` fails until every unit is
+routed clean.
 
 The third attempt at the layout ran on the release RTL against the regenerated budgets,
 several units at a time on one 8-core machine with 23 GB, and routed `amb_rx_mac`,
