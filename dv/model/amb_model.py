@@ -8,6 +8,8 @@ advance_cycles. Predictions stay exact when the test keeps to these rules:
 - Call the model in the order the block sees events. Call rx_frame for a frame before
   any register or table access that the block performs after that frame's verdict, and
   wait for the verdict in the block (at least 32 cycles after /T/) before reading state.
+  A frame takes MAX_FRAME and the bank at its /S/, so a write of either whose access
+  cycle is the /S/ cycle or later goes to the model after the frame's rx_frame.
 - Rate limit: either leave RATE_REFILL at 0, or call advance_cycles with the cycles
   between fires (the model refills one token every RATE_REFILL cycles from the last
   write of RATE_REFILL or RATE_BURST). Fires of one frame are taken with no time between
@@ -42,9 +44,9 @@ advance_cycles. Predictions stay exact when the test keeps to these rules:
   count and whatever the test stores in last_rx_ts and last_tx_ts.
 - Truncated, aborted and oversized frames: the parser and extractor see every byte that
   the MAC forwarded, which ends before the word that shows the abort or the passing of
-  MAX_FRAME, and the last four of them are taken as the FCS when checking for
-  truncation. A frame that ends before the word that decides a header check counts in
-  no header counter. In a packet cut
+  MAX_FRAME, and the last four of them are taken as the FCS. A header byte at or past
+  that FCS is absent, so a frame that ends before the byte that decides a header check
+  counts in no header counter. In a packet cut
   short, a message is framed once its length field has arrived, matched once its type
   field has arrived, and its key is sent once the instrument field has arrived. Once
   its last role field has arrived it is processed whole, so it updates the speculative
@@ -728,9 +730,10 @@ class AmbModel:
         """Header checks in order; returns (result, feed, payload start, payload length).
 
         result is None when the frame ends inside its headers, 'ok' for a matched
-        packet, and otherwise the counter name of the first failing check.
+        packet, and otherwise the counter name of the first failing check. The last
+        four bytes of seen are the FCS, so a header byte among them is absent.
         """
-        n = len(seen)
+        n = len(seen) - 4
         if n < 14:
             return None, None, 0, 0
         etype = int.from_bytes(seen[12:14], "big")
@@ -742,8 +745,7 @@ class AmbModel:
             ip = 18
         if etype != N.ETH_IPV4:
             return "RX_NOT_UDP", None, 0, 0
-        # The word with the protocol byte decides the IPv4 field checks, and the word
-        # with the UDP port and length decides the rest.
+        # The protocol byte decides the IPv4 field checks, and the UDP length the rest
         if n < ip + 10:
             return None, None, 0, 0
         version = seen[ip] >> 4
@@ -913,22 +915,25 @@ class AmbModel:
                                      "little" if ctx["seq_le"] else "big")
                 out.seq = seq
                 if verdict:
-                    out.seq_result = self._sequence(feed, seq)
+                    out.seq_result = self._sequence(feed, seq, width)
         if verdict:
             self.committed.update(speculative)
         if drain:
             self.drain()
         return out
 
-    def _sequence(self, feed, seq):
+    def _sequence(self, feed, seq, width):
+        bits = 8 * width
+        mask = (1 << bits) - 1
         expected = self.seq_state[feed]
-        if expected is None or seq == expected:
+        ahead = None if expected is None else (seq - expected) & mask
+        if expected is None or ahead == 0:
             result = "first" if expected is None else "in_order"
-            self.seq_state[feed] = (seq + 1) & MASK64
-        elif seq > expected:
+            self.seq_state[feed] = (seq + 1) & mask
+        elif ahead < 1 << (bits - 1):
             result = "gap"
             self._count("SEQ_GAP")
-            self.seq_state[feed] = (seq + 1) & MASK64
+            self.seq_state[feed] = (seq + 1) & mask
         else:
             result = "repeat"
             self._count("SEQ_REPEAT")

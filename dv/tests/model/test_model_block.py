@@ -372,6 +372,45 @@ def test_sequence_wraps_and_short_payload():
     assert m.rx_frame(N.udp_frame(S.GROUP, S.PORT, bytes(10))).seq_result == "in_order"
 
 
+def _seq_feed(width):
+    m = AmbModel()
+    feed = L.pack_feed(group=S.GROUP, port=S.PORT, valid=1, seq_en=1, seq_offset=1,
+                       seq_width_m1=width - 1)
+    assert m.table_write(L.TBL_FEED, 0, feed) == 0
+    return m
+
+
+def _seq_frame(seq, width):
+    return N.udp_frame(S.GROUP, S.PORT, bytes(1) + seq.to_bytes(width, "big") + bytes(8))
+
+
+def test_sequence_in_field_width():
+    # One byte: 0 follows 255, and differences are taken modulo 256
+    m = _seq_feed(1)
+    steps = [(254, "first", 255), (255, "in_order", 0), (0, "in_order", 1),
+             (1, "in_order", 2), (2, "in_order", 3), (1, "repeat", 3), (130, "gap", 131),
+             (2, "gap", 3), (131, "repeat", 3), (3 + 127, "gap", 131), (3, "repeat", 131)]
+    for seq, result, expected in steps:
+        assert m.rx_frame(_seq_frame(seq, 1)).seq_result == result, seq
+        assert m.table_read(L.TBL_SEQ, 0) == (0, (1 << 64) | expected), seq
+    assert (m.counter("SEQ_GAP"), m.counter("SEQ_REPEAT")) == (3, 3)
+
+    # E + 128 is below E and E + 127 above it, whatever E is
+    for expected in (0, 100, 128, 200, 255):
+        for ahead, result in ((127, "gap"), (128, "repeat"), (255, "repeat"), (1, "gap")):
+            m = _seq_feed(1)
+            m.rx_frame(_seq_frame((expected - 1) % 256, 1))
+            got = m.rx_frame(_seq_frame((expected + ahead) % 256, 1)).seq_result
+            assert got == result, (expected, ahead)
+
+    # Two bytes wrap at 65,536
+    m = _seq_feed(2)
+    for seq, result in ((65534, "first"), (65535, "in_order"), (0, "in_order"),
+                        (65535, "repeat"), (2, "gap"), (32770, "gap"), (3, "repeat")):
+        assert m.rx_frame(_seq_frame(seq, 2)).seq_result == result, seq
+    assert m.table_read(L.TBL_SEQ, 0) == (0, (1 << 64) | 32771)
+
+
 def test_failed_frame_leaves_no_trace():
     m = setup()
     m.rx_frame(S.packet(1, [S.quote(INSTR, "bid", 90, 5)]))
@@ -542,17 +581,33 @@ def test_init_drop_comes_before_preamble():
 def test_short_frames_and_header_counters():
     m = setup()
     good = S.packet(1, [S.quote(INSTR, "ask", 150, 5)])
-    # ends right after the protocol word: a wrong protocol counts, a bad UDP length cannot
-    assert m.rx_frame(with_ip(good, 9, 6)[:24], aborted=True).header_result == "RX_NOT_UDP"
-    assert m.rx_frame(with_ip(good, 0, 0x44)[:24], aborted=True).header_result == "RX_IP_ERR"
-    assert m.rx_frame(good[:24], aborted=True).header_result is None
-    assert m.rx_frame(good[:23], aborted=True).header_result is None
-    # the UDP port and length word (bytes 36 to 39) decides the feed
-    assert m.rx_frame(good[:40], aborted=True).header_result == "ok"
-    assert m.rx_frame(good[:43], aborted=True).header_result == "ok"
-    assert m.rx_frame(good[:39], aborted=True).header_result is None
+    body = good[:-4]
+    # The last four bytes forwarded before an abort are the FCS, so a cut at 28 ends the
+    # frame at 24, past the protocol byte: a wrong protocol counts, a bad UDP length cannot
+    assert m.rx_frame(with_ip(good, 9, 6)[:28], aborted=True).header_result == "RX_NOT_UDP"
+    assert m.rx_frame(with_ip(good, 0, 0x44)[:28], aborted=True).header_result == "RX_IP_ERR"
+    assert m.rx_frame(good[:28], aborted=True).header_result is None
+    assert m.rx_frame(with_ip(good, 9, 6)[:24], aborted=True).header_result is None
+    # the UDP length (bytes 38 and 39) decides the feed
+    assert m.rx_frame(good[:44], aborted=True).header_result == "ok"
+    assert m.rx_frame(good[:47], aborted=True).header_result == "ok"
+    assert m.rx_frame(good[:43], aborted=True).header_result is None
     c = m.counters_dict()
     assert (c["RX_NOT_UDP"], c["RX_IP_ERR"], c["RX_PACKETS"], c["RX_TRUNCATED"]) == (1, 1, 2, 2)
+
+    # Runts with a good FCS over a cut frame: header bytes among the FCS are absent
+    for end in (12, 13, 18, 23, 36, 39):
+        out = m.rx_frame(N.with_fcs(body[:end]))
+        assert out.mac_result == "RX_RUNT" and out.header_result is None, end
+    ipv6 = bytearray(body)
+    ipv6[12:14] = b"\x86\xdd"
+    assert m.rx_frame(N.with_fcs(ipv6[:14])).header_result == "RX_NOT_UDP"
+    tagged = S.packet(1, [], vlan=5)[:-4]
+    assert m.rx_frame(N.with_fcs(tagged[:17])).header_result is None
+    assert m.rx_frame(N.with_fcs(with_ip(good, 9, 6)[:24])).header_result == "RX_NOT_UDP"
+    assert m.rx_frame(N.with_fcs(body[:40])).header_result == "ok"
+    c = m.counters_dict()
+    assert (c["RX_NOT_UDP"], c["RX_IP_ERR"], c["RX_PACKETS"], c["RX_TRUNCATED"]) == (3, 1, 3, 3)
 
 
 def test_oversize_stops_before_its_word():
