@@ -76,7 +76,8 @@ Features
      - ``rg_regs`` ``reset_and_map``, ``rw_fields``, ``max_frame_limit``, ``kill``,
        ``cycle_counter``, ``counters``, ``table_commands``, ``table_errors``,
        ``busy_refusals``, ``request_gap``; ``test_rg_regs_header.py``,
-       ``test_rg_tables.py``; gate ``registers``, ``counters_and_clear``
+       ``test_rg_tables.py``; gate ``registers``, ``counters_and_clear``,
+       ``max_frame_write_during_a_frame``
    * - Table command busy time of at most 544 cycles
      - gate ``busy_against_longest_frames`` (every table kind at points from /S/ to the gap
        of back-to-back 2,048-byte frames); ``ap_busy_bound`` in every gate case; the

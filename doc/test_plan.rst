@@ -36,12 +36,14 @@ Features
    * - Receive MAC: decode, preamble and SFD, byte enables, CRC-32, abort, runt,
        over-length, one verdict per frame
      - ``rx_mac`` ``standard_frames``, ``terminate_lanes``, ``aborts``,
-       ``preamble_errors``, ``max_frame_boundary``, ``random_mix``; top ``failed_frames``
+       ``preamble_errors``, ``max_frame_boundary``, ``random_mix``; top ``failed_frames``,
+       ``max_frame_write_during_a_frame``
    * - Header parser: Ethernet with one VLAN tag, IPv4 checks and options, UDP, feed
        match, sequence numbers, payload forwarding, cut streams
      - ``hdr_parser`` ``headers_match``, ``header_errors``, ``feed_table``,
        ``truncation``, ``sequence_numbers``, ``verdict_stream``, ``host_during_frame``;
-       top ``random_traffic``, ``review_seq_gap``
+       top ``random_traffic``, ``review_seq_gap``, ``header_counters_of_cut_frames``,
+       ``sequence_wraps_one_byte``, ``sequence_wraps_two_and_four_bytes``
    * - Field extractor over its whole range: length and type fields at offsets 0 to 7,
        1 and 2 bytes, either order, messages of 8 to 512 bytes, 8 fields of 1 to 8 bytes,
        signs, roles, side codes, malformed and unknown messages, cut packets
@@ -93,7 +95,8 @@ Features
        ``test_reset_and_map``, ``test_counters``, ``test_cycle_and_timestamps``,
        ``test_busy_refusals``, ``test_bank_swap``, ``test_no_port_to_port_path`` (Yosys
        finds no combinational path from an input port to an output port of ``amb_regs``
-       or ``amb_table_access``); ``amb_regs_prove``; top ``reset_mid_traffic``
+       or ``amb_table_access``); ``amb_regs_prove``; top ``reset_mid_traffic``,
+       ``order_id_read_after_write``
    * - Counters
      - ``regs_ta`` ``test_counters``; the counter comparison at the end of every top case
    * - Timestamps
@@ -101,7 +104,8 @@ Features
    * - Reset and initialization
      - ``rx_mac`` ``init_drops``; ``instr_lookup`` ``init_sweep``; ``instr_state``
        ``init_sweep``; ``rule_engine`` ``init_sweep_and_host_port``; ``regs_ta``
-       ``test_init_wait``; top ``reset_mid_traffic``, ``busy_refusals``
+       ``test_init_wait``; top ``reset_mid_traffic``, ``busy_refusals``,
+       ``feed_entries_clear_after_reset`` (three seeds of random power-on state)
    * - Latency of at most 14 cycles
      - top ``latency`` (192 placements of 1-byte fields, worst case 13 cycles) and
        ``latency_sweep_0`` to ``latency_sweep_5`` (288 layouts over field widths, byte

@@ -284,8 +284,8 @@ class Env:
         raise AssertionError("INIT_DONE never rose")
 
     # Registers, mirrored in the model
-    async def reg_write(self, addr, value, model=True, expect_err=None):
-        err = await self.apb.write(addr, value)
+    async def reg_write(self, addr, value, model=True, expect_err=None, setup_now=False):
+        err = await self.apb.write(addr, value, setup_now)
         want = None
         if model:
             want = int(self.model.reg_write(addr, value))
@@ -296,8 +296,8 @@ class Env:
                 addr, value, err, want)
         return err
 
-    async def reg_read(self, addr, model=True, mask=MASK32):
-        value, err = await self.apb.read(addr)
+    async def reg_read(self, addr, model=True, mask=MASK32, setup_now=False):
+        value, err = await self.apb.read(addr, setup_now)
         if model:
             want, want_err = self.model.reg_read(addr)
             assert err == int(want_err), "read 0x%03x: pslverr %d, expected %d" % (

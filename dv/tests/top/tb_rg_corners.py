@@ -454,3 +454,40 @@ async def key_move_racing_traffic(dut):
     assert all(rx.result.outcome == "pass" for rx in sent)
     assert (await env.exposure(XI)).open_buy == 60
     await env.finish()
+
+
+@cocotb.test()
+async def max_frame_write_during_a_frame(dut):
+    """A MAX_FRAME write in the /S/ cycle of a 286-byte frame or up to 40 cycles after it
+    leaves that frame's limit alone. The frame right behind gets the new limit, and so
+    does one whose /S/ follows the access cycle directly."""
+    env = await start_env(dut, watchdog_cycles=600000)
+    await env.setup()
+    frame = udp(E.order(X, qty=1), E.heartbeat() * 28)
+    assert len(frame) == 286
+    passed = 0
+    for old, new in ((M.MAX_FRAME_RESET, 200), (200, M.MAX_FRAME_RESET)):
+        for offset in (-1, 0, 1, 5, 20, 40):
+            await env.reg_write(M.REG_MAX_FRAME, old)
+            start = cycle_now() + 8
+            rx = env.send(frame, start_at=start)
+            await env.until(start + offset - 1)
+            await env.reg_write(M.REG_MAX_FRAME, new, setup_now=True)
+            assert env.last_access == start + offset
+            behind = env.send(frame)
+            first = await env.wait_done(rx)
+            second = await env.wait_done(behind)
+            limit = new if offset < 0 else old
+            for result, frame_limit in ((first, limit), (second, new)):
+                reason = result.reason if result.outcome == "reject" else 0
+                want = 0 if frame_limit >= len(frame) else R["MAX_FRAME"]
+                assert reason == want, "MAX_FRAME %d to %d in /S/ + %d: model reason %s" % (
+                    old, new, offset, M.REASONS.get(reason, "pass"))
+                passed += result.outcome == "pass"
+            await env.quiet()
+            await env.check_counters()
+            assert not env.errors, "MAX_FRAME %d to %d in /S/ + %d:\n%s" % (
+                old, new, offset, "\n".join(env.errors[:10]))
+    assert (await env.exposure(XI)).open_buy == passed
+    await env.reg_write(M.REG_MAX_FRAME, M.MAX_FRAME_RESET)
+    await env.finish()

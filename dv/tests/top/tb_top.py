@@ -316,3 +316,99 @@ async def max_frame_cap(dut):
     env.adjust["ORD_SENT"] -= 1
     env.adjust["ORD_POISONED"] += 1
     await env.finish()
+
+
+def _with_bytes(packet, offset, data):
+    return packet[:offset] + bytes(data) + packet[offset + len(data):]
+
+
+@cocotb.test()
+async def header_counters_of_cut_frames(dut):
+    """A header byte that lies among the FCS bytes of a cut frame is absent, so it fails no
+    header check. Each cut frame is followed at the minimum gap by a good one."""
+    env = await start_env(dut, seed=85, watchdog_cycles=400000)
+    x = Instrument(800, 0x0808080808080808, 0x8)
+    fa = (await standard(env, [x], {800: always_rule()}, feeds=(FEED_A,)))[0]
+    packet = fa.packet([F.quote(x.value_a, 1, 1, 2, 2)], seq=1)
+    tagged = fa.packet([F.quote(x.value_a, 1, 1, 2, 2)], seq=1, vlan=12)
+    not_udp = _with_bytes(packet, 23, [6])
+    not_ipv4 = _with_bytes(packet, 12, [0x08, 0x06])
+
+    # Runts with a good FCS over the first n bytes, and aborts whose last forwarded word
+    # holds the FCS, as (frame bytes, cut, abort position)
+    cases = [(packet, 18, None), (packet, 12, None), (packet, 36, None),
+             (F.with_fcs(packet), None, 40)]
+    cases += [(packet, end, None) for end in range(10, 46)]
+    cases += [(F.with_fcs(packet), None, at) for at in range(14, 52)]
+    cases += [(not_udp, 23, None), (not_udp, 24, None), (not_ipv4, 13, None),
+              (not_ipv4, 14, None), (F.with_fcs(not_udp), None, 28)]
+    cases += [(tagged, end, None) for end in (16, 17, 18, 27, 28, 40, 41, 44)]
+    for number, (data, end, abort_at) in enumerate(cases):
+        if abort_at is None:
+            rx = env.send(F.raw_with_fcs(data[:end]))
+        else:
+            rx = env.send(data, abort_at=abort_at)
+        if number < 4:
+            mac = "RX_RUNT" if abort_at is None else "RX_ABORT"
+            assert rx.outcome.mac_result == mac and rx.outcome.header_result is None, (
+                "model counts header check %s" % rx.outcome.header_result)
+        good = env.send(fa.frame([F.heartbeat()]))
+        await env.wait_verdict(good)
+        try:
+            await env.check_counters()
+        except AssertionError as error:
+            raise AssertionError("after a frame cut at %s, aborted at %s (model: %s): %s" % (
+                end, abort_at, rx.outcome.header_result, error)) from None
+    await env.finish()
+
+
+async def _write_at(env, cycle, addr, value):
+    """APB write with its access cycle in cycle, the model not told."""
+    while cycle_now() < cycle - 1:
+        await RisingEdge(env.dut.clk)
+    assert cycle_now() == cycle - 1, "too late for an access in cycle %d" % cycle
+    assert not await env.apb.write(addr, value, setup_now=True)
+    assert env.apb.last_access_cycle == cycle
+
+
+@cocotb.test()
+async def max_frame_write_during_a_frame(dut):
+    """A MAX_FRAME write in the /S/ cycle of a 286-byte frame or up to 40 cycles after it
+    leaves that frame's limit alone. The frame right behind gets the new limit, and so
+    does one whose /S/ follows the access cycle directly."""
+    env = await start_env(dut, seed=86, watchdog_cycles=300000)
+    x = Instrument(900, 0x0909090909090909, 0x9)
+    fa = (await standard(env, [x], {900: always_rule()}, feeds=(FEED_A,)))[0]
+
+    def frame():
+        data = fa.frame([F.quote(x.value_a, 1, 1, 2, 2), F.side_msg(x.value_a, 0x1234, 3, 3)]
+                        + [F.heartbeat()] * 21)
+        assert len(data) == 286
+        return data
+
+    for old, new in ((1522, 200), (200, 1522)):
+        for offset in (-1, 0, 1, 5, 20, 40):
+            await env.reg_write(REG_MAX_FRAME, old)
+            start = cycle_now() + 8
+            if offset < 0:
+                env.model.reg_write(REG_MAX_FRAME, new)
+            rx = env.send(frame(), start_at=start)
+            await _write_at(env, start + offset, REG_MAX_FRAME, new)
+            if offset >= 0:
+                env.model.reg_write(REG_MAX_FRAME, new)
+            behind = env.send(frame())
+            limit = new if offset < 0 else old
+            assert rx.outcome.verdict_pass == (limit >= 286)
+            assert behind.outcome.verdict_pass == (new >= 286)
+            await rx.started.wait()
+            assert rx.start_cycle == start
+            await env.wait_verdict(behind)
+            try:
+                await env.check_counters()
+                await env.check_state([x.index])
+            except AssertionError as error:
+                raise AssertionError("MAX_FRAME %d to %d written %d cycles after /S/: %s" % (
+                    old, new, offset, error)) from None
+            await env.wait_tx_idle()
+    await env.reg_write(REG_MAX_FRAME, 1522)
+    await env.finish()

@@ -1,15 +1,17 @@
 """Reset, review cases, bank swaps and the kill switch at the top level."""
 
+import random
+
 import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from tb import frames as F
 from tb import tables as T
 from tb.env import (REG_BANK_SWAP, REG_CNT_BASE, REG_CTRL, REG_ID, REG_KILL_CLEAR,
-                    REG_MAX_FRAME, REG_STATUS, REG_TBL_CMD, REG_TBL_DATA0, REG_TBL_INDEX,
-                    STATUS_KILL_ACTIVE, STATUS_KILL_PIN, STATUS_SWAP_PENDING, TMPL_BUY,
-                    TMPL_SHORT_BUY, COUNTERS, Feed, start_env)
-from tb.scenario import FEED_A, Instrument, always_rule, send_checked, standard
+                    REG_MAX_FRAME, REG_ORDER_ID_HI, REG_ORDER_ID_LO, REG_STATUS, REG_TBL_CMD,
+                    REG_TBL_DATA0, REG_TBL_INDEX, STATUS_KILL_ACTIVE, STATUS_KILL_PIN,
+                    STATUS_SWAP_PENDING, TMPL_BUY, TMPL_SHORT_BUY, COUNTERS, Feed, start_env)
+from tb.scenario import FEED_A, SPACE_A, Instrument, always_rule, send_checked, standard
 from tb.xgmii import cycle_now
 
 
@@ -201,6 +203,174 @@ async def review_seq_gap(dut):
     assert value == 1, "SEQ_GAP %d" % value
     err, entry = await env.table_read(T.SEQ, fa.index)
     assert T.seq_fields(entry) == {"expected": 103, "valid": 1}, T.seq_fields(entry)
+    await env.finish()
+
+
+MASK64 = (1 << 64) - 1
+FEED_VALID = 1 << 48
+FEED_TYPE_VALID = 0xFFFFFFFF << 160
+
+# Sequence numbers in the low bytes of the packet header's 4-byte number
+ONE_BYTE_FEED = dict(index=2, group=0xE0000103, port=20003, key_space=SPACE_A,
+                     seq_offset=3, seq_width=1)
+TWO_BYTE_FEED = dict(index=3, group=0xE0000104, port=20004, key_space=SPACE_A,
+                     seq_offset=2, seq_width=2)
+
+
+async def _sequence_step(env, feed, seq, result, expected):
+    """Send one passing packet numbered seq, then read back the feed's state and counters."""
+    rx = await send_checked(env, feed.frame([F.heartbeat()], seq=seq))
+    want = env.model.table_read(T.SEQ, feed.index)[1]
+    assert rx.outcome.seq_result == result and want == (1 << 64) | expected, (
+        "model: seq %d gives %s, EXPECTED %d" % (seq, rx.outcome.seq_result, want & MASK64))
+    err, entry = await env.table_read(T.SEQ, feed.index)
+    assert not err
+    got = T.seq_fields(entry)
+    assert got == {"expected": expected, "valid": 1}, "seq %d: SEQ entry %s, want EXPECTED %d" % (
+        seq, got, expected)
+    await env.check_counters(("SEQ_GAP", "SEQ_REPEAT"))
+
+
+async def _clear_sequence(env, feed):
+    await env.table_write(T.FEED, feed.index, feed.entry((1 << len(F.MAIN_TYPES)) - 1))
+    err, entry = await env.table_read(T.SEQ, feed.index)
+    assert T.seq_fields(entry)["valid"] == 0, "feed write left the sequence state valid"
+
+
+@cocotb.test()
+async def sequence_wraps_one_byte(dut):
+    """A 1-byte sequence number wraps from 255 to 0 and is compared modulo 256."""
+    env = await start_env(dut, seed=114, watchdog_cycles=200000)
+    x = Instrument(1800, 0x1800, 0x1801)
+    feed = (await standard(env, [x], {}, feeds=(ONE_BYTE_FEED,)))[0]
+
+    # 254 to 2 in order
+    for seq, result, expected in ((254, "first", 255), (255, "in_order", 0),
+                                  (0, "in_order", 1), (1, "in_order", 2), (2, "in_order", 3)):
+        await _sequence_step(env, feed, seq, result, expected)
+    assert env.model.counter("SEQ_GAP") == 0 and env.model.counter("SEQ_REPEAT") == 0
+
+    # A gap and a repeat across the wrap
+    await _clear_sequence(env, feed)
+    for seq, result, expected in ((253, "first", 254), (1, "gap", 2), (255, "repeat", 2),
+                                  (2, "in_order", 3)):
+        await _sequence_step(env, feed, seq, result, expected)
+
+    # E + 127 is above E and E + 128 below it, with and without a wrap in between
+    for seq, result, expected in ((3 + 127, "gap", 131), ((131 + 128) % 256, "repeat", 131),
+                                  ((131 + 127) % 256, "gap", 3), (3 + 128, "repeat", 3),
+                                  (3, "in_order", 4)):
+        await _sequence_step(env, feed, seq, result, expected)
+    assert env.model.counter("SEQ_GAP") == 3 and env.model.counter("SEQ_REPEAT") == 3
+    await env.finish()
+
+
+@cocotb.test()
+async def sequence_wraps_two_and_four_bytes(dut):
+    """2-byte numbers wrap from 65,535 to 0 and 4-byte ones from 2^32 - 1."""
+    env = await start_env(dut, seed=115, watchdog_cycles=200000)
+    x = Instrument(1900, 0x1900, 0x1901)
+    two, four = await standard(env, [x], {}, feeds=(TWO_BYTE_FEED, FEED_A))
+    steps = {
+        two: ((65534, "first", 65535), (65535, "in_order", 0), (0, "in_order", 1),
+              (1, "in_order", 2), (65535, "repeat", 2), (5, "gap", 6),
+              (6 + 32767, "gap", 32774), ((32774 + 32768) % 65536, "repeat", 32774)),
+        four: ((0xFFFFFFFE, "first", 0xFFFFFFFF), (0xFFFFFFFF, "in_order", 0),
+               (0, "in_order", 1), (0xFFFFFFF0, "repeat", 1), (0x80000001, "repeat", 1),
+               (0x80000000, "gap", 0x80000001)),
+    }
+    for feed, cases in steps.items():
+        for seq, result, expected in cases:
+            await _sequence_step(env, feed, seq, result, expected)
+    assert env.model.counter("SEQ_GAP") == 3 and env.model.counter("SEQ_REPEAT") == 3
+    await env.finish()
+
+
+@cocotb.test()
+async def order_id_read_after_write(dut):
+    """ORDER_ID reads set up in the cycle after the ORDER_ID_HI write, and two cycles after."""
+    env = await start_env(dut, seed=116, watchdog_cycles=100000)
+    x = Instrument(2000, 0x2000, 0x2001)
+    fa = (await standard(env, [x], {x.index: always_rule()}, feeds=(FEED_A,)))[0]
+
+    # Each pair of reads follows the HI write with no idle cycle between the transfers
+    for low, high in ((0x00000100, 0x00000077), (0xFFFFFFFF, 0x12345678), (0, 0),
+                      (0x89ABCDEF, 0xFFFFFFFF)):
+        await env.reg_write(REG_ORDER_ID_LO, low)
+        await env.reg_write(REG_ORDER_ID_HI, high)
+        access = env.apb.last_access_cycle
+        got_low = await env.reg_read(REG_ORDER_ID_LO)
+        assert env.apb.last_access_cycle == access + 2, "LO read not set up in a + 1"
+        got_high = await env.reg_read(REG_ORDER_ID_HI)
+        assert (got_low, got_high) == (low, high), (
+            "read in a + 1: 0x%08x 0x%08x, wrote 0x%08x 0x%08x" % (got_low, got_high, low, high))
+
+    # Reads set up in a + 2
+    await env.reg_write(REG_ORDER_ID_LO, 0x00000200)
+    await env.reg_write(REG_ORDER_ID_HI, 0x00000078)
+    access = env.apb.last_access_cycle
+    await RisingEdge(dut.clk)
+    got_low = await env.reg_read(REG_ORDER_ID_LO, setup_now=True)
+    assert env.apb.last_access_cycle == access + 3, "LO read not set up in a + 2"
+    got_high = await env.reg_read(REG_ORDER_ID_HI)
+    assert (got_low, got_high) == (0x200, 0x78)
+
+    # A fire right behind the write takes the new ID, and the next ID reads back
+    new_id = 0x0000007900000300
+    await env.reg_write(REG_ORDER_ID_LO, new_id & 0xFFFFFFFF)
+    await env.reg_write(REG_ORDER_ID_HI, new_id >> 32)
+    rx = env.send(fa.frame([F.quote(x.value_a, 1, 1, 2, 2)]))
+    assert [o.oid for o in rx.outcome.orders] == [new_id], "model gives another order ID"
+    await env.wait_verdict(rx)
+    await env.wait_tx_idle()
+    order = env.monitor.frames[-1]
+    assert int.from_bytes(order.data[62:70], "big") == new_id, "order ID patch %s" % (
+        order.data[62:70].hex())
+    assert await env.reg_read(REG_ORDER_ID_LO) == 0x301
+    assert await env.reg_read(REG_ORDER_ID_HI) == 0x79
+    await env.finish()
+
+
+async def _check_feeds_clear(env):
+    # The other fields are not reset, so the entry is read without the model
+    bad = []
+    for index in range(64):
+        entry = await env.raw_table_read(T.FEED, index)
+        want = env.model.table_read(T.FEED, index)[1]
+        mask = FEED_VALID | FEED_TYPE_VALID
+        if entry & mask != want & mask:
+            bad.append("%d: VALID %d TYPE_VALID 0x%08x" % (
+                index, (entry >> 48) & 1, (entry >> 160) & 0xFFFFFFFF))
+    assert not bad, "FEED entries not clear after reset: " + ", ".join(bad[:8])
+
+
+@cocotb.test()
+async def feed_entries_clear_after_reset(dut):
+    """VALID and TYPE_VALID of every FEED entry read 0 after reset, from random power-on
+    state and from entries written with both set."""
+    seed = cocotb.RANDOM_SEED
+    rng = random.Random(seed)
+    env = await start_env(dut, seed=seed, watchdog_cycles=100000)
+
+    # Template words were never written, so they show that the RAMs started random
+    words = []
+    for bank in (0, 1):
+        for index in range(8):
+            err, word = await env.table_read(T.TMPL, index, bank=bank)
+            assert not err
+            words.append(word)
+    assert any(words), "template RAM reads all zero, so the build did not start random"
+    await _check_feeds_clear(env)
+
+    # Written entries are cleared by the next reset too
+    for index in range(64):
+        entry = T.feed_entry(rng.getrandbits(32), rng.getrandbits(16),
+                             type_valid=rng.getrandbits(32) | 1)
+        await env.table_write(T.FEED, index, entry)
+    err, entry = await env.table_read(T.FEED, 63)
+    assert entry & FEED_VALID and entry & FEED_TYPE_VALID, "FEED write did not stick"
+    await env.reset()
+    await _check_feeds_clear(env)
     await env.finish()
 
 

@@ -57,6 +57,7 @@ def test_rg_checks(testcase, seed):
     ("rg3_cancels_while_killed", 53),
     ("rg4_two_connections_one_port", 54),
     ("rg5_bad_preamble_with_good_fcs", 55),
+    ("max_frame_write_during_a_frame", 56),
 ])
 def test_rg_corners(testcase, seed):
     run_rg_top("tb_rg_corners", testcase, seed)

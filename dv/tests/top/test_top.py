@@ -22,6 +22,8 @@ from tb.runner import run_top  # noqa: E402
     ("host_state_race", 61),
     ("multipliers", 71),
     ("max_frame_cap", 84),
+    ("header_counters_of_cut_frames", 85),
+    ("max_frame_write_during_a_frame", 86),
 ])
 def test_functional(testcase, seed):
     run_top("tb_top", testcase, seed)
@@ -44,6 +46,12 @@ def test_performance(testcase, seed):
     ("review_seq_gap", 106),
     ("bank_swap_race", 107),
     ("kill_switch", 108),
+    ("sequence_wraps_one_byte", 114),
+    ("sequence_wraps_two_and_four_bytes", 115),
+    ("order_id_read_after_write", 116),
+    ("feed_entries_clear_after_reset", 111),
+    ("feed_entries_clear_after_reset", 112),
+    ("feed_entries_clear_after_reset", 113),
 ])
 def test_control(testcase, seed):
     run_top("tb_top_control", testcase, seed)
