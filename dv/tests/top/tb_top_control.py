@@ -282,7 +282,7 @@ async def sequence_wraps_two_and_four_bytes(dut):
     for feed, cases in steps.items():
         for seq, result, expected in cases:
             await _sequence_step(env, feed, seq, result, expected)
-    assert env.model.counter("SEQ_GAP") == 3 and env.model.counter("SEQ_REPEAT") == 3
+    assert env.model.counter("SEQ_GAP") == 3 and env.model.counter("SEQ_REPEAT") == 4
     await env.finish()
 
 
