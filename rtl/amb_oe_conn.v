@@ -247,19 +247,6 @@ module amb_oe_conn (
     end
   endfunction
 
-  // A message of len bytes from seq ends at or before una + wnd
-  function fits_window;
-    input [SW-1:0] seq;
-    input [LW-1:0] len;
-    input [SW-1:0] una;
-    input [WW-1:0] wnd;
-    reg [SW-1:0] over;
-    begin
-      over = seq + {{(SW - LW) {1'b0}}, len} - una;
-      fits_window = (over[SW-1:WW] == {(SW - WW) {1'b0}}) && (over[WW-1:0] <= wnd);
-    end
-  endfunction
-
   // Next descriptor in an aligned ring of 2^log2 entries
   function [DW-1:0] ring_next;
     input [DW-1:0] desc;

@@ -184,19 +184,6 @@ module amb_oe_sched (
   output reg [DW-1:0] sch_ev_desc;
   output reg sch_ev_skip;
 
-  // A message of seq and len ends at or before una + wnd
-  function fits_window;
-    input [SW-1:0] seq;
-    input [LW-1:0] len;
-    input [SW-1:0] una;
-    input [WW-1:0] wnd;
-    reg [SW-1:0] over;
-    begin
-      over = seq + {{(SW - LW) {1'b0}}, len} - una;
-      fits_window = (over[SW-1:WW] == {(SW - WW) {1'b0}}) && (over[WW-1:0] <= wnd);
-    end
-  endfunction
-
   function data_state;
     input [STW-1:0] state;
     begin
