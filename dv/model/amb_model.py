@@ -797,10 +797,10 @@ class AmbModel:
         # MAC
         self._count("RX_FRAMES")
         size = len(frame)
-        if aborted:
-            mac = "RX_ABORT"
-        elif size > self.max_frame:
+        if size > self.max_frame:
             mac = "RX_OVERSIZE"
+        elif aborted:
+            mac = "RX_ABORT"
         elif size < 64:
             mac = "RX_RUNT"
         elif not N.fcs_ok(frame):

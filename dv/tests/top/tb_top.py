@@ -412,3 +412,23 @@ async def max_frame_write_during_a_frame(dut):
             await env.wait_tx_idle()
     await env.reg_write(REG_MAX_FRAME, 1522)
     await env.finish()
+
+
+@cocotb.test()
+async def abort_after_max_frame(dut):
+    """A frame aborted after its length passed MAX_FRAME counts in RX_OVERSIZE, not in
+    RX_ABORT, and one aborted before it counts in RX_ABORT."""
+    env = await start_env(dut, seed=87, watchdog_cycles=200000)
+    x = Instrument(950, 0x0950095009500950, 0x95)
+    fa = (await standard(env, [x], {950: always_rule()}, feeds=(FEED_A,)))[0]
+    await env.reg_write(REG_MAX_FRAME, 200)
+    frame = fa.frame([F.quote(x.value_a, 1, 1, 2, 2)] + [F.heartbeat()] * 21)
+    for abort_at, counter in ((260, "RX_OVERSIZE"), (180, "RX_ABORT")):
+        rx = env.send(frame, abort_at=abort_at)
+        assert rx.outcome.mac_result == counter
+        assert not rx.outcome.verdict_pass
+        await env.wait_verdict(rx)
+        await env.check_counters()
+        await env.wait_tx_idle()
+    await env.reg_write(REG_MAX_FRAME, 1522)
+    await env.finish()

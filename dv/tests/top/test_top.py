@@ -24,6 +24,7 @@ from tb.runner import run_top  # noqa: E402
     ("max_frame_cap", 84),
     ("header_counters_of_cut_frames", 85),
     ("max_frame_write_during_a_frame", 86),
+    ("abort_after_max_frame", 87),
 ])
 def test_functional(testcase, seed):
     run_top("tb_top", testcase, seed)
