@@ -998,7 +998,6 @@ at least 12, as every IPv4 and UDP checksum is. A ``LEN`` of 0 is sent as 1 byte
 ``LEN`` above 128 as 128 bytes.
 
 ``SEQ``: bits 63:0 ``EXPECTED`` and bit 64 ``VALID``, the feed's sequence state.
-``EXPECTED`` is below 2^N for the feed's ``SEQ_WIDTH``.
 
 ``HOST_TX``: bits 31:0 hold frame bytes ``4w`` to ``4w + 3`` as for ``TMPL``.
 
