@@ -160,46 +160,50 @@ does not parse, and on any negative slack at either corner, any unrouted net and
 violation, naming each failing unit and its faults. So `make pnr` fails until every unit is
 routed clean.
 
-The third attempt at the layout ran on the release RTL against the regenerated budgets,
-several units at a time on one 8-core machine with 23 GB, and routed `amb_rx_mac`,
-`amb_tx_mac` and `amb_price_scale` to the end. Later runs on the same RTL and budgets add
-units as they finish. The `make pnr` figures of the routed units (times in ps):
+The routed units were laid out again with the output minimum delays of -50 ps, against the
+committed budgets, several at a time on one 8-core machine with 23 GB. `amb_regs`,
+`amb_hdr_parser` and `amb_rx_mac` ran on the current RTL, which changed the `ORDER_ID`
+read, the header fields that lie past a frame's end, the `TYPE_VALID` flops, the sequence
+state and the per-frame `MAX_FRAME`. The others have not changed since the release. The
+`make pnr` figures of the routed units (times in ps):
 
 ```
 design      WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rx_mac       264.25  0.00  0.00       35.02  0.00  0.00       350.50  0.00  0.00       35.39  0.00  0.00    2125         0    0   2281       0
-amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  0.00       19.83  0.00  0.00    3165         0    0   3518       2
-amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00       30.82  0.00  0.00   20862         0    0  21617       0
+amb_rx_mac       268.88  0.00  0.00       35.78  0.00  0.00       351.59  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
+amb_tx_mac       287.45  0.00  0.00       41.52  0.00  0.00       359.28  0.00  0.00        5.76  0.00  0.00    3165         0    0   3518       2
+amb_price_scale  367.31  0.00  0.00       28.55  0.00  0.00       444.15  0.00  0.00        3.41  0.00  0.00   20862         0    0  21617       0
 amb_instr_lookup  27.72  0.00  0.00       18.31  0.00  0.00       266.44  0.00  0.00       22.47  0.00  0.00    9316         0    0  11321       8
-amb_hdr_parser    66.35  0.00  0.00       31.97  0.00  0.00       141.84  0.00  0.00       30.83  0.00  0.00   20316         0    0  21263       0
-amb_commit_ctrl  204.81  0.00  0.00       36.14  0.00  0.00       297.62  0.00  0.00       40.37  0.00  0.00   12285         0    0  12846       0
-amb_regs         200.35  0.00  0.00       34.56  0.00  0.00       282.31  0.00  0.00       33.75  0.00  0.00   12230         0    0  12193       0
+amb_hdr_parser    54.60  0.00  0.00       27.42  0.00  0.00       137.65  0.00  0.00        4.37  0.00  0.00   19700         0    0  20632       0
+amb_commit_ctrl  204.81  0.00  0.00       36.14  0.00  0.00       297.62  0.00  0.00        3.37  0.00  0.00   12285         0    0  12846       0
+amb_regs          32.20  0.00  0.00       49.68  0.00  0.00       193.88  0.00  0.00        4.40  0.00  0.00   12509         0    0  12486       0
 ```
 
-`amb_instr_lookup` and `amb_hdr_parser` were routed in a fourth run on the release RTL and
-budgets, beside other layouts and simulations, in 2 hours 12 minutes and 2 hours 25 minutes,
-with peaks of 6.3 GB and about 6.7 GB in detailed routing. `amb_commit_ctrl` was routed
-in a fifth run on the same RTL and budgets, beside another layout, a synthesis and many
-simulations, in 2 hours 20 minutes with a peak of 4.3 GB in detailed routing, and `amb_regs` beside it in
-2 hours 57 minutes with a peak of 4.4 GB.
+A run took from 19 minutes (`amb_rx_mac`) to 86 minutes (`amb_price_scale`), with peaks
+of 1.7 to 6.9 GB in detailed routing. `amb_hdr_parser`'s detailed routing was killed once
+by the kernel's out-of-memory killer while four other layouts shared the machine, and a
+second run of that step finished it. The -50 ps output delays bind on outputs that leave
+straight from flops, where the worst BC hold slack is now 3 to 6 ps. The flops' own
+clock-to-output delay covers them, so hold repair inserted no buffer. The worst WC setup
+path of `amb_regs` is now its `rg_oid_load` flop to the port of that name (+32.2 ps against
+a port budget of 343 ps), because the flop also selects the `ORDER_ID` read value.
 
-The transmit MAC's -22 ps miss of the second attempt, on the pass-through port that is
-now gone, is closed. The other units were stopped before the end of routing, because
-detailed routing of a unit of about 20,000 cells took over an hour and a half and needed 5
-to 7 GB, and the run had to end. Their figures at the last stage they finished, at the slow corner
-with global routing parasitics:
+The other five units have not been routed to the end. Their figures at the last stage
+they finished, at the slow corner with global routing parasitics, come from runs before
+the output minimum delays changed, except `amb_rule_engine`'s:
 
 | Unit | Cells | Stopped in | WC setup WS after global route (ps) | Hold violations |
 | --- | --- | --- | --- | --- |
 | `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
 | `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
-| `amb_order_builder` | 20,686 | detailed routing, second pass, when the fourth run ended with the session | +107 | 0 |
-| `amb_rule_engine` | about 15,000 | not started | not reached | not reached |
-| `amb_table_access` | 5,134 | detailed routing, third pass (1,040 violations after the second), when the fourth run ended with the session | +61.5 | 0 |
+| `amb_order_builder` | 20,686 | detailed routing, second pass, when its run ended with the session | +107 | 0 |
+| `amb_rule_engine` | 20,140 and 16 macros | detailed routing, first pass, stopped to leave memory to a test run and a synthesis (current RTL, -50 ps output delays) | +297.9 | 0 |
+| `amb_table_access` | 5,134 | detailed routing, third pass (1,040 violations after the second), when its run ended with the session | +61.5 | 0 |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
 run was started first. Its logic and ports did not change, but its port delays did, so its
-figure is indicative only.
+figure is indicative only. The extractor's new `hp_cut` input and the parser's output of
+that name have no rows in `syn/unit_budgets.sdc`, so both units give them the block ports'
+640 ps until the budgets are regenerated.
 
 `make -C syn place-block` places the whole block to measure the wires between units. It
 takes the `make -C syn synth-reduced` netlist, runs the floorplan with the RAM macros in
@@ -253,20 +257,22 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl` and `amb_regs` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC. The other five have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl` and `amb_regs` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other five have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
-| Mutants | 30, each killed or proved equivalent | 27 killed, 3 proved equivalent, none waived; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
+| Mutants | 30, each killed or proved equivalent | 31 rows, 28 killed and 3 proved equivalent, none waived (M21 left the table when the parser lost its line, and M93 and M94 of a later draw joined); and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
 | Formal | ordering, loss, duplication, progress | 20 of 20 proof and cover tasks pass (order queue, table commands, bank swap, and instrument state against a model of the specified state, its queues and the rule FIFO, all unbounded), and the 9 deliberate faults of `dv/formal/run.py` are each caught | `make formal`, `make formal-mutants` |
 
 ## Known issues
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | The third attempt laid out the units on the release RTL against the regenerated budgets. `amb_rx_mac`, `amb_tx_mac` and `amb_price_scale` are routed clean at both corners, and later runs routed `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+66.4 ps), `amb_commit_ctrl` (+204.8 ps) and `amb_regs` (+200.4 ps) clean. `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` and `amb_rule_engine` did not get a run to the end, and the rest were stopped in detailed routing when the session's time ran out. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about two hours for each unit of 20,000 cells. |
+| Layout not closed after three attempts | Seven units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl` and `amb_regs` (+32.2 ps). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` did not get a run, and `amb_order_builder`, `amb_rule_engine` and `amb_table_access` were stopped in detailed routing. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
+| Model rules for cut frames not rechecked | The interface specification now says how trailing bytes of a cut frame and a withdrawn feed match count. The model was not compared against that text line by line, and no failing test points to a difference. The model also expects every `FEED` field to read 0 after reset, where the specification defines only `VALID` and `TYPE_VALID`, so the reset test compares only those two. |
+| The parser's cut flag has no budget | `syn/unit_budgets.sdc` has no rows for `hp_cut`, which the field extractor now takes from the header parser, so both units give it the block ports' 640 ps until the budgets are regenerated. It leaves a flop in the parser and reaches a flop in the extractor through one gate and a 3-bit add. |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | The model predicts wait-for-check queue-full drops from an empty queue, but drops that depend on when orders leave the queue (send-and-poison frames with more than eight fires, fires while a host frame or earlier order holds the transmitter, a wait-for-check frame behind queued orders of earlier frames) and rate-limit drops are declared by the tests through the model's hooks (`queue_full`, `queue_free`, `advance_cycles`), after the test has checked the timing that makes them certain. |
 | Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Rows whose text repeats in their file (M07, M10, M13, M17, M30, M34 and M59) need their line numbers updated when lines above them move, or the run reports `line-gone` and fails. |
@@ -380,15 +386,17 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
 edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
-So far `amb_rg_delay` and `amb_rg_verdict` have been laid out to the end, each with every
-net routed, no DRC violation and no negative slack at either corner (times in ps).
-`amb_rg_verdict` ran on the final RTL, with its queues in the common FIFO, in 1 hour 16
-minutes with a peak of 5.6 GB:
+So far `amb_rg_delay`, `amb_rg_verdict` and the gate's `amb_rx_mac` have been laid out to
+the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
+with every net routed, no DRC violation and no negative slack at either corner (times in
+ps). They took 32, 66 and 19 minutes, with peaks of 3.4, 5.6 and 1.7 GB in detailed
+routing:
 
 ```
 design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rg_delay         348.60  0.00  0.00       37.47  0.00  0.00       419.34  0.00  0.00       23.84  0.00  0.00    3632         0    0   3958       0
-amb_rg_verdict       169.16  0.00  0.00       37.29  0.00  0.00       238.55  0.00  0.00       38.25  0.00  0.00   16485         0    0  17370       0
+amb_rg_delay         368.60  0.00  0.00       37.47  0.00  0.00       439.34  0.00  0.00        0.07  0.00  0.00    3632         0    0   3958       0
+amb_rg_verdict       210.16  0.00  0.00       37.29  0.00  0.00       279.55  0.00  0.00        1.18  0.00  0.00   16485         0    0  17370       0
+amb_rx_mac           253.27  0.00  0.00       35.78  0.00  0.00       323.51  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
 ```
 
 Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
@@ -403,14 +411,13 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay` and `amb_rg_verdict` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict` and `amb_rx_mac` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
 | Gate-level checks not rerun on the final RTL | `make gate-rg` and `make gate-rg-x` passed on a netlist of the gate RTL before the verdict unit's queues moved to the common FIFO (an equivalent change) and before `VERSION` became 0.9. On that netlist the smoke test now stops at its `VERSION` read, as it must. Both need a rerun on a new netlist, which was left out because the machine's memory was taken by layouts. |
 | `RELEASE_UNDERFLOW` has no exact counting cycle | The specification gives it a window, so no test clears the counters while a `RELEASE` or `FILL` command is busy. |
 | Gate budgets vary between syntheses | A second `make -C syn budgets-rg` on the final RTL moved most port budgets by under 300 ps, but split the `rr_kill_active` path between `amb_rg_regs` and `amb_rg_check` the other way round (484 and 2,716 ps became 2,301 and 899 ps), because each unit's own delay on a short path differs from run to run. The committed budgets are the first generation, which the gate layouts so far used. |
-| Two gate layouts predate the gate's current budgets | `amb_rg_delay` and `amb_rg_verdict` were laid out against the budgets generated before the descriptor table moved into RAM. The new budgets differ at most ports, so these two results are indicative until they are rerun. |
 | Frames up to 2,048 bytes | Payload offsets on the check path are 11 bits, so `MAX_FRAME` stops at 2,048 and jumbo frames are rejected. |
 
 ## Amber order-entry engine
@@ -477,9 +484,9 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, send | back-to-back 8-byte messages on any mix of connections leave at line rate with the minimum gap while minimum-size frames arrive at line rate and every acknowledgement is processed | 240 messages on 6 connections at 100% of line rate with every gap 14 bytes, while 260 acknowledgement frames filled 99% of the receive port; every message ended `ACKED` | `make test` (`test_oe_perf[throughput_send]`) |
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
-| Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 11 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, and an abort with a reject in flight. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
+| Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.1% of lines (3,133 of 3,160) and 99.0% of branches (3,664 of 3,700); the engine has no cover points of its own yet | `make coverage` |
-| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 30 rows (M63 to M92) over the engine's units, half control: 25 killed by their unit tests, 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
+| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 31 rows over the engine's units, half control: M63 to M92 without M90, which left the table when the scheduler lost its line, and M95 and M96 of a later draw. 26 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. All 25 directed cases, both random cases and the 5 target cases pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
@@ -509,6 +516,11 @@ minutes in both models.
 | Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
 | Full-size timing not measured | `make synth-oe` did not finish in this session: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when the session ended. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
+| A persist probe can start before the message's length is known | The persist timer arms only when the message at SND.PTR does not fit the window, and the connection unit learns that message's length from the scheduler's descriptor reads. Until the first read, it tests the whole backlog instead, so a window that takes the first message but not the whole backlog arms the timer for a few cycles (up to about 64 with all 16 connections backlogged). A probe follows only if the persist time ends first. |
+| First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
+| A late class 2 frame can leave the wire idle | While the front of the late queue is a class 2 wait, only that connection's descriptor read may start, so the wire can idle for up to about 8 cycles (more when removed descriptors must be stepped over) until its read returns. Waits that pass the bound in the same cycle enter the queue lowest number first. |
+| The engine model leaves some rules out | The model does not refuse a FIN while every segment descriptor is in use, does not abort at `RETRY_LIMIT`, does not restart the duplicate acknowledgement row on a non-duplicate acknowledgement equal to SND.UNA, and has no rule for a gate reject that matches no queue entry. Owed acknowledgements and window updates are bounded in time only by the tests written for them, and a frame that started up to 16 cycles before an owed event is taken as settling it. |
+| Resend of a freed descriptor not checked | A resend on the wire is poisoned when its message is acknowledged and its report taken. No test covers a descriptor that is freed that way and admitted again while the resend is still on the wire, where the frame would not be poisoned and its rows could be overwritten. |
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
