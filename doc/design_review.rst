@@ -521,3 +521,34 @@ names are the cases of ``dv/tests/top/test_oe_top.py``, ``test_oe_perf.py`` and
      - The rules of The sender pointer in the engine microarchitecture.
      - ``make model``; ``resolve_timeout``, ``speculative_commit_and_cancel``,
        ``random_traffic``
+   * - OE-8
+     - A raw frame and an acknowledgement owed on an idle connection wait for the end of a
+       burst of 240 cut-through messages on six connections with ``WAIT_BOUND`` 100, about
+       4,950 cycles, because one wait counter served classes 2 to 4 and the queued first
+       transmissions kept class 2 busy and the counter cleared.
+     - High
+     - A wait per connection and class, a late queue served in the order waits pass the
+       bound, and no class 2 wait while a message still has its class 1 turn ahead.
+     - ``wait_bound_under_a_burst``; unit ``starved_classes``,
+       ``queued_first_transmissions``
+   * - OE-9
+     - The window sent with an acknowledgement was two registers behind the receive ring,
+       so the acknowledgement of the 32nd segment of a full region advertised 872 bytes
+       while no descriptor was free. A poisoned or gate-rejected frame settled an owed
+       acknowledgement that the peer never received. A region smaller than the send limit
+       never owed a window update.
+     - High
+     - The window follows the ring one register behind, the same cycle as RCV.NXT. A
+       poisoned frame restores what it settled, a gate reject owes an acknowledgement, and
+       the update threshold is the smaller of the send limit and half the region.
+     - ``window_counts_the_acknowledged_segment``, ``ack_after_a_cancelled_frame``,
+       ``ack_after_a_resolve_timeout``, ``window_update_after_a_cancelled_frame``,
+       ``window_update_of_a_small_region``, system ``ack_after_a_gate_reject``
+   * - OE-10
+     - The persist timer armed whenever nothing was in flight and SND.PTR was before
+       SND.NXT, so a 1,400-byte message whose payload was still arriving drew three
+       zero-window probes with the window open.
+     - Low
+     - The timer arms only when the message at SND.PTR does not fit the window, using its
+       length from the scheduler's descriptor reads.
+     - ``no_probe_while_the_message_is_written``; unit ``persist_waits_for_fit``
