@@ -107,14 +107,11 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-38 minutes with `JOBS=8` on this machine while three layout runs and a synthesis shared
-it: 21 minutes of lint, elaboration and tests (614 passed, 10 known failures that were
-listed at the time and pass now), 3 of mutants (57 killed, 4 equivalent, 1 waived, before
-the engine's 25 killed rows joined CI), then the formal tasks (68 of 68, 4 minutes)
-beside the mutants' equivalence proofs (13 minutes). Its stages used about 8,400
-processor-seconds, so on two idle cores the run would take about 70 minutes, and about
-75 with the engine's mutant rows: inside CI's limit of 120 minutes but above the half
-hour aimed at.
+18 minutes with `JOBS=8` on this machine while two layout runs and a synthesis shared it:
+7 minutes of lint, elaboration and tests (664 passed), 3 of mutants (84 killed, 4
+equivalent, 1 waived), then the formal tasks (68 of 68, 2 minutes) beside the mutants'
+equivalence proofs (4 of 4, 8 minutes). Its stages used about 3,950 processor-seconds, so
+on two idle cores the run would take about 35 minutes, inside CI's limit of 120 minutes.
 
 ## Layout
 
@@ -259,7 +256,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
 | Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl` and `amb_regs` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other five have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
-| Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,872 of 1,907) and 98.3% of branches (2,217 of 2,256), all 37 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,915 of 1,950) and 98.3% of branches (2,265 of 2,304), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 31 rows, 28 killed and 3 proved equivalent, none waived (M21 left the table when the parser lost its line, and M93 and M94 of a later draw joined); and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
 | Formal | ordering, loss, duplication, progress | 20 of 20 proof and cover tasks pass (order queue, table commands, bank swap, and instrument state against a model of the specified state, its queues and the rule FIFO, all unbounded), and the 9 deliberate faults of `dv/formal/run.py` are each caught | `make formal`, `make formal-mutants` |
 
@@ -359,7 +356,7 @@ invariants.
 | Exposure | matches the model after every frame and host command; no charge lost or counted twice | every touched exposure record read back and compared after every burst and at the end of the random test and of every directed test; the RG-1 test sweeps gaps of 2 to 40 words at limits where the second order passes only if the first counts once | `make test` (`test_rg_random`, `rg1_back_to_back_charges_every_gap`) |
 | Hitless update | a check never sees half a limit record; a frame uses one session entry throughout | limit, session and descriptor writes racing traffic on the same instrument and session, with either entry accepted only inside the specified window | `make test` (`test_rg_top`) |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 230,293 cells, 186,037 um2 and 136 fakeram macros, with the descriptor table in RAM; worst data-path setup slack +917.4 ps at the slow corner before placement, with no wire load, and no path with negative slack, so none needed pipelining. The worst path is still the state unit's pending sum. Worst per unit: state +917.4, extract +939.4, check +996.9, verdict +1,034.0, regs +1,083.6, parser +1,760.2, delay +2,028.6 ps. With the descriptors in flops the gate was 450,009 cells (+861.7 ps) | `make synth-rg` |
-| Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,971 of 2,006) and 98.3% of branches (2,306 of 2,345), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
+| Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,982 of 2,017) and 98.3% of branches (2,321 of 2,360), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
 | Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes, synthesized from the gate RTL before the verdict FIFO and the `VERSION` change (see Known issues). `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
 | Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
@@ -485,9 +482,9 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
-| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.1% of lines (3,133 of 3,160) and 99.0% of branches (3,664 of 3,700); the engine has no cover points of its own yet | `make coverage` |
+| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,231 of 3,258) and 99.1% of branches (3,783 of 3,817); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 31 rows over the engine's units, half control: M63 to M92 without M90, which left the table when the scheduler lost its line, and M95 and M96 of a later draw. 26 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
-| Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. All 25 directed cases, both random cases and the 5 target cases pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
+| Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 32 directed cases, both random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
 
@@ -526,5 +523,5 @@ minutes in both models.
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
-| CI takes about 75 minutes on two cores | The engine's tests doubled the test stage. The run stays inside CI's 120-minute limit, but a fixed subset of the engine's top-level tests in CI would bring it back toward half an hour. |
+| CI is a little over half an hour on two cores | The last run's processor time gives about 35 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with layouts. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
