@@ -253,7 +253,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Throughput at line rate | no loss | no loss over 240 back-to-back minimum-size frames with a 5-byte gap, over 1,518 and 1,522-byte frames of back-to-back 8-byte messages, and over 2,825 random frames on four seeds, about 40% of them at the 5-byte gap, with random layouts, failures and racing host writes | `make test` (`test_performance[throughput_*]`, `test_random_line_rate`) |
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
-| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | 308,238 cells, 330,754 um2; worst data-path setup slack +1,247 ps at the slow corner before placement, with no wire load, against +675 ps before the APB response was registered. The worst paths are the 64-bit cycle counter's increment (+1,247 ps) and `paddr` into the registered `prdata` (+1,249 ps) | `make synth` |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | on the current RTL, 308,300 cells and 330,805 um2, worst data-path setup slack +866.9 ps at the slow corner before placement, with no wire load. The worst path runs from a row register of the lookup's slot RAM to the state unit's read index, where one gate takes 970 ps to drive its load (the netlist has 275 slew violations before placement). On the release RTL the worst slack was +1,247 ps, on the 64-bit cycle counter's increment | `make synth` |
 | Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl` and `amb_regs` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other five have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,915 of 1,950) and 98.3% of branches (2,265 of 2,304), all 37 cover points of the test plan hit | `make coverage` |
