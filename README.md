@@ -107,11 +107,11 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-18 minutes with `JOBS=8` on this machine while two layout runs and a synthesis shared it:
-7 minutes of lint, elaboration and tests (664 passed), 3 of mutants (84 killed, 4
-equivalent, 1 waived), then the formal tasks (68 of 68, 2 minutes) beside the mutants'
-equivalence proofs (4 of 4, 8 minutes). Its stages used about 3,950 processor-seconds, so
-on two idle cores the run would take about 35 minutes, inside CI's limit of 120 minutes.
+19 minutes with `JOBS=8` on this machine while four layout runs shared it: 8 minutes of
+lint, elaboration and tests (664 passed), 3 of mutants (84 killed, 4 equivalent, 1
+waived), then the formal tasks (68 of 68, 2 minutes) beside the mutants' equivalence
+proofs (4 of 4, 8 minutes). Its stages used about 4,400 processor-seconds, so on two idle
+cores the run would take about 37 minutes, inside CI's limit of 120 minutes.
 
 ## Layout
 
@@ -523,5 +523,5 @@ minutes in both models.
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
-| CI is a little over half an hour on two cores | The last run's processor time gives about 35 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with layouts. |
+| CI is a little over half an hour on two cores | The last run's processor time gives about 37 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with layouts. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
