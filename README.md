@@ -516,7 +516,7 @@ minutes in both models.
 | Issue | Reason |
 | --- | --- |
 | Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
-| Full-size timing not measured | `make synth-oe` did not finish in this session: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when the session ended. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
+| Full-size timing not measured | `make synth-oe` has not finished: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when it was stopped. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
 | A persist probe can start before the message's length is known | The persist timer arms only when the message at SND.PTR does not fit the window, and the connection unit learns that message's length from the scheduler's descriptor reads. Until the first read, it tests the whole backlog instead, so a window that takes the first message but not the whole backlog arms the timer for a few cycles (up to about 64 with all 16 connections backlogged). A probe follows only if the persist time ends first. |
 | First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
