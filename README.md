@@ -9,8 +9,8 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, nine are routed with no
-violation at either corner and the other three have not yet been routed to the end (see
+closed: of its twelve units, laid out alone at the layout sizes, ten are routed with no
+violation at either corner and the other two have not yet been routed to the end (see
 Layout and Known issues).
 
 The repository also holds the two companion blocks, the Amber risk gate and the Amber
@@ -162,8 +162,8 @@ committed budgets, several at a time on one 8-core machine with 23 GB. `amb_regs
 `amb_hdr_parser` and `amb_rx_mac` ran on the current RTL, which changed the `ORDER_ID`
 read, the header fields that lie past a frame's end, the `TYPE_VALID` flops, the sequence
 state and the per-frame `MAX_FRAME`. The others have not changed since the release.
-`amb_table_access` and `amb_order_builder`, which had not been routed before, were routed
-to the end in the same way on the current RTL. The `make pnr` figures of the routed units (times in ps):
+`amb_table_access`, `amb_order_builder` and `amb_rule_engine`, which had not been routed
+before, were routed to the end in the same way on the current RTL. The `make pnr` figures of the routed units (times in ps):
 
 ```
 design      WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
@@ -176,10 +176,11 @@ amb_commit_ctrl  204.81  0.00  0.00       36.14  0.00  0.00       297.62  0.00  
 amb_regs          32.20  0.00  0.00       49.68  0.00  0.00       193.88  0.00  0.00        4.40  0.00  0.00   12509         0    0  12486       0
 amb_table_access  70.12  0.00  0.00       25.42  0.00  0.00       400.26  0.00  0.00       10.78  0.00  0.00   13819         0    0  11722       0
 amb_order_builder 111.01  0.00  0.00       36.01  0.00  0.00       205.64  0.00  0.00        3.26  0.00  0.00   22487         0    0  23628       4
+amb_rule_engine  305.15  0.00  0.00       28.25  0.00  0.00       375.08  0.00  0.00        3.43  0.00  0.00   18373         0    0  20140      16
 ```
 
 A run took from 19 minutes (`amb_rx_mac`) to 86 minutes (`amb_price_scale`), with peaks
-of 1.7 to 8.0 GB in detailed routing. The detailed routing of `amb_hdr_parser` and of
+of 1.7 to 9.0 GB in detailed routing. The detailed routing of `amb_hdr_parser` and of
 `amb_order_builder` was each killed once by the kernel's out-of-memory killer while other
 layouts shared the machine, and a second run of that step finished it. The -50 ps output delays bind on outputs that leave
 straight from flops, where the worst BC hold slack is now 3 to 6 ps. The flops' own
@@ -187,15 +188,15 @@ clock-to-output delay covers them, so hold repair inserted no buffer. The worst 
 path of `amb_regs` is now its `rg_oid_load` flop to the port of that name (+32.2 ps against
 a port budget of 343 ps), because the flop also selects the `ORDER_ID` read value.
 
-The other three units have not been routed to the end. Their figures at the last stage
-they finished, at the slow corner with global routing parasitics, come from runs before
-the output minimum delays changed, except `amb_rule_engine`'s:
+The other two units have not been routed to the end. Their figures at the last stage they
+finished are at the slow corner with global routing parasitics. `amb_field_extract` ran on
+the current RTL with the -50 ps output delays, and `amb_instr_state` before the output
+minimum delays changed:
 
 | Unit | Cells | Stopped in | WC setup WS after global route (ps) | Hold violations |
 | --- | --- | --- | --- | --- |
 | `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
-| `amb_field_extract` | about 50,000 | synthesis, stopped to leave memory to `amb_instr_state` | not reached | not reached |
-| `amb_rule_engine` | 20,140 and 16 macros | detailed routing, first pass, stopped to leave memory to a test run and a synthesis (current RTL, -50 ps output delays) | +297.9 | 0 |
+| `amb_field_extract` | 50,545 and 6 macros | detailed routing, 20% of the first pass, killed by the kernel's out-of-memory killer at 12.9 GB while another layout and test runs shared the machine | +72.3 | one before detailed routing's repair, -4.9 ps at a RAM macro's data input |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
 run was started first. Its logic and ports did not change, but its port delays did, so its
@@ -255,7 +256,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | on the current RTL, 308,300 cells and 330,805 um2, worst data-path setup slack +866.9 ps at the slow corner before placement, with no wire load. The worst path runs from a row register of the lookup's slot RAM to the state unit's read index, where one gate takes 970 ps to drive its load (the netlist has 275 slew violations before placement). On the release RTL the worst slack was +1,247 ps, on the 64-bit cycle counter's increment | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl`, `amb_regs`, `amb_table_access` and `amb_order_builder` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other three have not been routed to the end, and none of those that reached global routing has negative setup slack or a hold violation there (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl`, `amb_regs`, `amb_table_access`, `amb_order_builder` and `amb_rule_engine` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other two have not been routed to the end. Both have positive setup slack after global routing, and `amb_field_extract` has one hold violation of -4.9 ps there, before the hold repair of detailed routing (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,915 of 1,950) and 98.3% of branches (2,265 of 2,304), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 31 rows, 28 killed and 3 proved equivalent, none waived (M21 left the table when the parser lost its line, and M93 and M94 of a later draw joined); and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -265,7 +266,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | Nine units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl`, `amb_regs` (+32.2 ps), `amb_table_access` (+70.1 ps) and `amb_order_builder` (+111.0 ps). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other layouts shared the machine, `amb_field_extract` did not get a run, and `amb_rule_engine` was stopped in detailed routing. Every unit that reached global routing has positive setup slack and no hold violation there, so what is missing is routing time and memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
+| Layout not closed after three attempts | Ten units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl`, `amb_regs` (+32.2 ps), `amb_table_access` (+70.1 ps), `amb_order_builder` (+111.0 ps) and `amb_rule_engine` (+305.2 ps). `amb_instr_state` (18.4 GB) and `amb_field_extract` (12.9 GB, at +72.3 ps WC setup after global routing) were each killed by the out-of-memory killer in detailed routing while other jobs shared the machine. Both have positive setup slack after global routing, so what is missing is routing memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
