@@ -75,6 +75,7 @@ message descriptors             1,024 x ~100   ``amb_oe_accept``   admission, su
 RX buffer                       8,192 x 64     ``amb_oe_receive``  writes from the parser, reads for
                                                                    ``amb_oe_deliver``
 segment descriptors             512 x 25       ``amb_oe_receive``  commit writes, reads for ``amb_oe_deliver``
+message lengths                 1,024 x 32     ``amb_oe_conn``     admission writes, reads for the persist timer
 host message staging            512 x 32       ``amb_oe_regs``     APB writes, reads for ``amb_oe_accept``
 raw transmit and receive FIFOs  512 x 32 each  ``amb_oe_regs``     APB, ``amb_oe_tx``, ``amb_oe_parser``
 ==============================  =============  ==================  ===========================================
@@ -338,6 +339,9 @@ Signal                                                    Width      Meaning
 ``acc_snd_nxt`` [c]                                       32         SND.NXT, moved in the cycle the event applies
 ``acc_head`` [c]                                          10         oldest descriptor whose report is not yet taken
 ``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
+``acc_adm_write``                                         1          every admission, also one removed in its own
+                                                                     cycle, with ``acc_adm_conn``, ``desc``,
+                                                                     ``seq`` and ``len``, edge n + 1
 ``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
 ``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n, only for a message that no event of
 ``acc_adm_row``, ``acc_adm_ready``                        13, 1      the same cycle removed. ``sum`` is the supplied
@@ -506,15 +510,46 @@ the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
 nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
-at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). We learn that
-message's length from the scheduler's descriptor reads. ``sch_desc_idx`` is kept for two
-cycles, and read data (``acc_desc_*``) of a live descriptor that is ``PTR.DESC`` and starts
-at SND.PTR gives the length, which is kept until an event gives SND.PTR or ``PTR.DESC`` a
-new value. The message also counts as fitting when all data up to SND.NXT fits, which is
-all we can tell before its length is known. For example, with SND.WND 2,000 a lone 1,400-byte message still waiting for its payload
-never arms the timer, and a second message of 1,000 bytes behind it arms the timer only
-until the first one's descriptor has been read. The timer follows the state one cycle
-late. A timer expires on the first tick after its count has reached zero, and the scanner
+at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). For that test we keep
+per connection the bytes from SND.PTR to the end of the message that holds it, or the fact
+that we do not know them, and learn them in two ways:
+
+- An admission whose first sequence number is SND.PTR (``acc_adm_write``, every admission,
+  also one removed in its own cycle) gives its length in that cycle. A message admitted
+  behind nothing is therefore known from the first cycle it is there.
+- Otherwise a look-up in the message lengths RAM, which every admission writes at its
+  descriptor with bits 20:0 of its first sequence number and its length. Each connection
+  has a look pointer, set to the new ``PTR.DESC`` whenever its length is dropped. In a
+  cycle without an admission write, one connection in a state that sends data, with
+  SND.PTR before SND.NXT, no length and no read outstanding (round robin) reads the word
+  at its look pointer. In the next cycle the word is compared with SND.PTR. A message that
+  holds SND.PTR gives the length from SND.PTR to its end, and one that ends at or before
+  SND.PTR moves the look pointer one descriptor on around the ring, for another read. A
+  read is dropped when its connection's length was dropped in the cycle it was issued or
+  when an admission writes the same descriptor in the cycle it returns.
+
+The length is dropped by every event that gives SND.PTR a value (rewind, acknowledgement,
+frame event, go-back, poisoned frame end, OPEN) and when the connection leaves the states
+that send data. A move of ``PTR.DESC`` alone (the head rule, a skip) keeps it, because the
+message at SND.PTR stays the same. While the length is not known the persist timer is not
+armed. Bits 20:0 are enough to place a message against SND.PTR, because the look pointer
+starts at or behind the message at SND.PTR, so the difference SND.PTR - SEQ taken mod 2^21 is the
+true one, which is below 2^16 because everything from the look pointer to SND.PTR is still
+in the TX buffer or was freed in the cycle before. A difference at or above 2^20 would mean
+a message that starts after SND.PTR. The checker asserts that this never happens, and such
+a read changes nothing.
+
+After a frame event the message at the new SND.PTR is ``PTR.DESC``, so its look-up takes one
+read, two cycles after the port is free, while the frame's data is in flight and the
+retransmission timer runs. The length is therefore known before nothing is in flight. Only an
+acknowledgement that passes SND.PTR, which happens after a go-back, can leave the look
+pointer several messages behind the message at SND.PTR. The walk then takes two cycles a
+message, and the persist timer starts that much later. For example, with SND.WND 1,000 a
+600-byte message with a second one of 600 bytes behind it never arms the timer. The first
+is known from its admission, and the second is looked up while the first is in flight and
+arms the timer only if the window left after the first one's acknowledgement is below 600.
+
+The timer follows the state one cycle late. A timer expires on the first tick after its count has reached zero, and the scanner
 takes the expiry within 16 cycles. An expiry that meets any other event of its connection
 in a cycle waits for the scanner's next visit. On that visit
 it is taken after the cycle's other events unless an acknowledgement of that cycle moved
@@ -540,8 +575,8 @@ connection. A control frame never leaves poisoned, so its transmit event records
 
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
-``sch_desc_idx`` and ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq`` and
-``acc_desc_len`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
+``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq`` and ``acc_adm_len``
+for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
 field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
