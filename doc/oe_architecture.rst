@@ -531,7 +531,9 @@ that we do not know them, and learn them in two ways:
 The length is dropped by every event that gives SND.PTR a value (rewind, acknowledgement,
 frame event, go-back, poisoned frame end, OPEN) and when the connection leaves the states
 that send data. A move of ``PTR.DESC`` alone (the head rule, a skip) keeps it, because the
-message at SND.PTR stays the same. While the length is not known the persist timer is not
+message at SND.PTR stays the same, and while the length is not known it sets the look pointer
+to the new ``PTR.DESC`` and drops a read outstanding. The look pointer therefore never rests
+on a freed descriptor that an admission could reuse. While the length is not known the persist timer is not
 armed. Bits 20:0 are enough to place a message against SND.PTR, because the look pointer
 starts at or behind the message at SND.PTR, so the difference SND.PTR - SEQ taken mod 2^21 is the
 true one, which is below 2^16 because everything from the look pointer to SND.PTR is still
