@@ -519,14 +519,17 @@ that we do not know them, and learn them in two ways:
   behind nothing is therefore known from the first cycle it is there.
 - Otherwise a look-up in the message lengths RAM, which every admission writes at its
   descriptor with bits 20:0 of its first sequence number and its length. Each connection
-  has a look pointer, set to the new ``PTR.DESC`` whenever its length is dropped. In a
-  cycle without an admission write, one connection in a state that sends data, with
-  SND.PTR before SND.NXT, no length and no read outstanding (round robin) reads the word
-  at its look pointer. In the next cycle the word is compared with SND.PTR. A message that
-  holds SND.PTR gives the length from SND.PTR to its end, and one that ends at or before
-  SND.PTR moves the look pointer one descriptor on around the ring, for another read. A
-  read is dropped when its connection's length was dropped in the cycle it was issued or
-  when an admission writes the same descriptor in the cycle it returns.
+  has a look pointer, set to the new ``PTR.DESC`` whenever its length is dropped. One
+  connection in a state that sends data, with SND.PTR before SND.NXT, no length, no
+  admission at SND.PTR in that cycle and no read outstanding is picked round robin and
+  registered. Its word is read at the look pointer in the next cycle without an admission
+  write, so the RAM's address and enable come from flops, and in the cycle after the read
+  the word is compared with SND.PTR. A message that holds SND.PTR gives the length from
+  SND.PTR to its end, and one that ends at or before SND.PTR moves the look pointer one
+  descriptor on around the ring, for another read. A read is dropped when its connection's
+  look pointer was set to ``PTR.DESC`` (see below) in any cycle from its pick to its read,
+  or when an admission writes the same descriptor in the cycle it returns. Setting the look
+  pointer in the cycle of the compare wins over the result.
 
 The length is dropped by every event that gives SND.PTR a value (rewind, acknowledgement,
 frame event, go-back, poisoned frame end, OPEN) and when the connection leaves the states
@@ -542,11 +545,13 @@ a message that starts after SND.PTR. The checker asserts that this never happens
 a read changes nothing.
 
 After a frame event the message at the new SND.PTR is ``PTR.DESC``, so its look-up takes one
-read, two cycles after the port is free, while the frame's data is in flight and the
-retransmission timer runs. The length is therefore known before nothing is in flight. Only an
-acknowledgement that passes SND.PTR, which happens after a go-back, can leave the look
-pointer several messages behind the message at SND.PTR. The walk then takes two cycles a
-message, and the persist timer starts that much later. For example, with SND.WND 1,000 a
+read. With the port free it is picked in the cycle after the frame event, read in the next
+and compared in the one after, so the length is known three cycles after the frame event,
+while the frame's data is in flight and the retransmission timer runs. The length is
+therefore known before nothing is in flight. Only an acknowledgement that passes SND.PTR,
+which happens after a go-back, can leave the look pointer several messages behind the
+message at SND.PTR. The walk then takes three cycles a message, and the persist timer starts
+that much later. For example, with SND.WND 1,000 a
 600-byte message with a second one of 600 bytes behind it never arms the timer. The first
 is known from its admission, and the second is looked up while the first is in flight and
 arms the timer only if the window left after the first one's acknowledgement is below 600.

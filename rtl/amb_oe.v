@@ -217,6 +217,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_snd_nxt;
   wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] acc_head;
   wire [AMB_OE_CONNS-1:0] acc_conn_idle;
+  wire acc_adm_write;
   wire acc_adm_valid;
   wire [AMB_OE_CONN_W-1:0] acc_adm_conn;
   wire [AMB_OE_MDESC_AW-1:0] acc_adm_desc;
@@ -614,6 +615,7 @@ module amb_oe (
       .acc_snd_nxt(acc_snd_nxt),
       .acc_head(acc_head),
       .acc_conn_idle(acc_conn_idle),
+      .acc_adm_write(acc_adm_write),
       .acc_adm_valid(acc_adm_valid),
       .acc_adm_conn(acc_adm_conn),
       .acc_adm_desc(acc_adm_desc),
@@ -697,10 +699,11 @@ module amb_oe (
       .acc_rewind_desc(acc_rewind_desc),
       .acc_reject_valid(acc_reject_valid),
       .acc_reject_conn(acc_reject_conn),
-      .acc_desc_valid(acc_desc_valid),
-      .acc_desc_live(acc_desc_live),
-      .acc_desc_seq(acc_desc_seq),
-      .acc_desc_len(acc_desc_len),
+      .acc_adm_write(acc_adm_write),
+      .acc_adm_conn(acc_adm_conn),
+      .acc_adm_desc(acc_adm_desc),
+      .acc_adm_seq(acc_adm_seq),
+      .acc_adm_len(acc_adm_len),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -723,7 +726,6 @@ module amb_oe (
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
       .sch_ev_skip(sch_ev_skip),
-      .sch_desc_idx(sch_desc_idx),
       .otx_end_valid(otx_end_valid),
       .otx_end_conn(otx_end_conn),
       .otx_end_kind(otx_end_kind),

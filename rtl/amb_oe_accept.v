@@ -72,6 +72,7 @@ module amb_oe_accept (
     output wire [511:0] acc_snd_nxt,
     output wire [159:0] acc_head,
     output wire [15:0] acc_conn_idle,
+    output reg acc_adm_write,
     output reg acc_adm_valid,
     output reg [3:0] acc_adm_conn,
     output reg [9:0] acc_adm_desc,
@@ -481,7 +482,6 @@ module amb_oe_accept (
   end
 
   // Admission outputs, host state and counter pulses
-  reg adm_write_q;
   wire ddn_valid;
   wire [9:0] ddn_desc;
   wire lk_ready_live;
@@ -492,7 +492,7 @@ module amb_oe_accept (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_adm_valid <= 1'b0;
-      adm_write_q <= 1'b0;
+      acc_adm_write <= 1'b0;
       acc_adm_conn <= 4'd0;
       acc_adm_desc <= 10'd0;
       acc_adm_seq <= 32'd0;
@@ -518,7 +518,7 @@ module amb_oe_accept (
     end else begin
       // The scheduler sees only a message still live after its admission cycle, while
       // the descriptor RAM and the walker take every admission
-      adm_write_q   <= a_ok;
+      acc_adm_write <= a_ok;
       acc_adm_valid <= a_ok && !wk_dirty[a_conn];
       if (a_ok) begin
         acc_adm_conn  <= a_conn;
@@ -696,7 +696,7 @@ module amb_oe_accept (
   amb_oe_accept_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .dw_valid(adm_write_q),
+      .dw_valid(acc_adm_write),
       .dw_desc(acc_adm_desc),
       .dw_seq(acc_adm_seq),
       .dw_len(acc_adm_len),
@@ -786,7 +786,7 @@ module amb_oe_accept (
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
       .wk_dirty(wk_dirty),
-      .ww_valid(adm_write_q),
+      .ww_valid(acc_adm_write),
       .ww_desc(acc_adm_desc),
       .ww_tag(adm_tag_q),
       .ww_host(adm_host_q),

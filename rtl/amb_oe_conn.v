@@ -5,6 +5,8 @@
 // the one before left. The sequence comparisons are all made at the start of the cycle, so
 // only selects run through that chain. Timers count down on the tick in parallel, and a
 // scanner takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
+// The persist timer learns the length of the message at SND.PTR from an admission there or
+// from a look-up in a RAM of message lengths that every admission writes.
 module amb_oe_conn (
     clk,
     rst_n,
@@ -27,10 +29,11 @@ module amb_oe_conn (
     acc_rewind_desc,
     acc_reject_valid,
     acc_reject_conn,
-    acc_desc_valid,
-    acc_desc_live,
-    acc_desc_seq,
-    acc_desc_len,
+    acc_adm_write,
+    acc_adm_conn,
+    acc_adm_desc,
+    acc_adm_seq,
+    acc_adm_len,
     rcv_ev_valid,
     rcv_ev_conn,
     rcv_ev_seq,
@@ -53,7 +56,6 @@ module amb_oe_conn (
     sch_ev_len,
     sch_ev_desc,
     sch_ev_skip,
-    sch_desc_idx,
     otx_end_valid,
     otx_end_conn,
     otx_end_kind,
@@ -111,6 +113,10 @@ module amb_oe_conn (
   localparam [MSS_W-1:0] MSS_DEFAULT = 16'd536;
   localparam [LW-1:0] SEND_LIMIT_MAX = AMB_OE_MSS_MAX[LW-1:0];
 
+  // Message length word: bits 20:0 of the first sequence number, then the length
+  localparam integer LOOK_SW = 21;
+  localparam integer LOOK_W = LOOK_SW + LW;
+
   // Timer kinds
   localparam [1:0] TK_NONE = 2'd0;
   localparam [1:0] TK_RETX = 2'd1;
@@ -164,10 +170,11 @@ module amb_oe_conn (
   input wire [DW-1:0] acc_rewind_desc;
   input wire acc_reject_valid;
   input wire [CW-1:0] acc_reject_conn;
-  input wire acc_desc_valid;
-  input wire acc_desc_live;
-  input wire [SW-1:0] acc_desc_seq;
-  input wire [LW-1:0] acc_desc_len;
+  input wire acc_adm_write;
+  input wire [CW-1:0] acc_adm_conn;
+  input wire [DW-1:0] acc_adm_desc;
+  input wire [SW-1:0] acc_adm_seq;
+  input wire [LW-1:0] acc_adm_len;
 
   input wire rcv_ev_valid;
   input wire [CW-1:0] rcv_ev_conn;
@@ -192,7 +199,6 @@ module amb_oe_conn (
   input wire [LW-1:0] sch_ev_len;
   input wire [DW-1:0] sch_ev_desc;
   input wire sch_ev_skip;
-  input wire [DW-1:0] sch_desc_idx;
 
   input wire otx_end_valid;
   input wire [CW-1:0] otx_end_conn;
@@ -319,10 +325,10 @@ module amb_oe_conn (
   reg [CW-1:0] cn_scan;
   reg [CONNS-1:0] cn_wire_ack;
   reg [CONNS-1:0] cn_wire_wupd;
-  reg [CONNS*LW-1:0] cn_ptr_len;
-  reg [CONNS-1:0] cn_ptr_len_valid;
-  reg [DW-1:0] cn_read_desc1;
-  reg [DW-1:0] cn_read_desc2;
+  reg [CONNS*LW-1:0] cn_rest_len;
+  reg [CONNS-1:0] cn_rest_known;
+  reg [CONNS*DW-1:0] cn_look_desc;
+  reg [CONNS-1:0] cn_look_restart;
 
   // Next values
   reg [CONNS*STW-1:0] state_d;
@@ -350,8 +356,11 @@ module amb_oe_conn (
   reg [CONNS-1:0] probe_d;
   reg [CONNS-1:0] wire_ack_d;
   reg [CONNS-1:0] wire_wupd_d;
-  reg [CONNS*LW-1:0] plen_d;
-  reg [CONNS-1:0] plen_valid_d;
+  reg [CONNS*LW-1:0] rest_len_d;
+  reg [CONNS-1:0] rest_known_d;
+  reg [CONNS*DW-1:0] look_desc_d;
+  reg [CONNS-1:0] look_restart_d;
+  reg [CONNS-1:0] look_want;
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
   reg [CONNS-1:0] texp_d;
@@ -417,9 +426,14 @@ module amb_oe_conn (
   reg wire_ack;
   reg wire_wupd;
 
-  // Length of the message at SND.PTR, as the scheduler last read its descriptor
-  reg read_hit;
+  // Bytes from SND.PTR to the end of its message, and the look pointer
+  reg adm_at_ptr;
+  reg [LW-1:0] fit_len;
   reg ptr_fits;
+  reg rest_known;
+  reg [LW-1:0] rest_len;
+  reg [DW-1:0] look;
+  reg restart;
 
   reg [SW-1:0] una_before;
   reg new_ack;
@@ -475,6 +489,115 @@ module amb_oe_conn (
   reg [3:0] pdesc_is_tx;
   reg [DW-1:0] tx_desc_next;
 
+  // Length look-up. A connection that wants a length is picked round robin and registered,
+  // its word is read in the next cycle that has no admission write, and the word is compared
+  // with SND.PTR in the cycle after. The RAM address and enable come from flops, and the
+  // result is applied after the chain of events.
+  reg look_req_valid;
+  reg [CW-1:0] look_req_conn;
+  reg [DW-1:0] look_req_desc;
+  reg look_read_valid;
+  reg [CW-1:0] look_read_conn;
+  reg [DW-1:0] look_read_desc;
+  reg [DW-1:0] look_read_next;
+  reg [LOOK_SW-1:0] look_read_ptr;
+  reg [CW-1:0] look_turn;
+  reg look_pick;
+  reg [CW-1:0] look_pick_conn;
+  reg look_later;
+  reg [CW-1:0] look_later_conn;
+  wire [LOOK_W-1:0] look_word;
+  integer w;
+
+  // A read is void when its connection restarted since the pick
+  wire look_issue = look_req_valid && !acc_adm_write;
+  wire look_req_void = cn_look_restart[look_req_conn];
+  wire look_free = !look_req_valid || look_issue || look_req_void;
+
+  // Next descriptor around the ring, as ring_next
+  wire [AMB_OE_LOG2_W-1:0] look_req_log2 =
+      or_mdesc_log2[look_req_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+  wire [DW-1:0] look_req_mask = ~({DW{1'b1}} << look_req_log2);
+  wire [DW-1:0] look_req_next = (look_req_desc & ~look_req_mask) |
+      ((look_req_desc + 1'b1) & look_req_mask);
+
+  always @* begin
+    // First wanting connection from the turn on, else the first of all
+    look_pick = 1'b0;
+    look_pick_conn = {CW{1'b0}};
+    look_later = 1'b0;
+    look_later_conn = {CW{1'b0}};
+    for (w = CONNS - 1; w >= 0; w = w - 1) begin
+      if (look_want[w]) begin
+        look_pick = 1'b1;
+        look_pick_conn = w[CW-1:0];
+        if (w[CW-1:0] >= look_turn) begin
+          look_later = 1'b1;
+          look_later_conn = w[CW-1:0];
+        end
+      end
+    end
+    if (look_later) begin
+      look_pick_conn = look_later_conn;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_req_valid <= 1'b0;
+      look_req_conn <= {CW{1'b0}};
+      look_req_desc <= {DW{1'b0}};
+      look_read_valid <= 1'b0;
+      look_read_conn <= {CW{1'b0}};
+      look_read_desc <= {DW{1'b0}};
+      look_read_next <= {DW{1'b0}};
+      look_read_ptr <= {LOOK_SW{1'b0}};
+      look_turn <= {CW{1'b0}};
+    end else begin
+      if (look_free) begin
+        look_req_valid <= look_pick;
+        if (look_pick) begin
+          look_req_conn <= look_pick_conn;
+          look_req_desc <= cn_look_desc[look_pick_conn*DW+:DW];
+          look_turn <= look_pick_conn + 1'b1;
+        end
+      end
+
+      look_read_valid <= look_issue && !look_req_void;
+      if (look_issue) begin
+        look_read_conn <= look_req_conn;
+        look_read_desc <= look_req_desc;
+        look_read_next <= look_req_next;
+        look_read_ptr <= con_snd_ptr[look_req_conn*SW+:LOOK_SW];
+      end
+    end
+  end
+
+  amb_ram_sp #(
+      .WIDTH(LOOK_W),
+      .DEPTH(AMB_OE_MDESC),
+      .AW(DW)
+  ) u_lengths (
+      .clk(clk),
+      .ram_en(acc_adm_write || look_req_valid),
+      .ram_we(acc_adm_write),
+      .ram_addr(acc_adm_write ? acc_adm_desc : look_req_desc),
+      .ram_wdata({acc_adm_seq[LOOK_SW-1:0], acc_adm_len}),
+      .ram_rdata(look_word)
+  );
+
+  // The word read holds SND.PTR, ends at or before it, or (never) starts after it. An
+  // admission to the same descriptor in this cycle makes the word stale.
+  wire [LOOK_SW-1:0] look_seq = look_word[LOOK_W-1:LW];
+  wire [LW-1:0] look_len = look_word[LW-1:0];
+  wire [LOOK_SW-1:0] look_dist = look_read_ptr - look_seq;
+  wire look_valid = look_read_valid && !cn_look_restart[look_read_conn] &&
+      !(acc_adm_write && acc_adm_desc == look_read_desc);
+  wire look_near = look_dist[LOOK_SW-1:LW] == {(LOOK_SW - LW) {1'b0}};
+  wire look_hit = look_valid && look_near && look_dist[LW-1:0] < look_len;
+  wire look_on = look_valid && !look_dist[LOOK_SW-1] && !look_hit;
+  wire [LW-1:0] look_rest = look_len - look_dist[LW-1:0];
+
   integer c;
 
   always @* begin
@@ -503,8 +626,10 @@ module amb_oe_conn (
     probe_d = con_due_probe;
     wire_ack_d = cn_wire_ack;
     wire_wupd_d = cn_wire_wupd;
-    plen_d = cn_ptr_len;
-    plen_valid_d = cn_ptr_len_valid;
+    rest_len_d = cn_rest_len;
+    rest_known_d = cn_rest_known;
+    look_desc_d = cn_look_desc;
+    look_restart_d = {CONNS{1'b0}};
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
@@ -565,11 +690,18 @@ module amb_oe_conn (
       rto_double = {TW{1'b0}};
 
       // Timer kind asked for by the state at the start of the cycle. The message at SND.PTR
-      // fits when all data up to SND.NXT fits, or when its length is known and it fits. Until
-      // the scheduler has read it, a window too small for the backlog arms the persist timer.
-      ptr_fits = fits_window(nxt, {LW{1'b0}}, con_snd_una[c*SW+:SW], con_snd_wnd[c*WW+:WW]) ||
-          (cn_ptr_len_valid[c] && fits_window(con_snd_ptr[c*SW+:SW], cn_ptr_len[c*LW+:LW],
-                                              con_snd_una[c*SW+:SW], con_snd_wnd[c*WW+:WW]));
+      // counts as fitting while its length is not known, so the persist timer waits for it.
+      // An admission at SND.PTR in this cycle already gives the length.
+      adm_at_ptr = acc_adm_write && acc_adm_conn == c[CW-1:0] &&
+          acc_adm_seq == con_snd_ptr[c*SW+:SW];
+      fit_len = cn_rest_known[c] ? cn_rest_len[c*LW+:LW] : acc_adm_len;
+      ptr_fits = !(cn_rest_known[c] || adm_at_ptr) ||
+          fits_window(con_snd_ptr[c*SW+:SW], fit_len, con_snd_una[c*SW+:SW],
+                      con_snd_wnd[c*WW+:WW]);
+      look_want[c] = data_state(con_state[c*STW+:STW]) &&
+          seq_lt(con_snd_ptr[c*SW+:SW], nxt) && !cn_rest_known[c] && !adm_at_ptr &&
+          !(look_req_valid && look_req_conn == c[CW-1:0]) &&
+          !(look_read_valid && look_read_conn == c[CW-1:0]);
       want = timer_want(
         con_state[c*STW+:STW],
         con_snd_una[c*SW+:SW],
@@ -578,8 +710,6 @@ module amb_oe_conn (
         nxt,
         ptr_fits
       );
-      read_hit = acc_desc_valid && acc_desc_live && cn_read_desc2 == con_ptr_desc[c*DW+:DW] &&
-          acc_desc_seq == con_snd_ptr[c*SW+:SW];
 
       // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
       // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
@@ -990,14 +1120,37 @@ module amb_oe_conn (
         wire_wupd = 1'b0;
       end
 
-      // A length read for SND.PTR holds until SND.PTR or PTR.DESC moves
-      if (read_hit) begin
-        plen_d[c*LW+:LW] = acc_desc_len;
-        plen_valid_d[c]  = 1'b1;
+      // Length of the message at SND.PTR. A look-up result and an admission at SND.PTR set
+      // it, and then every event that gave SND.PTR a value drops it. A move of PTR.DESC alone
+      // keeps a known length, and otherwise restarts the look-up at the new PTR.DESC.
+      rest_known = cn_rest_known[c];
+      rest_len = cn_rest_len[c*LW+:LW];
+      look = cn_look_desc[c*DW+:DW];
+      if (look_hit && look_read_conn == c[CW-1:0]) begin
+        rest_known = 1'b1;
+        rest_len = look_rest;
       end
-      if (ptr_src != SRC_START || pdesc_src != PD_START || !data_state(st)) begin
-        plen_valid_d[c] = 1'b0;
+      if (look_on && look_read_conn == c[CW-1:0]) begin
+        look = look_read_next;
       end
+      if (adm_at_ptr) begin
+        rest_known = 1'b1;
+        rest_len = acc_adm_len;
+      end
+      restart = 1'b0;
+      if (ptr_src != SRC_START || !data_state(st)) begin
+        rest_known = 1'b0;
+        restart = 1'b1;
+      end else if (!rest_known && pdesc_src != PD_START) begin
+        restart = 1'b1;
+      end
+      if (restart) begin
+        look = pdesc;
+      end
+      rest_known_d[c] = rest_known;
+      rest_len_d[c*LW+:LW] = rest_len;
+      look_desc_d[c*DW+:DW] = look;
+      look_restart_d[c] = restart;
 
       // Timer, one cycle behind the state it follows
       tcount = con_timer[c*TW+:TW];
@@ -1122,10 +1275,10 @@ module amb_oe_conn (
       cn_scan <= {CW{1'b0}};
       cn_wire_ack <= {CONNS{1'b0}};
       cn_wire_wupd <= {CONNS{1'b0}};
-      cn_ptr_len <= {(CONNS * LW) {1'b0}};
-      cn_ptr_len_valid <= {CONNS{1'b0}};
-      cn_read_desc1 <= {DW{1'b0}};
-      cn_read_desc2 <= {DW{1'b0}};
+      cn_rest_len <= {(CONNS * LW) {1'b0}};
+      cn_rest_known <= {CONNS{1'b0}};
+      cn_look_desc <= {(CONNS * DW) {1'b0}};
+      cn_look_restart <= {CONNS{1'b0}};
     end else begin
       con_state <= state_d;
       con_snd_una <= una_d;
@@ -1161,10 +1314,10 @@ module amb_oe_conn (
       cn_scan <= cn_scan + 1'b1;
       cn_wire_ack <= wire_ack_d;
       cn_wire_wupd <= wire_wupd_d;
-      cn_ptr_len <= plen_d;
-      cn_ptr_len_valid <= plen_valid_d;
-      cn_read_desc1 <= sch_desc_idx;
-      cn_read_desc2 <= cn_read_desc1;
+      cn_rest_len <= rest_len_d;
+      cn_rest_known <= rest_known_d;
+      cn_look_desc <= look_desc_d;
+      cn_look_restart <= look_restart_d;
     end
   end
 

@@ -16,7 +16,10 @@ module amb_oe_conn_chk (
     input logic [3:0] sch_ev_kind,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
-    input logic [511:0] acc_snd_nxt,
+    input logic acc_adm_write,
+    input logic [3:0] acc_adm_conn,
+    input logic [31:0] acc_adm_seq,
+    input logic [10:0] acc_adm_len,
     input logic otx_end_valid,
     input logic [3:0] otx_end_conn,
     input logic [2:0] otx_end_poison,
@@ -46,8 +49,10 @@ module amb_oe_conn_chk (
     input logic [15:0] cn_tmr_expired,
     input logic [15:0] cn_wire_ack,
     input logic [15:0] cn_wire_wupd,
-    input logic [175:0] cn_ptr_len,
-    input logic [15:0] cn_ptr_len_valid
+    input logic [175:0] cn_rest_len,
+    input logic [15:0] cn_rest_known,
+    input logic look_valid,
+    input logic [20:0] look_dist
 );
 
   localparam logic [3:0] ST_CLOSED = 4'd0;
@@ -103,6 +108,10 @@ module amb_oe_conn_chk (
   a_skip_kind :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |-> sch_ev_kind == 4'd0);
+
+  // The look pointer never passes the message that holds SND.PTR
+  a_look_not_ahead :
+  assert property (@(posedge clk) disable iff (checks_off) look_valid |-> !look_dist[20]);
 
   // Values of the cycle before. Under Verilator, $past of a wire declared in the generate
   // block below gave the value after the edge, so we register them here.
@@ -163,18 +172,32 @@ module amb_oe_conn_chk (
       a_expiry_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_tmr_expired[g] && !cn_tmr_expired_q[g] |-> ##[1:34] !cn_tmr_expired[g]);
-      // The persist timer never runs for a message at SND.PTR that fits. The timer kind is
-      // the one the state of the cycle before asked for.
+      // The persist timer never runs for a message at SND.PTR that fits, nor while that
+      // message's length is not known. The timer kind is the one the state of the cycle
+      // before asked for, and an admission at SND.PTR gives the length in its own cycle.
+      // The ports are named directly, because a wire of this block is sampled after the edge.
       a_persist_unfit :
       assert property (@(posedge clk) disable iff (checks_off)
-          fits(acc_snd_nxt[g*32+:32], 11'd0, con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]) ||
-          (cn_ptr_len_valid[g] && fits(con_snd_ptr[g*32+:32], cn_ptr_len[g*11+:11],
-                                       con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]))
+          (cn_rest_known[g] ? fits(con_snd_ptr[g*32+:32], cn_rest_len[g*11+:11],
+                                   con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]) :
+           acc_adm_write && acc_adm_conn == g && acc_adm_seq == con_snd_ptr[g*32+:32] &&
+           fits(con_snd_ptr[g*32+:32], acc_adm_len, con_snd_una[g*32+:32],
+                con_snd_wnd[g*16+:16]))
+          |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
+      a_persist_known :
+      assert property (@(posedge clk) disable iff (checks_off)
+          !cn_rest_known[g] &&
+          !(acc_adm_write && acc_adm_conn == g && acc_adm_seq == con_snd_ptr[g*32+:32])
           |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
       a_length_data_state :
       assert property (@(posedge clk) disable iff (checks_off)
-          cn_ptr_len_valid[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
+          cn_rest_known[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
           st == ST_CLOSING || st == ST_CLOSE_WAIT || st == ST_LAST_ACK);
+      // Every message holds 1 to 1,460 bytes, so a known rest does too
+      a_length_range :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_rest_known[g] |-> cn_rest_len[g*11+:11] != 11'd0 &&
+          cn_rest_len[g*11+:11] <= 11'd1460);
 
       // What a poisoned frame end or a gate reject leaves owed. In the engine a frame ends
       // before the next transmit event, so the end is checked only without one.
@@ -229,7 +252,10 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_kind(sch_ev_kind),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
-    .acc_snd_nxt(acc_snd_nxt),
+    .acc_adm_write(acc_adm_write),
+    .acc_adm_conn(acc_adm_conn),
+    .acc_adm_seq(acc_adm_seq),
+    .acc_adm_len(acc_adm_len),
     .otx_end_valid(otx_end_valid),
     .otx_end_conn(otx_end_conn),
     .otx_end_poison(otx_end_poison),
@@ -259,6 +285,8 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .cn_tmr_expired(cn_tmr_expired),
     .cn_wire_ack(cn_wire_ack),
     .cn_wire_wupd(cn_wire_wupd),
-    .cn_ptr_len(cn_ptr_len),
-    .cn_ptr_len_valid(cn_ptr_len_valid)
+    .cn_rest_len(cn_rest_len),
+    .cn_rest_known(cn_rest_known),
+    .look_valid(look_valid),
+    .look_dist(look_dist)
 );

@@ -28,6 +28,8 @@ DUES = ("syn", "fin", "rst", "ack", "dupack", "wupd", "probe")
 
 RESET_CYCLES = 3
 
+LOOK_MASK = (1 << 21) - 1
+
 
 def lt(a, b):
     """a before b modulo 2^32."""
@@ -75,10 +77,14 @@ class Conn:
         self.rto = 0
         self.retries = 0
         self.due = {name: False for name in DUES}
-        # What the data frame on the wire settled, and the length read for SND.PTR
+        # What the data frame on the wire settled
         self.wire = set()
-        self.plen = 0
-        self.plen_valid = False
+        # Bytes from SND.PTR to the end of its message, the look pointer, and whether the
+        # look-up restarted in the cycle before
+        self.rest = 0
+        self.known = False
+        self.look = 0
+        self.restart = False
         self.tkind = T_NONE
         self.tcount = 0
         self.texp = False
@@ -99,8 +105,15 @@ class Model:
         self.head_prev = [0] * CONNS
         self.abort_pend = set()
         self.pulses = {}
-        self.reads = [0, 0]
-        self.stats = {"reowed": 0, "reject_ack": 0, "length_read": 0, "persist_held": 0}
+        # Length look-up: the registered pick, the read in flight and the lengths RAM
+        self.look_req = None
+        self.look_read = None
+        self.look_turn = 0
+        self.lengths = {}
+        self.look_word = None
+        self.stats = {"reowed": 0, "reject_ack": 0, "length_admitted": 0, "length_read": 0,
+                      "look_walk": 0, "look_void": 0, "persist_held": 0}
+        self.stale_writes = 0
 
     @staticmethod
     def timer_want(state, una, ptr, snd_max, nxt, fits):
@@ -119,11 +132,58 @@ class Model:
         return (desc & ~mask & 0x3FF) | ((desc + 1) & mask)
 
     @staticmethod
-    def ptr_fits(s, nxt):
-        """The message at SND.PTR fits the window: all data up to SND.NXT fits, or its length
-        has been read and it fits."""
-        return (fits_window(nxt, 0, s.una, s.wnd)
-                or (s.plen_valid and fits_window(s.ptr, s.plen, s.una, s.wnd)))
+    def ptr_fits(s, adm_len):
+        """The message at SND.PTR fits the window, or its length is not known. adm_len is the
+        length of an admission at SND.PTR in this cycle."""
+        if s.known:
+            return fits_window(s.ptr, s.rest, s.una, s.wnd)
+        if adm_len is not None:
+            return fits_window(s.ptr, adm_len, s.una, s.wnd)
+        return True
+
+    def look_result(self, adm):
+        """The look-up read that returns in this cycle: (connection, length or None, next
+        look pointer or None), or None when no read returns or it is void."""
+        read = self.look_read
+        if read is None:
+            return None
+        if self.conns[read["conn"]].restart:
+            self.stats["look_void"] += 1
+            return None
+        if adm is not None and adm["desc"] == read["desc"]:
+            self.stale_writes += 1
+            return None
+        word = self.look_word
+        assert word is not None, f"look-up read descriptor {read['desc']:#x}, never written"
+        dist = (read["ptr"] - word[0]) & LOOK_MASK
+        assert dist < 1 << 20, f"look-up of {read['desc']:#x} passed SND.PTR"
+        if dist < word[1]:
+            return read["conn"], word[1] - dist, None
+        return read["conn"], None, read["next"]
+
+    def look_step(self, adm, wants, looks, ptrs, restarted):
+        """Pick, read and the lengths RAM at the end of the cycle, from the values at its
+        start."""
+        req = self.look_req
+        issue = req is not None and adm is None
+        void = req is not None and restarted[req["conn"]]
+        self.stats["look_void"] += int(void)
+        if req is None or issue or void:
+            wanting = [c for c in range(CONNS) if wants[c]]
+            self.look_req = None
+            if wanting:
+                pick = ([c for c in wanting if c >= self.look_turn] or wanting)[0]
+                self.look_req = {"conn": pick, "desc": looks[pick]}
+                self.look_turn = (pick + 1) % CONNS
+        self.look_read = None
+        if issue and not void:
+            c = req["conn"]
+            self.look_read = {"conn": c, "desc": req["desc"],
+                              "next": self.ring_next(c, req["desc"]), "ptr": ptrs[c] & LOOK_MASK}
+        if adm is not None:
+            self.lengths[adm["desc"]] = (adm["seq"] & LOOK_MASK, adm["len"])
+        elif req is not None:
+            self.look_word = self.lengths.get(req["desc"])
 
     def go_back(self, s, head, sets):
         s.ptr = s.una
@@ -139,6 +199,15 @@ class Model:
         opened = None
         new_aborts = set()
         changed = False
+        adm = inp.get("adm")
+        result = self.look_result(adm)
+        busy = {x["conn"] for x in (self.look_req, self.look_read) if x is not None}
+        wants = [s.state in DATA_STATES and lt(s.ptr, inp["nxt"][c]) and not s.known
+                 and not (adm and adm["conn"] == c and adm["seq"] == s.ptr) and c not in busy
+                 for c, s in enumerate(self.conns)]
+        looks = [s.look for s in self.conns]
+        ptrs = [s.ptr for s in self.conns]
+        restarted = [s.restart for s in self.conns]
         for c in range(CONNS):
             s = self.conns[c]
             before = s.state
@@ -149,16 +218,16 @@ class Model:
             rearm = False
             aborted = False
             send_rst = False
-            fits = self.ptr_fits(s, nxt)
-            rd = inp.get("desc")
-            read_hit = bool(rd and rd["live"] and self.reads[1] == s.pdesc and rd["seq"] == s.ptr)
-            # SND.PTR or PTR.DESC given a new value by any step below
-            moved = False
+            adm_here = bool(adm and adm["conn"] == c and adm["seq"] == s.ptr)
+            fits = self.ptr_fits(s, adm["len"] if adm_here else None)
+            # SND.PTR given a value, or PTR.DESC moved, by any step below
+            ptr_set = False
+            desc_moved = False
 
             # PTR.DESC behind the walker's head is taken as the head
             if s.pdesc == self.head_prev[c] and head != self.head_prev[c]:
                 s.pdesc = head
-                moved = True
+                desc_moved = True
 
             # Rewind: SND.PTR and SND.MAX back to the new SND.NXT
             rw = inp.get("rewind")
@@ -167,7 +236,7 @@ class Model:
                 if not lt(s.ptr, rw["seq"]):
                     s.ptr = rw["seq"]
                     s.pdesc = rw["desc"]
-                    moved = True
+                    ptr_set = True
                 if lt(rw["seq"], s.max):
                     s.max = rw["seq"]
 
@@ -191,7 +260,7 @@ class Model:
                         s.una = seg["ack"]
                         if lt(s.ptr, s.una):
                             s.ptr = s.una
-                            moved = True
+                            ptr_set = True
                         if lt(s.max, s.una):
                             s.max = s.una
                         s.wnd = seg["wnd"]
@@ -230,7 +299,7 @@ class Model:
                                 rearm = True
                                 if lt(s.ptr, s.una):
                                     s.ptr = s.una
-                                    moved = True
+                                    ptr_set = True
                                 if lt(s.max, s.una):
                                     s.max = s.una
                             elif (ack == s.una and seg["len"] == 0 and not fl & F_FIN
@@ -240,7 +309,7 @@ class Model:
                                     ev["fast"] = 1
                                     s.ptr = s.una
                                     s.pdesc = head
-                                    moved = True
+                                    ptr_set = True
                                     if s.state in FIN_STATES and s.fsent:
                                         sets.add("fin")
                                 s.dup = min(3, s.dup + 1)
@@ -277,7 +346,7 @@ class Model:
                 if tx["skip"]:
                     if s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
-                        moved = True
+                        desc_moved = True
                 elif tx["kind"] in (K_DATA, K_RESEND):
                     # A frame met by a rewind at or before its start is dropped and settles
                     # nothing
@@ -286,8 +355,9 @@ class Model:
                         if s.pdesc == tx["desc"] and s.state in DATA_STATES:
                             if lt(s.ptr, end):
                                 s.ptr = end
+                                ptr_set = True
                             s.pdesc = self.ring_next(c, s.pdesc)
-                            moved = True
+                            desc_moved = True
                         if lt(s.max, end):
                             s.max = end
                         s.wire = {name for name in ("ack", "wupd") if s.due[name]}
@@ -295,14 +365,14 @@ class Model:
                 elif tx["kind"] == K_SYN:
                     s.due["syn"] = False
                     if s.state == SYN_SENT:
-                        moved = True
+                        ptr_set = True
                         s.ptr = (tx["seq"] + 1) & MASK
                         if lt(s.max, s.ptr):
                             s.max = s.ptr
                 elif tx["kind"] == K_FIN:
                     s.due["fin"] = s.due["ack"] = s.due["wupd"] = False
                     if s.state in FIN_STATES:
-                        moved = True
+                        ptr_set = True
                         s.fseq = tx["seq"]
                         s.fsent = True
                         s.ptr = (tx["seq"] + 1) & MASK
@@ -329,7 +399,7 @@ class Model:
                     and not lt(fe["seq"], s.una) and lt(fe["seq"], nxt) and lt(fe["seq"], s.ptr)):
                 s.ptr = fe["seq"]
                 s.pdesc = fe["desc"]
-                moved = True
+                ptr_set = True
 
             # Timer expiry, left for the next visit once when another event meets it
             touched = any(inp.get(k) and inp[k]["conn"] == c
@@ -348,7 +418,7 @@ class Model:
                     else:
                         ev["rto"] = 1
                         self.go_back(s, head, sets)
-                        moved = True
+                        ptr_set = True
                         s.rto = min(2 * s.rto, cfg.rto_max)
                         s.retries += 1
                         rearm = True
@@ -404,13 +474,27 @@ class Model:
             for name in sets:
                 s.due[name] = True
 
-            # The length read for SND.PTR holds until SND.PTR or PTR.DESC moves
-            if read_hit:
-                s.plen = rd["len"]
-                s.plen_valid = True
-                self.stats["length_read"] += 1
-            if moved or s.state not in DATA_STATES:
-                s.plen_valid = False
+            # Length of the message at SND.PTR: a look-up result and an admission there set
+            # it, and an event that set SND.PTR drops it. A move of PTR.DESC alone keeps a
+            # known length and otherwise restarts the look-up there.
+            if result is not None and result[0] == c:
+                if result[1] is not None:
+                    s.known, s.rest = True, result[1]
+                    self.stats["length_read"] += 1
+                else:
+                    s.look = result[2]
+                    self.stats["look_walk"] += 1
+            if adm_here:
+                s.known, s.rest = True, adm["len"]
+                self.stats["length_admitted"] += 1
+            s.restart = False
+            if ptr_set or s.state not in DATA_STATES:
+                s.known = False
+                s.restart = True
+            elif not s.known and desc_moved:
+                s.restart = True
+            if s.restart:
+                s.look = s.pdesc
 
             # Timer, following the state as it stood at the start of the cycle
             load = {T_RETX: start[4], T_PERSIST: cfg.persist,
@@ -429,12 +513,25 @@ class Model:
             changed |= s.state != before
 
         self.head_prev = list(inp["head"])
-        self.reads = [inp.get("read", 0), self.reads[0]]
+        self.look_step(adm, wants, looks, ptrs, restarted)
         pend = self.abort_pend | new_aborts
         abort = min(pend) if pend else None
         self.abort_pend = pend - {abort}
         self.scan = (self.scan + 1) % CONNS
         self.pulses = {"open": opened, "abort": abort, "irq": int(changed), **ev}
+
+
+class Message:
+    """A message as the accept unit holds it."""
+
+    def __init__(self, desc, seq, length):
+        self.desc = desc
+        self.seq = seq
+        self.len = length
+        self.live = True
+
+    def end(self):
+        return (self.seq + self.len) & MASK
 
 
 def pack(values, width):
@@ -456,11 +553,13 @@ class Bench:
         self.rng = random.Random(seed)
         self.nxt = [0] * CONNS
         self.head = [0] * CONNS
+        # Where the accept unit admits next, and the messages it holds
+        self.tail = [0] * CONNS
+        self.rings = [{} for _ in range(CONNS)]
         self.cycle = 0
         self.last_seg = [-100] * CONNS
         self.counts = {}
         self.pending_open = []
-        self.reads = []
 
     async def start(self):
         dut = self.dut
@@ -524,13 +623,13 @@ class Bench:
         rj = inp.get("reject")
         dut.acc_reject_valid.value = int(rj is not None)
         dut.acc_reject_conn.value = rj or 0
-        dut.sch_desc_idx.value = inp.get("read", 0)
-        rd = inp.get("desc")
-        dut.acc_desc_valid.value = int(bool(rd))
-        rd = rd or {}
-        dut.acc_desc_live.value = rd.get("live", 0)
-        dut.acc_desc_seq.value = rd.get("seq", 0)
-        dut.acc_desc_len.value = rd.get("len", 0)
+        adm = inp.get("adm")
+        dut.acc_adm_write.value = int(bool(adm))
+        adm = adm or {}
+        dut.acc_adm_conn.value = adm.get("conn", 0)
+        dut.acc_adm_desc.value = adm.get("desc", 0)
+        dut.acc_adm_seq.value = adm.get("seq", 0)
+        dut.acc_adm_len.value = adm.get("len", 0)
         fe = inp.get("end")
         dut.otx_end_valid.value = int(bool(fe))
         fe = fe or {}
@@ -546,9 +645,15 @@ class Bench:
         inp["tick"] = int(self.cycle % self.cfg.tick == self.cfg.tick - 1)
         for c, value in inp.pop("set_nxt", {}).items():
             self.nxt[c] = value & MASK
+        # A rewind of a directed test moves SND.NXT and the tail with it, and one of the
+        # random mix reaches the unit after SND.NXT moved
         rw = inp.get("rewind")
-        if rw:
+        if rw and not rw.get("nxt_moved"):
             self.nxt[rw["conn"]] = rw["seq"]
+            self.tail[rw["conn"]] = rw["desc"]
+        adm = inp.get("adm")
+        if adm:
+            self.admit(inp, adm)
         inp["nxt"] = list(self.nxt)
         inp["head"] = list(self.head)
         if inp.get("seg"):
@@ -571,10 +676,27 @@ class Bench:
         if self.model.pulses["open"] is not None:
             self.pending_open.append(self.model.pulses["open"])
         await FallingEdge(self.dut.clk)
-        # The accept unit sets SND.NXT = ISS + 1 on the open pulse
+        # The accept unit sets SND.NXT = ISS + 1 on the open pulse, and admits at the head
         for c in self.pending_open:
             self.nxt[c] = (self.cfg.iss[c] + 1) & MASK
+            self.tail[c] = self.head[c]
         self.pending_open = []
+
+    def admit(self, inp, adm):
+        """Fill in an admission: at the ring tail and SND.NXT unless given. SND.NXT moves in
+        the admission's cycle, as acc_snd_nxt does."""
+        c = adm["conn"]
+        adm = dict(adm)
+        if adm.get("desc") is None:
+            adm["desc"] = self.tail[c]
+        if adm.get("seq") is None:
+            adm["seq"] = self.nxt[c]
+        if not adm.pop("nxt_kept", False):
+            self.nxt[c] = (adm["seq"] + adm["len"]) & MASK
+            self.tail[c] = self.model.ring_next(c, adm["desc"])
+        self.rings[c][adm["desc"]] = Message(adm["desc"], adm["seq"], adm["len"])
+        inp["adm"] = adm
+        self.last_adm = adm
 
     def compare(self):
         dut = self.dut
@@ -618,6 +740,25 @@ class Bench:
         if p["abort"] is not None:
             assert int(dut.con_abort_conn.value) == p["abort"]
 
+        # The timer kind and the length of the message at SND.PTR, inside the unit
+        kinds = int(dut.cn_tmr_kind.value)
+        known = int(dut.cn_rest_known.value)
+        rests = int(dut.cn_rest_len.value)
+        looks = int(dut.cn_look_desc.value)
+        for c, s in enumerate(self.model.conns):
+            got = (field(kinds, c, 2), (known >> c) & 1, field(rests, c, 11), field(looks, c, 10))
+            want = (s.tkind, int(s.known), s.rest if s.known else got[2], s.look)
+            assert got == want, (f"cycle {self.cycle}: connection {c} timer kind, length known, "
+                                 f"length, look pointer {got}, model {want}")
+        # The look-up's pick and read in flight
+        m = self.model
+        got = (int(dut.look_req_valid.value), int(dut.look_req_conn.value),
+               int(dut.look_req_desc.value), int(dut.look_read_valid.value),
+               int(dut.look_read_conn.value), int(dut.look_read_desc.value))
+        want = ((1, m.look_req["conn"], m.look_req["desc"]) if m.look_req else (0,) + got[1:3]) + \
+            ((1, m.look_read["conn"], m.look_read["desc"]) if m.look_read else (0,) + got[4:6])
+        assert got == want, f"cycle {self.cycle}: look-up pick and read {got}, model {want}"
+
     def conn(self, c):
         return self.model.conns[c]
 
@@ -655,13 +796,20 @@ class Bench:
         assert self.conn(c).state == ESTABLISHED
 
     async def send(self, c, length):
-        """Admit a message (SND.NXT moves) and send it at PTR.DESC."""
+        """Admit a message and, in the same cycle, send from SND.PTR at PTR.DESC. Without a
+        backlog the message is admitted at PTR.DESC, so the two are one."""
         s = self.conn(c)
         seq = s.ptr
-        self.nxt[c] = (self.nxt[c] + length) & MASK
-        await self.step({"tx": {"conn": c, "kind": K_DATA, "seq": seq, "len": length,
+        desc = s.pdesc if s.ptr == self.nxt[c] else None
+        await self.step({"adm": {"conn": c, "len": length, "desc": desc},
+                         "tx": {"conn": c, "kind": K_DATA, "seq": seq, "len": length,
                                 "desc": s.pdesc, "skip": 0}})
         return seq
+
+    async def admit_one(self, c, length, **more):
+        """One cycle with an admission on c, and its fields."""
+        await self.step({"adm": {"conn": c, "len": length, **more}})
+        return self.last_adm
 
 
 # Directed tests
@@ -767,8 +915,8 @@ async def fast_retransmit(dut):
     """The third duplicate acknowledgement goes back once without doubling."""
     b = Bench(dut, Config(tick=50, rto_init=100, rto_max=200))
     await b.start()
-    await b.open(5)
     b.head[5] = 0x155
+    await b.open(5)
     for _ in range(4):
         await b.send(5, 20)
     for i in range(5):
@@ -929,7 +1077,7 @@ async def frame_event_rules(dut):
                          "desc": pdesc, "skip": 0}})
     assert s.ptr == ptr and s.pdesc == b.model.ring_next(9, pdesc)
     # A frame of another descriptor still moves SND.MAX
-    b.nxt[9] = (b.nxt[9] + 100) & MASK
+    await b.admit_one(9, 100)
     await b.step({"tx": {"conn": 9, "kind": K_DATA, "seq": ptr, "len": 60,
                          "desc": 0x3FF, "skip": 0}})
     assert s.ptr == ptr and s.max == (ptr + 60) & MASK
@@ -1013,7 +1161,7 @@ async def persist_probe(dut):
     b = Bench(dut, Config(tick=2, persist=3))
     await b.start()
     await b.open(14, wnd=0)
-    b.nxt[14] = (b.nxt[14] + 50) & MASK
+    await b.admit_one(14, 50)
     probes = 0
     for _ in range(150):
         await b.step()
@@ -1083,7 +1231,7 @@ async def owed_ack_meets_frame(dut):
     assert not s.due["ack"]
     # Out-of-order data owes a duplicate acknowledgement, which a data frame leaves owed
     await b.idle(3)
-    b.nxt[15] = (b.nxt[15] + 10) & MASK
+    await b.admit_one(15, 10)
     await b.step({"seg": b.segment(15, length=20, data=2, seq=s.rnxt + 100)})
     assert s.due["dupack"]
     await b.step({"tx": {"conn": 15, "kind": K_DATA, "seq": s.ptr, "len": 10, "desc": s.pdesc,
@@ -1176,36 +1324,15 @@ async def persist_waits_for_fit(dut):
     await b.start()
     await b.open(2, wnd=2000)
     s = b.conn(2)
-    # One message of 1,400 bytes that is not ready: everything up to SND.NXT fits
-    b.nxt[2] = (b.nxt[2] + 1400) & MASK
+    # A message of 1,400 bytes that is not ready is known from its admission and fits, and a
+    # second one behind it changes nothing
+    await b.admit_one(2, 1400)
+    assert s.known and s.rest == 1400
+    await b.admit_one(2, 1000)
     for _ in range(100):
         await b.step()
         assert s.tkind == T_NONE and not s.due["probe"]
-    # A second message makes the backlog too large, so the timer runs until the first
-    # message's descriptor has been read
-    b.nxt[2] = (b.nxt[2] + 1000) & MASK
-    await b.step()
-    await b.step()
-    assert s.tkind == T_PERSIST
-    await b.step({"read": s.pdesc})
-    await b.step()
-    await b.step({"desc": {"live": 1, "seq": s.ptr, "len": 1400}})
-    assert s.plen_valid
-    await b.step()
-    assert s.tkind == T_NONE
-    for _ in range(100):
-        await b.step()
-        assert s.tkind == T_NONE and not s.due["probe"]
-    # A removed descriptor, or one of another sequence number, tells nothing
-    await b.step({"read": s.pdesc})
-    await b.step()
-    await b.step({"desc": {"live": 0, "seq": s.ptr, "len": 1800}})
-    await b.step({"read": s.pdesc})
-    await b.step()
-    await b.step({"desc": {"live": 1, "seq": s.ptr + 4, "len": 1800}})
-    assert s.plen == 1400
     # The peer's window closes below the message, and probes follow
-    await b.idle(3)
     await b.step({"seg": b.segment(2, wnd=1000)})
     probes = 0
     for _ in range(150):
@@ -1219,29 +1346,308 @@ async def persist_waits_for_fit(dut):
     await b.step({"seg": b.segment(2, wnd=2000)})
     await b.step({"tx": {"conn": 2, "kind": K_DATA, "seq": s.ptr, "len": 1400, "desc": s.pdesc,
                          "skip": 0}})
-    assert not s.plen_valid
+    assert not s.known
     await b.step()
     assert s.tkind == T_RETX
     await b.idle(5)
 
 
+def never_persist(b, c):
+    s = b.conn(c)
+    assert s.tkind != T_PERSIST and not s.due["probe"], f"cycle {b.cycle}: persist on {c}"
+
+
+@cocotb.test()
+async def persist_first_message_fits(dut):
+    """Two messages admitted behind nothing, the window takes the first and not both: the
+    first is known from its admission, so the timer never turns to persist while it waits."""
+    b = Bench(dut, Config(tick=1, persist=1, rto_init=200, rto_max=200))
+    await b.start()
+    await b.open(0, wnd=1000)
+    s = b.conn(0)
+    first = await b.admit_one(0, 600)
+    assert s.known and s.rest == 600
+    await b.admit_one(0, 600)
+    # The first message waits for its turn, long past the persist time
+    for _ in range(300):
+        await b.step()
+        never_persist(b, 0)
+    assert b.model.stats["length_read"] == 0
+    # It is sent, and acknowledged with the window unchanged: the second one fits
+    await b.step({"tx": {"conn": 0, "kind": K_DATA, "seq": first["seq"], "len": 600,
+                         "desc": first["desc"], "skip": 0}})
+    for _ in range(20):
+        await b.step()
+        never_persist(b, 0)
+    assert s.known and s.rest == 600 and s.tkind == T_RETX
+    await b.step({"seg": b.segment(0, ack=s.max, wnd=1000)})
+    for _ in range(200):
+        await b.step()
+        never_persist(b, 0)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def persist_after_lookup(dut):
+    """The next message's length is looked up while the message before it is in flight, and
+    decides the persist timer once that one is acknowledged."""
+    b = Bench(dut, Config(tick=1, persist=4, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(6, wnd=1000)
+    s = b.conn(6)
+    first = await b.admit_one(6, 600)
+    second = await b.admit_one(6, 700)
+    await b.admit_one(6, 300)
+    await b.step({"tx": {"conn": 6, "kind": K_DATA, "seq": first["seq"], "len": 600,
+                         "desc": first["desc"], "skip": 0}})
+    assert s.ptr == second["seq"] and s.pdesc == second["desc"] and not s.known
+    # Pick, read, compare: known from the third cycle on
+    for _ in range(3):
+        assert not s.known and s.tkind != T_PERSIST
+        await b.step()
+    assert s.known and s.rest == 700 and b.model.stats["length_read"] == 1
+    # The window left after the acknowledgement takes the second message but not the third
+    await b.idle(10)
+    await b.step({"seg": b.segment(6, ack=s.max, wnd=800)})
+    for _ in range(100):
+        await b.step()
+        never_persist(b, 6)
+    # Below the second message's length the timer turns to persist and a probe is owed
+    await b.step({"seg": b.segment(6, wnd=500)})
+    await b.step()
+    await b.step()
+    assert s.tkind == T_PERSIST
+    for _ in range(40):
+        await b.step()
+        if s.due["probe"]:
+            break
+    assert s.due["probe"]
+    await b.idle(5)
+
+
+@cocotb.test()
+async def lookup_walks_after_go_back(dut):
+    """An acknowledgement that passes SND.PTR after a go-back leaves the look pointer at the
+    head, and the look-up walks over the acknowledged messages to the one at SND.PTR."""
+    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
+    await b.start()
+    b.head[11] = 0x2C0
+    await b.open(11, wnd=1000)
+    s = b.conn(11)
+    for _ in range(6):
+        await b.send(11, 100)
+    waiting = await b.admit_one(11, 300)
+    await b.admit_one(11, 900)
+    while not b.counts.get("rto"):
+        await b.step()
+    assert s.ptr == s.una and s.pdesc == 0x2C0
+    # Everything sent is acknowledged without a resend: nothing is in flight, the message at
+    # SND.PTR fits the window and the backlog does not
+    await b.idle(3)
+    await b.step({"seg": b.segment(11, ack=waiting["seq"], wnd=1000)})
+    assert s.ptr == waiting["seq"] and s.una == s.max and not s.known and s.look == 0x2C0
+    walked = b.model.stats["look_walk"]
+    cycles = 0
+    while not s.known:
+        await b.step()
+        never_persist(b, 11)
+        cycles += 1
+        assert cycles < 100
+    # Six messages passed and one found, three cycles each
+    assert s.rest == 300 and b.model.stats["look_walk"] - walked == 6 and cycles == 21, cycles
+    for _ in range(100):
+        await b.step()
+        never_persist(b, 11)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def lookup_void_on_write(dut):
+    """A read whose descriptor is written in the cycle it returns is dropped and made again."""
+    b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(3, wnd=1000)
+    s = b.conn(3)
+    first = await b.admit_one(3, 100)
+    second = await b.admit_one(3, 200)
+    await b.step({"tx": {"conn": 3, "kind": K_DATA, "seq": first["seq"], "len": 100,
+                         "desc": first["desc"], "skip": 0}})
+    await b.step()
+    await b.step()
+    assert b.model.look_read is not None and b.model.look_read["desc"] == second["desc"]
+    # The descriptor is written again as the read returns, here with a message of 30 bytes
+    # whose eleventh byte is SND.PTR
+    await b.step({"adm": {"conn": 3, "len": 30, "desc": second["desc"],
+                          "seq": (s.ptr - 10) & MASK, "nxt_kept": True}})
+    assert not s.known and b.model.stale_writes == 1
+    await b.step()
+    await b.step()
+    await b.step()
+    assert s.known and s.rest == 20
+    # The acknowledgement leaves a window that the 20 bytes take and the backlog does not
+    await b.idle(3)
+    await b.step({"seg": b.segment(3, ack=s.max, wnd=150)})
+    for _ in range(60):
+        await b.step()
+        never_persist(b, 3)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def lookup_restarts_at_head(dut):
+    """While the length is not known, the head taking PTR.DESC along restarts the look-up
+    there and drops the read in flight."""
+    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
+    await b.start()
+    b.head[4] = 0x80
+    await b.open(4, wnd=600)
+    s = b.conn(4)
+    for _ in range(3):
+        await b.send(4, 100)
+    waiting = await b.admit_one(4, 500)
+    await b.admit_one(4, 300)
+    while not b.counts.get("rto"):
+        await b.step()
+    assert s.pdesc == 0x80
+    await b.idle(3)
+    await b.step({"seg": b.segment(4, ack=waiting["seq"], wnd=600)})
+    assert not s.known and s.look == 0x80
+    void = b.model.stats["look_void"]
+    # The walker frees the three acknowledged descriptors, one a cycle
+    for head in (0x81, 0x82, 0x83):
+        b.head[4] = head
+        await b.step()
+        assert s.pdesc == head and s.look == head and not s.known
+        never_persist(b, 4)
+    assert b.model.stats["look_void"] > void
+    for _ in range(4):
+        await b.step()
+        never_persist(b, 4)
+    assert s.known and s.rest == 500
+    walked = b.model.stats["look_walk"]
+    for _ in range(100):
+        await b.step()
+        never_persist(b, 4)
+    assert b.model.stats["look_walk"] == walked
+    await b.idle(5)
+
+
+@cocotb.test()
+async def removed_message_at_ptr(dut):
+    """A message that a cancel removed keeps its place in the ring with the sequence numbers
+    that a later message reuses. The persist timer must still follow the message that holds
+    SND.PTR, which here fits the window."""
+    b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(5, wnd=1000)
+    s = b.conn(5)
+    first = await b.admit_one(5, 400)
+    removed = await b.admit_one(5, 500)
+    # A cancel removes the second message and SND.NXT goes back, and its rewind reaches the
+    # unit with SND.PTR still before it
+    b.nxt[5] = removed["seq"]
+    b.rings[5][removed["desc"]].live = False
+    await b.idle(3)
+    await b.step({"rewind": {"conn": 5, "seq": removed["seq"], "desc": b.tail[5],
+                             "nxt_moved": True}})
+    reused = await b.admit_one(5, 100)
+    assert reused["seq"] == removed["seq"]
+    await b.step({"tx": {"conn": 5, "kind": K_DATA, "seq": first["seq"], "len": 400,
+                         "desc": first["desc"], "skip": 0}})
+    await b.idle(10)
+    # The scheduler steps over the removed descriptor, and the peer acknowledges the first
+    # message with a window of 300 bytes, which the 100-byte message at SND.PTR takes
+    await b.step({"tx": {"conn": 5, "kind": K_NONE, "seq": 0, "len": 0,
+                         "desc": removed["desc"], "skip": 1}})
+    assert s.pdesc == reused["desc"]
+    await b.step({"seg": b.segment(5, ack=s.max, wnd=300)})
+    for _ in range(60):
+        await b.step()
+        never_persist(b, 5)
+    await b.idle(5)
+
+
 # Random mix
 
-def random_inputs(b):
+class Accept:
+    """The accept unit and the scheduler around the connection unit: rings of messages,
+    SND.NXT, rewinds that wait, the report walker, and frames of the message at PTR.DESC."""
+
+    SIZE = 64
+
+    def __init__(self, b):
+        self.b = b
+        self.rng = b.rng
+        self.rewinds = [None] * CONNS
+        for c in range(CONNS):
+            b.head[c] = b.tail[c] = c * self.SIZE
+
+    def used(self, c):
+        return (self.b.tail[c] - self.b.head[c]) % self.SIZE
+
+    def message_at(self, c, desc):
+        if self.used(c) == 0 or (desc - self.b.head[c]) % self.SIZE >= self.used(c):
+            return None
+        return self.b.rings[c].get(desc)
+
+    def walker(self, conns):
+        """One report a cycle: the head message, once acknowledged or removed."""
+        b = self.b
+        c = self.rng.randrange(CONNS)
+        m = self.message_at(c, b.head[c])
+        if m is not None and (not m.live or not lt(conns[c].una, m.end())):
+            if self.rng.random() < 0.6:
+                del b.rings[c][m.desc]
+                b.head[c] = b.model.ring_next(c, m.desc)
+
+    def cancel(self, c, s):
+        """Remove the messages from one that is not acknowledged on."""
+        b = self.b
+        live = [m for m in b.rings[c].values() if m.live and le(s.una, m.seq)]
+        if not live:
+            return
+        first = self.rng.choice(live)
+        for m in b.rings[c].values():
+            if m.live and le(first.seq, m.seq):
+                m.live = False
+        b.nxt[c] = first.seq
+        waiting = self.rewinds[c]
+        if waiting is None or lt(first.seq, waiting[0]):
+            self.rewinds[c] = (first.seq, b.tail[c])
+
+    def frame(self, c, s):
+        """A frame or a skip of the message at PTR.DESC."""
+        m = self.message_at(c, s.pdesc)
+        if m is None:
+            return None
+        if not m.live or not lt(s.una, m.end()):
+            return {"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc, "skip": 1}
+        return {"conn": c, "kind": self.rng.choice([K_DATA, K_RESEND]), "seq": m.seq,
+                "len": m.len, "desc": s.pdesc, "skip": 0}
+
+
+def random_inputs(b, acc):
     rng = b.rng
     inp = {}
     conns = b.model.conns
     live = [c for c in range(CONNS) if conns[c].state != CLOSED]
 
-    # Admissions by the accept unit
+    # A closed connection's messages end, and the walker frees one a cycle
     for c in range(CONNS):
-        if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and rng.random() < 0.05:
-            b.nxt[c] = (b.nxt[c] + rng.randint(1, 200)) & MASK
-        if rng.random() < 0.01:
-            b.head[c] = rng.randrange(1024)
+        if conns[c].state == CLOSED:
+            for m in b.rings[c].values():
+                m.live = False
+    acc.walker(conns)
+
+    # One admission a cycle at the ring tail
+    if rng.random() < 0.3:
+        c = rng.randrange(CONNS)
+        if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and acc.used(c) < acc.SIZE - 8:
+            inp["adm"] = {"conn": c, "len": rng.choice([rng.randint(1, 300),
+                                                        rng.randint(1, 40)])}
 
     if rng.random() < 0.08:
-        closed = [c for c in range(CONNS) if conns[c].state == CLOSED]
+        closed = [c for c in range(CONNS) if conns[c].state == CLOSED and acc.used(c) == 0]
         opts = []
         if closed:
             opts.append({"cmd": CMD_OPEN, "conn": rng.choice(closed)})
@@ -1250,6 +1656,8 @@ def random_inputs(b):
             opts.append({"cmd": CMD_CLOSE if rng.random() < 0.7 else CMD_ABORT, "conn": c})
         if opts:
             inp["cmd"] = rng.choice(opts)
+            if inp["cmd"]["cmd"] == CMD_OPEN:
+                acc.rewinds[inp["cmd"]["conn"]] = None
 
     ready = [c for c in live if b.cycle - b.last_seg[c] >= 4]
     if ready and rng.random() < 0.3:
@@ -1264,8 +1672,12 @@ def random_inputs(b):
             elif r < 0.15:
                 seg["flags"] = F_RST | F_ACK
         else:
+            # The peer never holds data that a cancel removed, whose frames left poisoned
             r = rng.random()
-            inflight = (s.max - s.una) & MASK
+            top = s.max
+            if acc.rewinds[c] is not None and lt(acc.rewinds[c][0], top):
+                top = acc.rewinds[c][0]
+            inflight = (top - s.una) & MASK
             if r < 0.35:
                 ack = s.una
             elif r < 0.8:
@@ -1302,30 +1714,14 @@ def random_inputs(b):
     if rng.random() < 0.03:
         inp["reject"] = rng.choice(live or list(range(CONNS)))
 
-    # Descriptor reads of the scheduler, answered two cycles later, mostly for SND.PTR
-    if b.reads and b.reads[0][0] == b.cycle:
-        _, c = b.reads.pop(0)
-        s = conns[c]
-        seq = s.ptr if rng.random() < 0.8 else rng.getrandbits(32)
-        inp["desc"] = {"live": int(rng.random() < 0.9), "seq": seq,
-                       "len": rng.choice([rng.randint(1, 1460), rng.randint(1, 100)])}
-    if rng.random() < 0.2:
-        c = rng.choice(live or list(range(CONNS)))
-        inp["read"] = conns[c].pdesc if rng.random() < 0.9 else rng.randrange(1024)
-        b.reads.append((b.cycle + 2, c))
-
     if rng.random() < 0.3:
         c = rng.choice(range(CONNS))
         s = conns[c]
         opts = []
-        backlog = (b.nxt[c] - s.ptr) & MASK
-        if s.state in DATA_STATES and 0 < backlog < 0x8000_0000:
-            length = rng.randint(1, min(backlog, 300))
-            desc = s.pdesc if rng.random() < 0.9 else rng.randrange(1024)
-            opts.append({"conn": c, "kind": rng.choice([K_DATA, K_RESEND]), "seq": s.ptr,
-                         "len": length, "desc": desc, "skip": 0})
-            opts.append({"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc,
-                         "skip": 1})
+        if s.state in DATA_STATES:
+            frame = acc.frame(c, s)
+            if frame:
+                opts.append(frame)
         if s.due["syn"]:
             opts.append({"conn": c, "kind": K_SYN, "seq": s.una, "len": 0, "desc": 0, "skip": 0})
         if s.due["fin"] and s.ptr == b.nxt[c]:
@@ -1341,32 +1737,37 @@ def random_inputs(b):
         if opts:
             inp["tx"] = rng.choice(opts)
 
+    # Frame ends: a poisoned one for underrun or sum names a message sent and still live
     if live and rng.random() < 0.05:
         c = rng.choice(live)
         s = conns[c]
-        span = (s.ptr - s.una) & MASK
-        if span < 0x8000_0000:
-            seq = (s.una + rng.randint(0, span)) & MASK
-            inp["end"] = {"conn": c, "kind": rng.choice([K_DATA, K_RESEND]),
-                          "desc": rng.randrange(1024), "seq": seq,
-                          "poison": rng.choice([P_NONE, P_CANCEL, P_UNDERRUN, P_SUM])}
+        poison = rng.choice([P_NONE, P_CANCEL, P_UNDERRUN, P_SUM])
+        sent = [m for m in b.rings[c].values()
+                if m.live and le(s.una, m.seq) and lt(m.seq, s.ptr)]
+        if sent:
+            m = rng.choice(sent)
+            inp["end"] = {"conn": c, "kind": rng.choice([K_DATA, K_RESEND]), "desc": m.desc,
+                          "seq": m.seq, "poison": poison}
+        elif poison in (P_NONE, P_CANCEL):
+            inp["end"] = {"conn": c, "kind": K_DATA, "desc": rng.randrange(1024),
+                          "seq": s.una, "poison": poison}
 
+    # Cancels move SND.NXT back at once, and their rewinds reach the unit one a cycle later,
+    # sometimes with a frame chosen before, often of a removed message
     if live and rng.random() < 0.02:
         c = rng.choice(live)
-        s = conns[c]
-        if s.state in (ESTABLISHED, CLOSE_WAIT):
-            # A cancel gives back only unacknowledged sequence numbers
-            span = (b.nxt[c] - s.una) & MASK
-            if span < 0x8000_0000 and le(s.max, b.nxt[c]):
-                inp["rewind"] = {"conn": c, "seq": (s.una + rng.randint(0, span)) & MASK,
-                                 "desc": rng.randrange(1024)}
-                # A frame chosen before the rewind reached us, often of a removed message
-                backlog = (b.nxt[c] - s.ptr) & MASK
-                if 0 < backlog < 0x8000_0000 and rng.random() < 0.5:
-                    inp["tx"] = {"conn": c, "kind": K_DATA, "seq": s.ptr,
-                                 "len": rng.randint(1, min(backlog, 300)),
-                                 "desc": rng.choice([s.pdesc, inp["rewind"]["desc"]]),
-                                 "skip": 0}
+        if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and "adm" not in inp:
+            acc.cancel(c, conns[c])
+    waiting = [c for c in range(CONNS) if acc.rewinds[c] is not None]
+    if waiting and rng.random() < 0.3:
+        c = rng.choice(waiting)
+        seq, desc = acc.rewinds[c]
+        acc.rewinds[c] = None
+        inp["rewind"] = {"conn": c, "seq": seq, "desc": desc, "nxt_moved": True}
+        m = acc.message_at(c, conns[c].pdesc)
+        if m is not None and conns[c].state in DATA_STATES and rng.random() < 0.5:
+            inp["tx"] = {"conn": c, "kind": K_DATA, "seq": m.seq, "len": m.len,
+                         "desc": m.desc, "skip": 0}
     return inp
 
 
@@ -1376,9 +1777,10 @@ async def random_mix(dut):
     seed = int(cocotb.RANDOM_SEED)
     b = Bench(dut, Config(tick=3, rto_init=4, rto_max=16, retry_limit=4, persist=6,
                           time_wait=5), seed=seed)
+    acc = Accept(b)
     await b.start()
     for _ in range(20000):
-        await b.step(random_inputs(b))
+        await b.step(random_inputs(b, acc))
     for name in ("open", "abort", "rto", "fast", "rst_drop", "syn_drop", "ack_unsent",
                  "dup_acks"):
         assert b.counts.get(name, 0) > 0, f"random mix never produced {name}: {b.counts}"

@@ -154,6 +154,7 @@ class Env:
         dut.acc_head.value = pack([self.head(c) for c in range(CONNS)], 10)
         dut.acc_group_open.value = pack(self.group_open, 1)
         adm = self.adm
+        dut.acc_adm_write.value = int(adm is not None)
         dut.acc_adm_valid.value = int(adm is not None)
         if adm:
             dut.acc_adm_conn.value = adm[0]

@@ -11,7 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from tb.runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
-SOURCES = [ROOT / "rtl/amb_oe_conn.v"]
+SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_conn.v"]
 
 CASES = [
     ("open_handshake", 1), ("syn_sent_drops", 1), ("retransmission_and_retry_limit", 1),
@@ -21,7 +21,10 @@ CASES = [
     ("ack_meets_timeout", 1), ("owed_ack_meets_frame", 1), ("frame_event_rules", 1),
     ("head_passes_ptr_desc", 1), ("timer_bound_when_busy", 1),
     ("poisoned_frame_settles_nothing", 1), ("gate_reject_owes_ack", 1),
-    ("persist_waits_for_fit", 1),
+    ("persist_waits_for_fit", 1), ("persist_first_message_fits", 1),
+    ("persist_after_lookup", 1), ("lookup_walks_after_go_back", 1),
+    ("lookup_void_on_write", 1), ("lookup_restarts_at_head", 1),
+    ("removed_message_at_ptr", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 

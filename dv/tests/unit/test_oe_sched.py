@@ -11,7 +11,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
 from tb.runner import ROOT, run  # noqa: E402
 
 HERE = Path(__file__).resolve().parent
-SOURCES = [ROOT / "rtl/amb_oe_conn.v", ROOT / "rtl/amb_oe_sched.v", HERE / "amb_oe_sched_tb.v"]
+SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_conn.v", ROOT / "rtl/amb_oe_sched.v",
+           HERE / "amb_oe_sched_tb.v"]
 
 CASES = ["cut_through_latency", "backlog_and_order", "losses_and_go_back", "control_segments",
          "wait_bound", "gate_hold", "rewind_removes", "starved_classes",
