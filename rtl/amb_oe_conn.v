@@ -586,8 +586,9 @@ module amb_oe_conn (
       .ram_rdata(look_word)
   );
 
-  // The word read holds SND.PTR, ends at or before it, or (never) starts after it. An
-  // admission to the same descriptor in this cycle makes the word stale.
+  // The word read holds SND.PTR, ends at or before it, or starts after it, which leaves the
+  // look pointer where it is. An admission to the same descriptor in this cycle makes the
+  // word stale.
   wire [LOOK_SW-1:0] look_seq = look_word[LOOK_W-1:LW];
   wire [LW-1:0] look_len = look_word[LW-1:0];
   wire [LOOK_SW-1:0] look_dist = look_read_ptr - look_seq;

@@ -1567,6 +1567,37 @@ async def removed_message_at_ptr(dut):
     await b.idle(5)
 
 
+@cocotb.test()
+async def removed_messages_skipped(dut):
+    """While the scheduler steps PTR.DESC over removed messages, the look-up restarts at each
+    of them. Their sequence numbers lie after SND.PTR, and the message that holds SND.PTR comes
+    after them in the ring."""
+    b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(8, wnd=1000)
+    s = b.conn(8)
+    first = await b.admit_one(8, 400)
+    removed = [await b.admit_one(8, 100) for _ in range(3)]
+    b.nxt[8] = removed[0]["seq"]
+    for m in removed:
+        b.rings[8][m["desc"]].live = False
+    await b.idle(3)
+    await b.step({"rewind": {"conn": 8, "seq": removed[0]["seq"], "desc": b.tail[8],
+                             "nxt_moved": True}})
+    reused = await b.admit_one(8, 50)
+    await b.step({"tx": {"conn": 8, "kind": K_DATA, "seq": first["seq"], "len": 400,
+                         "desc": first["desc"], "skip": 0}})
+    # The scheduler skips one removed descriptor every four cycles
+    for m in removed:
+        await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": m["desc"],
+                             "skip": 1}})
+        await b.idle(3)
+    assert s.pdesc == reused["desc"]
+    await b.idle(6)
+    assert s.known and s.rest == 50
+    await b.idle(5)
+
+
 # Random mix
 
 class Accept:

@@ -24,7 +24,7 @@ CASES = [
     ("persist_waits_for_fit", 1), ("persist_first_message_fits", 1),
     ("persist_after_lookup", 1), ("lookup_walks_after_go_back", 1),
     ("lookup_void_on_write", 1), ("lookup_restarts_at_head", 1),
-    ("removed_message_at_ptr", 1),
+    ("removed_message_at_ptr", 1), ("removed_messages_skipped", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 
