@@ -48,6 +48,7 @@ STATE_NAMES = {value: name for name, value in STATE.items()}
 SYNCHRONIZED = (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2, CLOSING, TIME_WAIT, CLOSE_WAIT, LAST_ACK)
 RECEIVING = (ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2)
 ADMITTING = (ESTABLISHED, CLOSE_WAIT)
+SENDING = (ESTABLISHED, CLOSE_WAIT, FIN_WAIT_1, LAST_ACK)
 
 # Report reasons
 RSN = _prefixed(DEFS, "AMB_OE_RSN_")
@@ -77,6 +78,12 @@ GATE_QUEUE = DEFS["AMB_OE_GATE_QUEUE"]
 RAW_RX_BYTES = 2048
 HEADER_CYCLES = 16
 TIMER_SCAN = 40
+# The connection unit applies a segment some cycles after the model, and a probe owed on an
+# idle transmitter needs a few cycles to reach /S/
+PERSIST_LAG = 24
+PROBE_IDLE = 12
+# A probe may wait in class 3 for the bound and a few of the longest frames after its expiry
+PROBE_WAIT = 4 * 400
 IRQ_STATE = 1 << REGMAP["AMB_OE_IRQ_STATE"]
 IRQ_ABORT = 1 << REGMAP["AMB_OE_IRQ_ABORT"]
 IRQ_RAW_RX = 1 << REGMAP["AMB_OE_IRQ_RAW_RX"]
@@ -235,6 +242,16 @@ class Segment:
         return self.seq if self.eos else seq_add(self.seq, len(self.data))
 
 
+class Stretch:
+    """Edges over which the persist timer must run. base is its start, or its last probe."""
+
+    def __init__(self, start, base):
+        self.start = start
+        self.end = None
+        self.base = base
+        self.flagged = False
+
+
 class Conn:
     def __init__(self, index):
         self.index = index
@@ -281,6 +298,10 @@ class Conn:
         self.owed_log = []
         self.last_sent = None
         self.last_commit = None
+        self.persist_log = []
+        self.walk_end = None
+        self.airborne_dups = 0
+        self.maybe_fast = None
 
     # Entry fields
     @property
@@ -421,6 +442,7 @@ class OeModel:
         self.last_match = None
         self.messages = []
         self.errors = []
+        self.last_tx_end = None
 
     def ready(self, edge):
         return edge >= self.init_done_edge
@@ -578,6 +600,7 @@ class OeModel:
         refused = self._command(edge, c, cmd)
         if not refused:
             self.cmd_busy_until = edge + CMD_CYCLES
+        self._persist_update(edge)
         return int(refused)
 
     def cmd_done(self, edge):
@@ -684,6 +707,7 @@ class OeModel:
             c.group = group
         if host:
             self.host_outstanding.append(m)
+        self._persist_update(edge)
         return m
 
     def payload_done(self, m, payload, late_edge=None, early_end=False):
@@ -709,6 +733,7 @@ class OeModel:
                 self._remove(c, group_msgs, CANCELLED, edge)
                 self.count("CANCELLED", len(group_msgs))
             covered += group_msgs
+        self._persist_update(edge)
         return covered
 
     def resolve_timeout(self, edge, group):
@@ -722,6 +747,7 @@ class OeModel:
             self._remove(c, group_msgs, RESOLVE_TIMEOUT, edge)
             self.count("RESOLVE_TIMEOUT", len(group_msgs))
             covered += group_msgs
+        self._persist_update(edge)
         return covered
 
     def _end(self, m, reason, edge):
@@ -767,6 +793,7 @@ class OeModel:
         c.group = None
         self._remove(c, behind, BEHIND_REJECT, edge, first_reason=GATE_REJECTED)
         self.count("GATE_REJECT")
+        self._persist_update(edge)
         return "rewind"
 
     # Host messages and raw frames
@@ -882,6 +909,14 @@ class OeModel:
     def tx_frame(self, start, fcs_edge, end, body, good):
         """Check a frame seen on the transmit port and apply it. body is every byte from the
         destination address up to the FCS. Return a list of problems."""
+        first = self.reset_edge if self.last_tx_end is None else self.last_tx_end + 1
+        problems = self._persist_gap(first, start - 1)
+        self.last_tx_end = end
+        problems += self._tx_frame(start, fcs_edge, end, body, good)
+        self._persist_update(end + 1)
+        return problems
+
+    def _tx_frame(self, start, fcs_edge, end, body, good):
         problems = []
         eth = parse_frame(body)
         frame_len = len(body) + 4
@@ -1069,6 +1104,11 @@ class OeModel:
         if not first and live_at_start and not m.resend_due and seq != c.snd_ptr:
             if c.fast_retransmit_due:
                 c.fast_retransmit_due = False
+            elif c.maybe_fast is not None and c.maybe_fast <= start:
+                # Duplicates that met a frame on the wire may have made it either
+                self.possible["RTO"] += 1
+                self.possible["FAST_RETRANSMIT"] += 1
+                c.maybe_fast = None
             else:
                 self.timeout_seen(c, start)
         if good:
@@ -1127,15 +1167,91 @@ class OeModel:
             c.rst_due = False
         elif seq == seq_add(c.snd_nxt, MASK32) and seq != c.snd_ptr:
             m = c.message_at(c.snd_ptr)
-            right = self.lowest_right_edge(c, start - self.persist_cycles(), start - 8)
+            right = self.lowest_right_edge(c, start - self.persist_cycles() - PERSIST_LAG,
+                                           start - 2)
             if m is not None and m.edge <= start - self.persist_cycles() \
                     and right is not None and seq_le(m.end_seq, right):
                 problems.append("zero-window probe on conn %d at edge %d while %r fits the "
                                 "window up to 0x%x" % (c.index, start, m, right))
+            elif not self._persist_ran(c, start):
+                problems.append("zero-window probe on conn %d at edge %d, but the persist "
+                                "timer had not run for PERSIST_TIME since edge %d" % (
+                                    c.index, start, start - self.probe_lookback()))
+        if kind == "ACK" and seq != c.snd_ptr and any(
+                seq_add(seq, 1) == x.end_seq for x in c.messages
+                if x.admitted and x.edge <= start):
+            # Every probe rearms the timer, so the next one is due a persist time later
+            for s in c.persist_log:
+                if s.start <= start and (s.end is None or start <= s.end):
+                    s.base = max(s.base, start)
         return problems
 
     def persist_cycles(self):
         return self.regs["PERSIST_TIME"] * self.regs["TICK_PERIOD"]
+
+    def probe_lookback(self):
+        """How long before a probe its expiry may have been."""
+        return self.regs["WAIT_BOUND"] + PROBE_WAIT + TIMER_SCAN
+
+    # Persist timer
+    def persist_due(self, c):
+        """Nothing in flight, SND.PTR before SND.NXT in a state that sends data, and the
+        message at SND.PTR ends after SND.UNA + SND.WND."""
+        if c.state not in SENDING or c.snd_una != c.snd_max \
+                or not seq_lt(c.snd_ptr, c.snd_nxt):
+            return False
+        m = next((x for x in c.held if x.live and seq_le(x.seq, c.snd_ptr)
+                  and seq_lt(c.snd_ptr, x.end_seq)), None)
+        return m is not None and seq_lt(seq_add(c.snd_una, c.snd_wnd), m.end_seq)
+
+    def _persist_update(self, edge):
+        keep = edge - self.probe_lookback() - self.persist_cycles() - PERSIST_LAG
+        for c in self.conns:
+            due = self.persist_due(c)
+            last = c.persist_log[-1] if c.persist_log else None
+            if due and (last is None or last.end is not None):
+                base = edge if c.walk_end is None else max(edge, c.walk_end)
+                c.persist_log.append(Stretch(edge, base))
+            elif not due and last is not None and last.end is None:
+                last.end = edge
+            while c.persist_log and c.persist_log[0].end is not None \
+                    and c.persist_log[0].end < keep:
+                c.persist_log.pop(0)
+
+    def _persist_ran(self, c, start):
+        """The persist timer can have expired by edge start: its condition held for
+        PERSIST_TIME, less the model's lag, and not too long before."""
+        need = self.persist_cycles() - PERSIST_LAG
+        since = start - self.probe_lookback()
+        for s in c.persist_log:
+            end = start if s.end is None else min(s.end, start)
+            if s.start <= start + 2 and end >= since and end - s.start >= need:
+                return True
+        return False
+
+    def _persist_gap(self, first, last):
+        """The transmit port was idle from edge first to edge last. A probe owed on a
+        connection whose persist timer has expired by then is missing."""
+        problems = []
+        bound = (self.regs["PERSIST_TIME"] + 1) * self.regs["TICK_PERIOD"] + TIMER_SCAN \
+            + PERSIST_LAG
+        for c in self.conns:
+            for s in c.persist_log:
+                if s.flagged:
+                    continue
+                idle = max(first, s.base + bound)
+                stop = last if s.end is None else min(last, s.end)
+                if idle + PROBE_IDLE <= stop:
+                    s.flagged = True
+                    problems.append("conn %d: no zero-window probe since edge %d, with the "
+                                    "persist timer running and the transmitter idle from "
+                                    "edge %d to %d" % (c.index, s.base, idle, stop))
+        return problems
+
+    def persist_problems(self, edge):
+        """Missing probes, with the transmit port idle from its last frame up to edge."""
+        first = self.reset_edge if self.last_tx_end is None else self.last_tx_end + 1
+        return self._persist_gap(first, edge)
 
     def lowest_right_edge(self, c, first, last):
         """The lowest SND.UNA + SND.WND in force at any edge from first to last."""
@@ -1159,6 +1275,11 @@ class OeModel:
         """Apply a received frame at the edge of its last word. Return what happened.
         airborne names the connections that may have a data frame on the wire that the
         model has not seen yet, so its SND.MAX may be behind the engine's."""
+        result = self._rx_frame(edge, data, mac_ok, airborne)
+        self._persist_update(edge)
+        return result
+
+    def _rx_frame(self, edge, data, mac_ok, airborne):
         if not self.ready(edge) or not mac_ok or len(data) < 64 or not fcs_ok(data):
             self.count("RX_MAC_FAIL")
             return "mac"
@@ -1276,10 +1397,19 @@ class OeModel:
                 c.rto = self.regs["RTO_INIT"]
                 c.retries = 0
                 c.dup_count = 0
+                c.airborne_dups = 0
+                if not airborne:
+                    c.maybe_fast = None
                 for m in c.messages:
                     if m.live and seq_le(m.end_seq, ack):
                         self._end(m, ACKED, edge)
                 if seq_lt(c.snd_ptr, ack):
+                    # The engine then walks its message lengths to the new SND.PTR, a
+                    # descriptor at a time and round robin with the other connections, and
+                    # starts the persist timer only when it gets there
+                    passed = sum(1 for m in c.held if seq_le(c.snd_ptr, m.seq)
+                                 and seq_lt(m.seq, ack))
+                    c.walk_end = edge + 2 * CONNS * (passed + 1)
                     c.snd_ptr = ack
                 self._fin_acked(c, edge)
             elif ack == c.snd_una:
@@ -1293,6 +1423,11 @@ class OeModel:
                 elif plain and airborne:
                     # The engine counts it if the frame on the wire already moved its SND.MAX
                     self.possible["DUP_ACKS"] += 1
+                    c.airborne_dups += 1
+                    if c.dup_count + c.airborne_dups == 3:
+                        c.maybe_fast = edge
+                else:
+                    c.airborne_dups = 0
             if seq_le(c.snd_una, ack) and (seq_lt(c.wl1, seq) or
                                            (c.wl1 == seq and seq_le(c.wl2, ack))):
                 c.snd_wnd, c.wl1, c.wl2 = window, seq, ack

@@ -758,6 +758,10 @@ class OeEnv:
         if drain:
             for problem in self.model.owed_problems():
                 self.error(problem)
+        # Only a port with no frame on it and every frame applied shows a missing probe
+        if self.monitor.current is None and self.checked_frames == len(self.tx_frames):
+            for problem in self.model.persist_problems(cycle_now()):
+                self.error(problem)
         if self.monitor.errors:
             self.errors += self.monitor.errors
         self.log.info("checked %d frames, %d reports, %d bursts" % (
