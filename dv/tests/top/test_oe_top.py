@@ -65,3 +65,15 @@ def test_oe_random(testcase, seed):
 ])
 def test_oe_acks(testcase, seed):
     run_oe_top("tb_oe_acks", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("no_probe_behind_seven_busy_connections", 61),
+    ("no_probe_behind_fifteen_busy_connections", 62),
+    ("probe_while_the_message_exceeds_the_window", 63),
+    ("probe_while_the_message_exceeds_the_window_fast_timer", 64),
+    ("probe_after_the_first_message_is_acknowledged", 65),
+    ("probe_after_the_first_message_is_acknowledged_fast_timer", 66),
+])
+def test_oe_persist(testcase, seed):
+    run_oe_top("tb_oe_persist", testcase, seed)
