@@ -65,3 +65,21 @@ def test_oe_random(testcase, seed):
 ])
 def test_oe_acks(testcase, seed):
     run_oe_top("tb_oe_acks", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("go_back_first_message_fits", 61),
+    ("go_back_first_message_too_long", 62),
+    ("partial_ack_first_message_fits", 63),
+    ("partial_ack_first_message_too_long", 64),
+    ("gate_reject_first_message_fits", 65),
+    ("gate_reject_first_message_too_long", 66),
+    ("window_shrinks_and_grows", 67),
+    ("host_message_fits", 68),
+    ("host_message_too_long", 69),
+    ("close_wait", 70),
+    ("one_descriptor_region", 71),
+    ("two_descriptor_region", 72),
+])
+def test_oe_persist_corners(testcase, seed):
+    run_oe_top("tb_oe_persist_corners", testcase, seed)
