@@ -75,7 +75,8 @@ def check_probe(env, began, probe, what, walked=None):
             late - regs["PERSIST_TIME"] * regs["TICK_PERIOD"], deadline, persist_limit(env),
             wire_free(env, began, probe))
     if walked is not None:
-        text += ", walk of %d messages at two cycles each %d cycles" % (walked, 2 * walked)
+        text += ", look-up walk of %d messages at three cycles each %d cycles" % (walked,
+                                                                               3 * walked)
     env.log.info(text)
     if probe.start_cycle > deadline:
         env.error("%s: probe %d cycles after the condition began, %d past the bound" % (
@@ -296,12 +297,8 @@ async def go_back_first_message_fits(dut):
     await env.finish(counters=False)
 
 
-@cocotb.test()
-async def go_back_first_message_too_long(dut):
-    """Rule (Timers): with nothing in flight and the message at SND.PTR outside the window,
-    a probe goes within one tick and 40 cycles after PERSIST_TIME ticks. The acknowledgement
-    passes SND.PTR by about twenty small messages, so the look-up walks them first."""
-    env, peer, backlog, edge, passed, _ = await go_back(dut, 62, count=24, size=24,
+async def go_back_too_long(dut, seed, count, size):
+    env, peer, backlog, edge, passed, _ = await go_back(dut, seed, count=count, size=size,
                                                         first=1200, crowded=False)
     probe = await first_probe(env, 0, edge, 2000)
     check_probe(env, edge, probe, "go-back, acknowledgement past %d messages" % passed,
@@ -309,11 +306,29 @@ async def go_back_first_message_too_long(dut):
     b1 = await env.settle(backlog[0])
     if b1.frames:
         env.error("%r sent into a window of 1,000 bytes" % b1)
+    await env.until(probe.end_cycle + 1)
     open_window(env, peer)
     done = await env.reported(backlog)
     assert all(m.reason == M.ACKED for m in done), done
     await counters_after_go_back(env, 1)
     await env.finish(counters=False)
+
+
+@cocotb.test()
+async def go_back_first_message_too_long(dut):
+    """Rule (Timers): with nothing in flight and the message at SND.PTR outside the window,
+    a probe goes within one tick and 40 cycles after PERSIST_TIME ticks. Four messages of
+    150 bytes are in flight, and the 1,200-byte message behind them is longer than the
+    window."""
+    await go_back_too_long(dut, 62, count=4, size=150)
+
+
+@cocotb.test()
+async def go_back_long_walk(dut):
+    """Rule (Timers): as above, but 24 messages of 24 bytes are in flight, so the
+    acknowledgement passes SND.PTR by about twenty messages and the connection unit's
+    look-up walks them before the timer may start."""
+    await go_back_too_long(dut, 73, count=24, size=24)
 
 
 # A partial acknowledgement after the go-back

@@ -70,6 +70,7 @@ def test_oe_acks(testcase, seed):
 @pytest.mark.parametrize("testcase,seed", [
     ("go_back_first_message_fits", 61),
     ("go_back_first_message_too_long", 62),
+    ("go_back_long_walk", 73),
     ("partial_ack_first_message_fits", 63),
     ("partial_ack_first_message_too_long", 64),
     ("gate_reject_first_message_fits", 65),
