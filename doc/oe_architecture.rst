@@ -355,6 +355,8 @@ Signal                                                    Width      Meaning
                                                                      and has not yet left on ``acc_rewind_*``
 ``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
                                                                      entry's connection, whether it rewound or not
+``acc_look_live``                                         1          ``con_look_desc`` of the cycle before is live
+                                                                     after that cycle's events
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -457,6 +459,7 @@ Signal                                                 Width   Meaning
 ``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` [c]  32      send variables
 ``con_snd_wnd`` [c]                                    16      peer's window
 ``con_ptr_desc`` [c]                                   10      ``PTR.DESC``
+``con_look_desc``                                      10      descriptor of the persist timer's length read
 ``con_rcv_nxt`` [c], ``con_irs`` [c]                   32
 ``con_peer_mss`` [c]                                   16      peer MSS, 536 until the SYN-ACK, for the live state
 ``con_send_limit`` [c]                                 11      min(1,460, peer MSS)
@@ -510,51 +513,57 @@ the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
 nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
-at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). For that test we keep
-per connection the bytes from SND.PTR to the end of the message that holds it, or the fact
-that we do not know them, and learn them in two ways:
+at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). With nothing in flight
+SND.PTR equals SND.MAX, so the test needs the length of the message at SND.MAX, and that
+message changes only when SND.MAX moves or a rewind removes it. We keep per connection
+``MAX.DESC``, the descriptor that holds or will hold the message at SND.MAX, and the bytes
+from SND.MAX to the end of that message, or the fact that we do not know them.
 
-- An admission whose first sequence number is SND.PTR (``acc_adm_write``, every admission,
-  also one removed in its own cycle) gives its length in that cycle. A message admitted
-  behind nothing is therefore known from the first cycle it is there.
+``MAX.DESC`` is ``acc_head`` at OPEN, the descriptor after the frame's when a data frame event
+moves SND.MAX, and ``acc_rewind_desc`` for a rewind at or before SND.MAX. The length is
+dropped whenever SND.MAX takes a value, by a rewind at or before SND.MAX (which removes the
+message there) and when the connection leaves the states that send data. It is learned in
+two ways:
+
+- An admission whose first sequence number is SND.MAX (``acc_adm_write``, every admission,
+  also one removed in its own cycle) gives its length in that cycle, and the timer test of
+  that cycle already uses it.
 - Otherwise a look-up in the message lengths RAM, which every admission writes at its
-  descriptor with bits 20:0 of its first sequence number and its length. Each connection
-  has a look pointer, set to the new ``PTR.DESC`` whenever its length is dropped. One
-  connection in a state that sends data, with SND.PTR before SND.NXT, no length, no
-  admission at SND.PTR in that cycle and no read outstanding is picked round robin and
-  registered. Its word is read at the look pointer in the next cycle without an admission
-  write, so the RAM's address and enable come from flops, and in the cycle after the read
-  the word is compared with SND.PTR. A message that holds SND.PTR gives the length from
-  SND.PTR to its end, and one that ends at or before SND.PTR moves the look pointer one
-  descriptor on around the ring, for another read. A read is dropped when its connection's
-  look pointer was set to ``PTR.DESC`` (see below) in any cycle from its pick to its read,
-  or when an admission writes the same descriptor in the cycle it returns. Setting the look
-  pointer in the cycle of the compare wins over the result.
+  descriptor with bits 20:0 of its first sequence number and its length. A drop sets the
+  connection's look pointer to ``MAX.DESC``. One connection in a state that sends data,
+  with SND.MAX before SND.NXT, no length and no read outstanding is picked round robin, and
+  its look pointer is registered as ``con_look_desc``. The word there is read in the next
+  cycle without an admission write. ``amb_oe_accept`` registers in every cycle whether
+  ``con_look_desc`` is live (``acc_look_live``), so the bit of the read cycle arrives with
+  the word. A descriptor that is not live (a message removed by a rewind, whose sequence
+  numbers have been given out again) moves the look pointer one descriptor on around the
+  ring. Otherwise the word is compared with SND.MAX. A message that holds SND.MAX gives the
+  length from SND.MAX to its end, and one that ends at or before SND.MAX also moves the look
+  pointer on. A read is discarded when its connection's length is dropped before it returns
+  or when an admission writes the same descriptor in the cycle it returns.
 
-The length is dropped by every event that gives SND.PTR a value (rewind, acknowledgement,
-frame event, go-back, poisoned frame end, OPEN) and when the connection leaves the states
-that send data. A move of ``PTR.DESC`` alone (the head rule, a skip) keeps it, because the
-message at SND.PTR stays the same, and while the length is not known it sets the look pointer
-to the new ``PTR.DESC`` and drops a read outstanding. The look pointer therefore never rests
-on a freed descriptor that an admission could reuse. While the length is not known the persist timer is not
-armed. Bits 20:0 are enough to place a message against SND.PTR, because the look pointer
-starts at or behind the message at SND.PTR, so the difference SND.PTR - SEQ taken mod 2^21 is the
-true one, which is below 2^16 because everything from the look pointer to SND.PTR is still
-in the TX buffer or was freed in the cycle before. A difference at or above 2^20 would mean
-a message that starts after SND.PTR. The checker asserts that this never happens, and such
-a read changes nothing.
+While the length is not known the persist timer is not armed. A frame event that moves
+SND.MAX leaves that frame's data in flight, so the look-up has the frame's time on the wire
+and the peer's answer to finish. With the port free it takes three cycles a descriptor
+(pick, read, compare), so the length of the message after the frame's is known three cycles
+after the frame event. A rewind at or before SND.MAX leaves no message beyond it, and the
+next admission there gives its length directly. The length is therefore known whenever
+nothing is in flight, unless many connections look up at once or admissions hold the RAM.
 
-After a frame event the message at the new SND.PTR is ``PTR.DESC``, so its look-up takes one
-read. With the port free it is picked in the cycle after the frame event, read in the next
-and compared in the one after, so the length is known three cycles after the frame event,
-while the frame's data is in flight and the retransmission timer runs. The length is
-therefore known before nothing is in flight. Only an acknowledgement that passes SND.PTR,
-which happens after a go-back, can leave the look pointer several messages behind the
-message at SND.PTR. The walk then takes three cycles a message, and the persist timer starts
-that much later. For example, with SND.WND 1,000 a
-600-byte message with a second one of 600 bytes behind it never arms the timer. The first
-is known from its admission, and the second is looked up while the first is in flight and
-arms the timer only if the window left after the first one's acknowledgement is below 600.
+The walker frees a descriptor once its message is acknowledged or removed and its report
+taken. ``MAX.DESC`` and the look pointer follow the head off a freed descriptor as
+``PTR.DESC`` does, and a read in flight for the old one is discarded, so an admission never
+reuses a descriptor that the look-up still rests on. Bits 20:0 are enough to place a
+message against SND.MAX, because the look pointer starts at or behind the message at
+SND.MAX and everything between is still in the TX buffer, less than 2^16 bytes. A
+difference SND.MAX - SEQ taken mod 2^21 at or above 2^20 would mean a live message that
+starts after SND.MAX. The checker asserts that this never happens, and such a read changes
+nothing.
+
+For example, with SND.WND 1,000 a 600-byte message with a second one of 600 bytes behind it
+never arms the timer. The first is known from its admission. The second is looked up while
+the first is in flight, and arms the timer only if the window left after the first one's
+acknowledgement is below 600.
 
 The timer follows the state one cycle late. A timer expires on the first tick after its count has reached zero, and the scanner
 takes the expiry within 16 cycles. An expiry that meets any other event of its connection
@@ -582,9 +591,9 @@ connection. A control frame never leaves poisoned, so its transmit event records
 
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
-``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq`` and ``acc_adm_len``
-for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
-field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
+``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq``, ``acc_adm_len`` and
+``acc_look_live`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and
+every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -235,6 +235,7 @@ module amb_oe (
   wire [AMB_OE_CONNS-1:0] acc_rewind_wait;
   wire acc_reject_valid;
   wire [AMB_OE_CONN_W-1:0] acc_reject_conn;
+  wire acc_look_live;
   wire [AMB_OE_CONNS-1:0] acc_gate_hold;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_gate_seq;
   wire [AMB_OE_CONNS-1:0] acc_group_open;
@@ -269,6 +270,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_snd_max;
   wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_snd_wnd;
   wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] con_ptr_desc;
+  wire [AMB_OE_MDESC_AW-1:0] con_look_desc;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_rcv_nxt;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_irs;
   wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_peer_mss;
@@ -612,6 +614,7 @@ module amb_oe (
       .con_open_conn(con_open_conn),
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
+      .con_look_desc(con_look_desc),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_head(acc_head),
       .acc_conn_idle(acc_conn_idle),
@@ -633,6 +636,7 @@ module amb_oe (
       .acc_rewind_wait(acc_rewind_wait),
       .acc_reject_valid(acc_reject_valid),
       .acc_reject_conn(acc_reject_conn),
+      .acc_look_live(acc_look_live),
       .acc_gate_hold(acc_gate_hold),
       .acc_gate_seq(acc_gate_seq),
       .acc_group_open(acc_group_open),
@@ -704,6 +708,7 @@ module amb_oe (
       .acc_adm_desc(acc_adm_desc),
       .acc_adm_seq(acc_adm_seq),
       .acc_adm_len(acc_adm_len),
+      .acc_look_live(acc_look_live),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -738,6 +743,7 @@ module amb_oe (
       .con_snd_max(con_snd_max),
       .con_snd_wnd(con_snd_wnd),
       .con_ptr_desc(con_ptr_desc),
+      .con_look_desc(con_look_desc),
       .con_rcv_nxt(con_rcv_nxt),
       .con_irs(con_irs),
       .con_peer_mss(con_peer_mss),

@@ -69,6 +69,7 @@ module amb_oe_accept (
     input wire [3:0] con_open_conn,
     input wire con_abort_valid,
     input wire [3:0] con_abort_conn,
+    input wire [9:0] con_look_desc,
     output wire [511:0] acc_snd_nxt,
     output wire [159:0] acc_head,
     output wire [15:0] acc_conn_idle,
@@ -90,6 +91,7 @@ module amb_oe_accept (
     output wire [15:0] acc_rewind_wait,
     output reg acc_reject_valid,
     output reg [3:0] acc_reject_conn,
+    output reg acc_look_live,
     output wire [15:0] acc_gate_hold,
     output wire [511:0] acc_gate_seq,
     output wire [15:0] acc_group_open,
@@ -486,6 +488,7 @@ module amb_oe_accept (
   wire [9:0] ddn_desc;
   wire lk_ready_live;
   wire lk_ready_cut;
+  wire lk_look_live;
   wire end_data = otx_end_valid &&
       (otx_end_kind == AMB_OE_KIND_DATA || otx_end_kind == AMB_OE_KIND_RESEND);
 
@@ -513,6 +516,7 @@ module amb_oe_accept (
       acc_ev_gate_ignored <= 1'b0;
       acc_reject_valid <= 1'b0;
       acc_reject_conn <= 4'd0;
+      acc_look_live <= 1'b0;
       acc_ev_underrun <= 1'b0;
       acc_ev_sum_mismatch <= 1'b0;
     end else begin
@@ -552,6 +556,9 @@ module amb_oe_accept (
       // Every reject that finds its frame, for the acknowledgement that frame carried
       acc_reject_valid <= rj_valid_q && gq_hit;
       acc_reject_conn <= gq_hit_conn;
+
+      // Live after this cycle's events, beside the connection unit's length word read now
+      acc_look_live <= lk_look_live;
       acc_ev_underrun <= end_data && otx_end_poison == AMB_OE_POISON_UNDERRUN;
       acc_ev_sum_mismatch <= end_data && otx_end_poison == AMB_OE_POISON_SUM;
     end
@@ -689,7 +696,9 @@ module amb_oe_accept (
       .lk_sched_done(lk_sched_done),
       .lk_ready_desc(ddn_desc),
       .lk_ready_live(lk_ready_live),
-      .lk_ready_cut(lk_ready_cut)
+      .lk_ready_cut(lk_ready_cut),
+      .lk_look_desc(con_look_desc),
+      .lk_look_live(lk_look_live)
   );
 
   // Descriptor RAMs, written in the cycle after admission

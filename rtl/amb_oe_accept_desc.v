@@ -77,7 +77,9 @@ module amb_oe_accept_desc (
     output wire lk_sched_done,
     input wire [9:0] lk_ready_desc,
     output wire lk_ready_live,
-    output wire lk_ready_cut
+    output wire lk_ready_cut,
+    input wire [9:0] lk_look_desc,
+    output wire lk_look_live
 );
 
   `include "amb_oe_defs.vh"
@@ -273,6 +275,7 @@ module amb_oe_accept_desc (
   assign lk_sched_done = done[lk_sched_desc];
   assign lk_ready_live = live[lk_ready_desc];
   assign lk_ready_cut = cut[lk_ready_desc];
+  assign lk_look_live = live_d[lk_look_desc];
 
   // Wire status. Only a frame that started before its message was whole is poisoned for a
   // late word, because a frame started later reads whole rows. A wrong supplied sum also

@@ -5,8 +5,8 @@
 // the one before left. The sequence comparisons are all made at the start of the cycle, so
 // only selects run through that chain. Timers count down on the tick in parallel, and a
 // scanner takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
-// The persist timer learns the length of the message at SND.PTR from an admission there or
-// from a look-up in a RAM of message lengths that every admission writes.
+// The persist timer tests the message at SND.MAX, whose length comes from an admission there
+// or from a look-up in a RAM of message lengths that every admission writes.
 module amb_oe_conn (
     clk,
     rst_n,
@@ -34,6 +34,7 @@ module amb_oe_conn (
     acc_adm_desc,
     acc_adm_seq,
     acc_adm_len,
+    acc_look_live,
     rcv_ev_valid,
     rcv_ev_conn,
     rcv_ev_seq,
@@ -68,6 +69,7 @@ module amb_oe_conn (
     con_snd_max,
     con_snd_wnd,
     con_ptr_desc,
+    con_look_desc,
     con_rcv_nxt,
     con_irs,
     con_peer_mss,
@@ -175,6 +177,7 @@ module amb_oe_conn (
   input wire [DW-1:0] acc_adm_desc;
   input wire [SW-1:0] acc_adm_seq;
   input wire [LW-1:0] acc_adm_len;
+  input wire acc_look_live;
 
   input wire rcv_ev_valid;
   input wire [CW-1:0] rcv_ev_conn;
@@ -213,6 +216,7 @@ module amb_oe_conn (
   output reg [CONNS*SW-1:0] con_snd_max;
   output reg [CONNS*WW-1:0] con_snd_wnd;
   output reg [CONNS*DW-1:0] con_ptr_desc;
+  output reg [DW-1:0] con_look_desc;
   output reg [CONNS*SW-1:0] con_rcv_nxt;
   output reg [CONNS*SW-1:0] con_irs;
   output reg [CONNS*MSS_W-1:0] con_peer_mss;
@@ -327,8 +331,9 @@ module amb_oe_conn (
   reg [CONNS-1:0] cn_wire_wupd;
   reg [CONNS*LW-1:0] cn_rest_len;
   reg [CONNS-1:0] cn_rest_known;
-  reg [CONNS*DW-1:0] cn_look_desc;
-  reg [CONNS-1:0] cn_look_restart;
+  reg [CONNS*DW-1:0] cn_max_desc;
+  reg [CONNS*DW-1:0] cn_look_ptr;
+  reg [CONNS-1:0] cn_look_void;
 
   // Next values
   reg [CONNS*STW-1:0] state_d;
@@ -358,8 +363,9 @@ module amb_oe_conn (
   reg [CONNS-1:0] wire_wupd_d;
   reg [CONNS*LW-1:0] rest_len_d;
   reg [CONNS-1:0] rest_known_d;
-  reg [CONNS*DW-1:0] look_desc_d;
-  reg [CONNS-1:0] look_restart_d;
+  reg [CONNS*DW-1:0] max_desc_d;
+  reg [CONNS*DW-1:0] look_ptr_d;
+  reg [CONNS-1:0] look_void_d;
   reg [CONNS-1:0] look_want;
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
@@ -396,6 +402,7 @@ module amb_oe_conn (
   reg [SW-1:0] nxt;
   reg [SW-1:0] iss;
   reg [DW-1:0] head;
+  reg head_moved;
   reg [AMB_OE_LOG2_W-1:0] ring_log2;
   reg rearm;
   reg aborted;
@@ -426,14 +433,15 @@ module amb_oe_conn (
   reg wire_ack;
   reg wire_wupd;
 
-  // Bytes from SND.PTR to the end of its message, and the look pointer
-  reg adm_at_ptr;
+  // Bytes from SND.MAX to the end of its message, MAX.DESC and the look pointer
+  reg adm_at_max;
   reg [LW-1:0] fit_len;
-  reg ptr_fits;
+  reg max_fits;
   reg rest_known;
   reg [LW-1:0] rest_len;
+  reg [DW-1:0] mdesc;
   reg [DW-1:0] look;
-  reg restart;
+  reg look_void;
 
   reg [SW-1:0] una_before;
   reg new_ack;
@@ -476,6 +484,7 @@ module amb_oe_conn (
   reg [1:0] pdesc_src;
   reg ptr_before_rewind;
   reg rewind_before_max;
+  reg rewind_at_max;
   reg fin_before_ack;
   reg poison_before_una;
   reg poison_before_nxt;
@@ -490,17 +499,17 @@ module amb_oe_conn (
   reg [DW-1:0] tx_desc_next;
 
   // Length look-up. A connection that wants a length is picked round robin and registered,
-  // its word is read in the next cycle that has no admission write, and the word is compared
-  // with SND.PTR in the cycle after. The RAM address and enable come from flops, and the
-  // result is applied after the chain of events.
+  // its word is read at con_look_desc in the next cycle without an admission write, and in
+  // the cycle after that the word is compared with SND.MAX. The accept unit registers the
+  // live bit of con_look_desc in every cycle, so the bit that comes with the word is the one
+  // of the read cycle. The result is applied after the chain of events.
   reg look_req_valid;
   reg [CW-1:0] look_req_conn;
-  reg [DW-1:0] look_req_desc;
   reg look_read_valid;
   reg [CW-1:0] look_read_conn;
   reg [DW-1:0] look_read_desc;
   reg [DW-1:0] look_read_next;
-  reg [LOOK_SW-1:0] look_read_ptr;
+  reg [LOOK_SW-1:0] look_read_max;
   reg [CW-1:0] look_turn;
   reg look_pick;
   reg [CW-1:0] look_pick_conn;
@@ -509,17 +518,17 @@ module amb_oe_conn (
   wire [LOOK_W-1:0] look_word;
   integer w;
 
-  // A read is void when its connection restarted since the pick
+  // A pick is void when its connection sent the look pointer elsewhere since
   wire look_issue = look_req_valid && !acc_adm_write;
-  wire look_req_void = cn_look_restart[look_req_conn];
+  wire look_req_void = cn_look_void[look_req_conn];
   wire look_free = !look_req_valid || look_issue || look_req_void;
 
   // Next descriptor around the ring, as ring_next
   wire [AMB_OE_LOG2_W-1:0] look_req_log2 =
       or_mdesc_log2[look_req_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
   wire [DW-1:0] look_req_mask = ~({DW{1'b1}} << look_req_log2);
-  wire [DW-1:0] look_req_next = (look_req_desc & ~look_req_mask) |
-      ((look_req_desc + 1'b1) & look_req_mask);
+  wire [DW-1:0] look_req_next = (con_look_desc & ~look_req_mask) |
+      ((con_look_desc + 1'b1) & look_req_mask);
 
   always @* begin
     // First wanting connection from the turn on, else the first of all
@@ -546,19 +555,19 @@ module amb_oe_conn (
     if (!rst_n) begin
       look_req_valid <= 1'b0;
       look_req_conn <= {CW{1'b0}};
-      look_req_desc <= {DW{1'b0}};
+      con_look_desc <= {DW{1'b0}};
       look_read_valid <= 1'b0;
       look_read_conn <= {CW{1'b0}};
       look_read_desc <= {DW{1'b0}};
       look_read_next <= {DW{1'b0}};
-      look_read_ptr <= {LOOK_SW{1'b0}};
+      look_read_max <= {LOOK_SW{1'b0}};
       look_turn <= {CW{1'b0}};
     end else begin
       if (look_free) begin
         look_req_valid <= look_pick;
         if (look_pick) begin
           look_req_conn <= look_pick_conn;
-          look_req_desc <= cn_look_desc[look_pick_conn*DW+:DW];
+          con_look_desc <= cn_look_ptr[look_pick_conn*DW+:DW];
           look_turn <= look_pick_conn + 1'b1;
         end
       end
@@ -566,9 +575,9 @@ module amb_oe_conn (
       look_read_valid <= look_issue && !look_req_void;
       if (look_issue) begin
         look_read_conn <= look_req_conn;
-        look_read_desc <= look_req_desc;
+        look_read_desc <= con_look_desc;
         look_read_next <= look_req_next;
-        look_read_ptr <= con_snd_ptr[look_req_conn*SW+:LOOK_SW];
+        look_read_max <= con_snd_max[look_req_conn*SW+:LOOK_SW];
       end
     end
   end
@@ -581,22 +590,23 @@ module amb_oe_conn (
       .clk(clk),
       .ram_en(acc_adm_write || look_req_valid),
       .ram_we(acc_adm_write),
-      .ram_addr(acc_adm_write ? acc_adm_desc : look_req_desc),
+      .ram_addr(acc_adm_write ? acc_adm_desc : con_look_desc),
       .ram_wdata({acc_adm_seq[LOOK_SW-1:0], acc_adm_len}),
       .ram_rdata(look_word)
   );
 
-  // The word read holds SND.PTR, ends at or before it, or starts after it, which leaves the
-  // look pointer where it is. An admission to the same descriptor in this cycle makes the
-  // word stale.
+  // A read that comes back is dropped when its connection sent the look pointer elsewhere in
+  // the read cycle, or when an admission writes its descriptor now. A removed message moves
+  // the look pointer on, and so does a live one that ends at or before SND.MAX. A live one
+  // that starts after SND.MAX leaves it in place.
   wire [LOOK_SW-1:0] look_seq = look_word[LOOK_W-1:LW];
   wire [LW-1:0] look_len = look_word[LW-1:0];
-  wire [LOOK_SW-1:0] look_dist = look_read_ptr - look_seq;
-  wire look_valid = look_read_valid && !cn_look_restart[look_read_conn] &&
+  wire [LOOK_SW-1:0] look_dist = look_read_max - look_seq;
+  wire look_back = look_read_valid && !cn_look_void[look_read_conn] &&
       !(acc_adm_write && acc_adm_desc == look_read_desc);
   wire look_near = look_dist[LOOK_SW-1:LW] == {(LOOK_SW - LW) {1'b0}};
-  wire look_hit = look_valid && look_near && look_dist[LW-1:0] < look_len;
-  wire look_on = look_valid && !look_dist[LOOK_SW-1] && !look_hit;
+  wire look_hit = look_back && acc_look_live && look_near && look_dist[LW-1:0] < look_len;
+  wire look_on = look_back && (!acc_look_live || (!look_dist[LOOK_SW-1] && !look_hit));
   wire [LW-1:0] look_rest = look_len - look_dist[LW-1:0];
 
   integer c;
@@ -629,8 +639,9 @@ module amb_oe_conn (
     wire_wupd_d = cn_wire_wupd;
     rest_len_d = cn_rest_len;
     rest_known_d = cn_rest_known;
-    look_desc_d = cn_look_desc;
-    look_restart_d = {CONNS{1'b0}};
+    max_desc_d = cn_max_desc;
+    look_ptr_d = cn_look_ptr;
+    look_void_d = {CONNS{1'b0}};
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
@@ -666,6 +677,7 @@ module amb_oe_conn (
       nxt = acc_snd_nxt[c*SW+:SW];
       iss = or_iss[c*SW+:SW];
       head = acc_head[c*DW+:DW];
+      head_moved = head != cn_head[c*DW+:DW];
       ring_log2 = or_mdesc_log2[c*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
       own_syn = con_due_syn[c];
       own_fin = con_due_fin[c];
@@ -690,17 +702,18 @@ module amb_oe_conn (
       una_moved = 1'b0;
       rto_double = {TW{1'b0}};
 
-      // Timer kind asked for by the state at the start of the cycle. The message at SND.PTR
-      // counts as fitting while its length is not known, so the persist timer waits for it.
-      // An admission at SND.PTR in this cycle already gives the length.
-      adm_at_ptr = acc_adm_write && acc_adm_conn == c[CW-1:0] &&
-          acc_adm_seq == con_snd_ptr[c*SW+:SW];
+      // Timer kind asked for by the state at the start of the cycle. The persist timer runs
+      // only with nothing in flight, where SND.PTR is SND.MAX, so the message at SND.MAX is
+      // tested. It counts as fitting while its length is not known, and an admission at
+      // SND.MAX in this cycle already gives the length.
+      adm_at_max = acc_adm_write && acc_adm_conn == c[CW-1:0] &&
+          acc_adm_seq == con_snd_max[c*SW+:SW];
       fit_len = cn_rest_known[c] ? cn_rest_len[c*LW+:LW] : acc_adm_len;
-      ptr_fits = !(cn_rest_known[c] || adm_at_ptr) ||
-          fits_window(con_snd_ptr[c*SW+:SW], fit_len, con_snd_una[c*SW+:SW],
+      max_fits = !(cn_rest_known[c] || adm_at_max) ||
+          fits_window(con_snd_max[c*SW+:SW], fit_len, con_snd_una[c*SW+:SW],
                       con_snd_wnd[c*WW+:WW]);
       look_want[c] = data_state(con_state[c*STW+:STW]) &&
-          seq_lt(con_snd_ptr[c*SW+:SW], nxt) && !cn_rest_known[c] && !adm_at_ptr &&
+          seq_lt(con_snd_max[c*SW+:SW], nxt) && !cn_rest_known[c] && !adm_at_max &&
           !(look_req_valid && look_req_conn == c[CW-1:0]) &&
           !(look_read_valid && look_read_conn == c[CW-1:0]);
       want = timer_want(
@@ -709,16 +722,20 @@ module amb_oe_conn (
         con_snd_ptr[c*SW+:SW],
         con_snd_max[c*SW+:SW],
         nxt,
-        ptr_fits
+        max_fits
       );
 
       // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
       // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
-      // behind the head and is taken as the head.
+      // behind the head and is taken as the head. MAX.DESC follows the same rule.
       pdesc_src = PD_START;
-      if (pdesc == cn_head[c*DW+:DW] && head != cn_head[c*DW+:DW]) begin
+      if (pdesc == cn_head[c*DW+:DW] && head_moved) begin
         pdesc = head;
         pdesc_src = PD_HEAD;
+      end
+      mdesc = cn_max_desc[c*DW+:DW];
+      if (mdesc == cn_head[c*DW+:DW] && head_moved) begin
+        mdesc = head;
       end
 
       // Every order the events below ask for is taken here, between the values SND.PTR,
@@ -729,6 +746,7 @@ module amb_oe_conn (
       poison_seq = otx_end_seq;
       ptr_before_rewind = seq_lt(ptr, acc_rewind_seq);
       rewind_before_max = seq_lt(acc_rewind_seq, max);
+      rewind_at_max = !seq_lt(max, acc_rewind_seq);
       fin_before_ack = seq_lt(fseq, rcv_ev_ack);
       poison_before_una = seq_lt(poison_seq, una);
       poison_before_nxt = seq_lt(poison_seq, nxt);
@@ -783,6 +801,9 @@ module amb_oe_conn (
         if (rewind_before_max) begin
           max = acc_rewind_seq;
           max_src = SRC_REWIND;
+        end
+        if (rewind_at_max) begin
+          mdesc = acc_rewind_desc;
         end
       end
 
@@ -954,6 +975,7 @@ module amb_oe_conn (
             if (max_before_tx_end[max_src]) begin
               max = tx_end;
               max_src = SRC_TX_END;
+              mdesc = tx_desc_next;
             end
             wire_ack  = own_ack;
             wire_wupd = own_wupd;
@@ -1083,6 +1105,7 @@ module amb_oe_conn (
           wl1 = {SW{1'b0}};
           wl2 = {SW{1'b0}};
           pdesc = head;
+          mdesc = head;
           rnxt = {SW{1'b0}};
           irs = {SW{1'b0}};
           mss = MSS_DEFAULT;
@@ -1121,37 +1144,41 @@ module amb_oe_conn (
         wire_wupd = 1'b0;
       end
 
-      // Length of the message at SND.PTR. A look-up result and an admission at SND.PTR set
-      // it, and then every event that gave SND.PTR a value drops it. A move of PTR.DESC alone
-      // keeps a known length, and otherwise restarts the look-up at the new PTR.DESC.
+      // Length of the message at SND.MAX. A look-up result and an admission at SND.MAX set
+      // it. Every move of SND.MAX, a rewind at or before it and a state that sends no data
+      // drop it and send the look pointer back to MAX.DESC. The look pointer also follows
+      // the walker's head off a freed descriptor, which an admission could reuse.
       rest_known = cn_rest_known[c];
       rest_len = cn_rest_len[c*LW+:LW];
-      look = cn_look_desc[c*DW+:DW];
-      if (look_hit && look_read_conn == c[CW-1:0]) begin
-        rest_known = 1'b1;
-        rest_len = look_rest;
+      look = cn_look_ptr[c*DW+:DW];
+      look_void = 1'b0;
+      if (look_read_conn == c[CW-1:0]) begin
+        if (look_hit) begin
+          rest_known = 1'b1;
+          rest_len = look_rest;
+        end
+        if (look_on) begin
+          look = look_read_next;
+        end
       end
-      if (look_on && look_read_conn == c[CW-1:0]) begin
-        look = look_read_next;
+      if (look == cn_head[c*DW+:DW] && head_moved) begin
+        look = head;
+        look_void = 1'b1;
       end
-      if (adm_at_ptr) begin
+      if (adm_at_max) begin
         rest_known = 1'b1;
         rest_len = acc_adm_len;
       end
-      restart = 1'b0;
-      if (ptr_src != SRC_START || !data_state(st)) begin
+      if (max_src != SRC_START || (rewound && rewind_at_max) || !data_state(st)) begin
         rest_known = 1'b0;
-        restart = 1'b1;
-      end else if (!rest_known && pdesc_src != PD_START) begin
-        restart = 1'b1;
-      end
-      if (restart) begin
-        look = pdesc;
+        look = mdesc;
+        look_void = 1'b1;
       end
       rest_known_d[c] = rest_known;
       rest_len_d[c*LW+:LW] = rest_len;
-      look_desc_d[c*DW+:DW] = look;
-      look_restart_d[c] = restart;
+      max_desc_d[c*DW+:DW] = mdesc;
+      look_ptr_d[c*DW+:DW] = look;
+      look_void_d[c] = look_void;
 
       // Timer, one cycle behind the state it follows
       tcount = con_timer[c*TW+:TW];
@@ -1278,8 +1305,9 @@ module amb_oe_conn (
       cn_wire_wupd <= {CONNS{1'b0}};
       cn_rest_len <= {(CONNS * LW) {1'b0}};
       cn_rest_known <= {CONNS{1'b0}};
-      cn_look_desc <= {(CONNS * DW) {1'b0}};
-      cn_look_restart <= {CONNS{1'b0}};
+      cn_max_desc <= {(CONNS * DW) {1'b0}};
+      cn_look_ptr <= {(CONNS * DW) {1'b0}};
+      cn_look_void <= {CONNS{1'b0}};
     end else begin
       con_state <= state_d;
       con_snd_una <= una_d;
@@ -1317,8 +1345,9 @@ module amb_oe_conn (
       cn_wire_wupd <= wire_wupd_d;
       cn_rest_len <= rest_len_d;
       cn_rest_known <= rest_known_d;
-      cn_look_desc <= look_desc_d;
-      cn_look_restart <= look_restart_d;
+      cn_max_desc <= max_desc_d;
+      cn_look_ptr <= look_ptr_d;
+      cn_look_void <= look_void_d;
     end
   end
 

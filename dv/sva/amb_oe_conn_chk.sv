@@ -16,10 +16,13 @@ module amb_oe_conn_chk (
     input logic [3:0] sch_ev_kind,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
+    input logic [511:0] acc_snd_nxt,
     input logic acc_adm_write,
     input logic [3:0] acc_adm_conn,
+    input logic [9:0] acc_adm_desc,
     input logic [31:0] acc_adm_seq,
     input logic [10:0] acc_adm_len,
+    input logic acc_look_live,
     input logic otx_end_valid,
     input logic [3:0] otx_end_conn,
     input logic [2:0] otx_end_poison,
@@ -51,7 +54,10 @@ module amb_oe_conn_chk (
     input logic [15:0] cn_wire_wupd,
     input logic [175:0] cn_rest_len,
     input logic [15:0] cn_rest_known,
-    input logic look_valid,
+    input logic look_read_valid,
+    input logic [3:0] look_read_conn,
+    input logic [9:0] look_read_desc,
+    input logic look_back,
     input logic [20:0] look_dist
 );
 
@@ -109,9 +115,51 @@ module amb_oe_conn_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |-> sch_ev_kind == 4'd0);
 
-  // The look pointer never passes the message that holds SND.PTR
+  // The look pointer never passes the message that holds SND.MAX
   a_look_not_ahead :
-  assert property (@(posedge clk) disable iff (checks_off) look_valid |-> !look_dist[20]);
+  assert property (@(posedge clk) disable iff (checks_off)
+      look_back && acc_look_live |-> !look_dist[20]);
+
+  // Our own copy of every admission's first sequence number and length, by descriptor
+  logic [31:0] shadow_seq[1024];
+  logic [10:0] shadow_len[1024];
+  always_ff @(posedge clk) begin
+    if (acc_adm_write) begin
+      shadow_seq[acc_adm_desc] <= acc_adm_seq;
+      shadow_len[acc_adm_desc] <= acc_adm_len;
+    end
+  end
+
+  // An admission at SND.MAX, and the look-up read that came back, of the cycle before
+  logic [15:0] adm_at_max;
+  logic [15:0] adm_at_max_q;
+  logic [15:0] cn_rest_known_q;
+  logic look_read_valid_q;
+  logic [3:0] look_read_conn_q;
+  logic [9:0] look_read_desc_q;
+  logic acc_look_live_q;
+  logic [31:0] look_max_q;
+
+  always_comb begin
+    for (int c = 0; c < 16; c++) begin
+      adm_at_max[c] = acc_adm_write && acc_adm_conn == c && acc_adm_seq == con_snd_max[c*32+:32];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    adm_at_max_q <= adm_at_max;
+    cn_rest_known_q <= cn_rest_known;
+    look_read_valid_q <= look_read_valid;
+    look_read_conn_q <= look_read_conn;
+    look_read_desc_q <= look_read_desc;
+    acc_look_live_q <= acc_look_live;
+    look_max_q <= con_snd_max[look_read_conn*32+:32];
+  end
+
+  // The admission as our copy holds it now, so a word overwritten as it came back is caught
+  wire [31:0] look_shadow_seq = shadow_seq[look_read_desc_q];
+  wire [10:0] look_shadow_len = shadow_len[look_read_desc_q];
+  wire [31:0] look_shadow_into = look_max_q - look_shadow_seq;
 
   // Values of the cycle before. Under Verilator, $past of a wire declared in the generate
   // block below gave the value after the edge, so we register them here.
@@ -172,23 +220,37 @@ module amb_oe_conn_chk (
       a_expiry_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_tmr_expired[g] && !cn_tmr_expired_q[g] |-> ##[1:34] !cn_tmr_expired[g]);
-      // The persist timer never runs for a message at SND.PTR that fits, nor while that
-      // message's length is not known. The timer kind is the one the state of the cycle
-      // before asked for, and an admission at SND.PTR gives the length in its own cycle.
-      // The ports are named directly, because a wire of this block is sampled after the edge.
+      // The persist timer never runs for a message at SND.MAX that fits, nor while that
+      // message's length is not known, nor while the whole backlog fits. The timer kind is
+      // the one the state of the cycle before asked for, and an admission at SND.MAX gives
+      // the length in its own cycle. The ports are named directly, because a wire of this
+      // block is sampled after the edge.
       a_persist_unfit :
       assert property (@(posedge clk) disable iff (checks_off)
-          (cn_rest_known[g] ? fits(con_snd_ptr[g*32+:32], cn_rest_len[g*11+:11],
+          (cn_rest_known[g] ? fits(con_snd_max[g*32+:32], cn_rest_len[g*11+:11],
                                    con_snd_una[g*32+:32], con_snd_wnd[g*16+:16]) :
-           acc_adm_write && acc_adm_conn == g && acc_adm_seq == con_snd_ptr[g*32+:32] &&
-           fits(con_snd_ptr[g*32+:32], acc_adm_len, con_snd_una[g*32+:32],
-                con_snd_wnd[g*16+:16]))
+           adm_at_max[g] && fits(con_snd_max[g*32+:32], acc_adm_len, con_snd_una[g*32+:32],
+                                 con_snd_wnd[g*16+:16]))
           |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
       a_persist_known :
       assert property (@(posedge clk) disable iff (checks_off)
-          !cn_rest_known[g] &&
-          !(acc_adm_write && acc_adm_conn == g && acc_adm_seq == con_snd_ptr[g*32+:32])
+          !cn_rest_known[g] && !adm_at_max[g] |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
+      a_persist_backlog_fits :
+      assert property (@(posedge clk) disable iff (checks_off)
+          fits(acc_snd_nxt[g*32+:32], 11'd0, con_snd_una[g*32+:32], con_snd_wnd[g*16+:16])
           |=> cn_tmr_kind[g*2+:2] != TK_PERSIST);
+      // With nothing in flight SND.PTR is SND.MAX, which the persist test relies on
+      a_ptr_le_max :
+      assert property (@(posedge clk) disable iff (checks_off)
+          synced |-> seq_le(ptr, max));
+      // A length learned from a look-up is that of a live message that holds SND.MAX, as
+      // our copy of its admission gives it
+      a_lookup_length :
+      assert property (@(posedge clk) disable iff (checks_off)
+          cn_rest_known[g] && !cn_rest_known_q[g] && !adm_at_max_q[g] |->
+          look_read_valid_q && look_read_conn_q == g && acc_look_live_q &&
+          look_shadow_into < {21'd0, look_shadow_len} &&
+          cn_rest_len[g*11+:11] == look_shadow_len - look_shadow_into[10:0]);
       a_length_data_state :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_rest_known[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
@@ -252,10 +314,13 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_kind(sch_ev_kind),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
+    .acc_snd_nxt(acc_snd_nxt),
     .acc_adm_write(acc_adm_write),
     .acc_adm_conn(acc_adm_conn),
+    .acc_adm_desc(acc_adm_desc),
     .acc_adm_seq(acc_adm_seq),
     .acc_adm_len(acc_adm_len),
+    .acc_look_live(acc_look_live),
     .otx_end_valid(otx_end_valid),
     .otx_end_conn(otx_end_conn),
     .otx_end_poison(otx_end_poison),
@@ -287,6 +352,9 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .cn_wire_wupd(cn_wire_wupd),
     .cn_rest_len(cn_rest_len),
     .cn_rest_known(cn_rest_known),
-    .look_valid(look_valid),
+    .look_read_valid(look_read_valid),
+    .look_read_conn(look_read_conn),
+    .look_read_desc(look_read_desc),
+    .look_back(look_back),
     .look_dist(look_dist)
 );

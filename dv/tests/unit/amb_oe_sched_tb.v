@@ -74,6 +74,7 @@ module amb_oe_sched_tb (
     input wire [9:0] acc_adm_desc,
     input wire [31:0] acc_adm_seq,
     input wire [10:0] acc_adm_len,
+    input wire acc_look_live,
     input wire [15:0] acc_adm_sum,
     input wire [12:0] acc_adm_row,
     input wire acc_adm_ready,
@@ -100,7 +101,8 @@ module amb_oe_sched_tb (
     output wire [12:0] sch_frm_row,
     output wire sch_frm_first,
     output wire sch_desc_rd,
-    output wire [9:0] sch_desc_idx
+    output wire [9:0] sch_desc_idx,
+    output wire [9:0] con_look_desc
 );
 
   wire [15:0] con_due_ack;
@@ -152,6 +154,7 @@ module amb_oe_sched_tb (
       .acc_adm_desc(acc_adm_desc),
       .acc_adm_seq(acc_adm_seq),
       .acc_adm_len(acc_adm_len),
+      .acc_look_live(acc_look_live),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -186,6 +189,7 @@ module amb_oe_sched_tb (
       .con_snd_max(con_snd_max),
       .con_snd_wnd(con_snd_wnd),
       .con_ptr_desc(con_ptr_desc),
+      .con_look_desc(con_look_desc),
       .con_rcv_nxt(con_rcv_nxt),
       .con_irs(con_irs),
       .con_peer_mss(con_peer_mss),

@@ -283,7 +283,7 @@ class Env:
                      "gate_rej_tcp", "gate_rej_seq", "or_init_done", "or_hmsg_valid",
                      "or_hmsg_conn", "or_hmsg_len", "or_hmsg_tag", "or_hmsg_rdata",
                      "con_open_valid", "con_open_conn", "con_abort_valid", "con_abort_conn",
-                     "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
+                     "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
                      "otx_wire_valid", "otx_wire_desc", "otx_end_valid", "otx_end_conn",
                      "otx_end_kind", "otx_end_desc", "otx_end_seq", "otx_end_poison",
                      "otx_end_first", "otx_timeout_valid", "otx_timeout_desc"]:

@@ -79,12 +79,13 @@ class Conn:
         self.due = {name: False for name in DUES}
         # What the data frame on the wire settled
         self.wire = set()
-        # Bytes from SND.PTR to the end of its message, the look pointer, and whether the
-        # look-up restarted in the cycle before
+        # Bytes from SND.MAX to the end of its message, MAX.DESC, the look pointer, and
+        # whether the look pointer was sent elsewhere in the cycle before
         self.rest = 0
         self.known = False
+        self.mdesc = 0
         self.look = 0
-        self.restart = False
+        self.void = False
         self.tkind = T_NONE
         self.tcount = 0
         self.texp = False
@@ -112,7 +113,8 @@ class Model:
         self.lengths = {}
         self.look_word = None
         self.stats = {"reowed": 0, "reject_ack": 0, "length_admitted": 0, "length_read": 0,
-                      "look_walk": 0, "look_void": 0, "persist_held": 0}
+                      "look_walk": 0, "look_removed": 0, "look_void": 0, "look_head": 0,
+                      "persist_held": 0}
         self.stale_writes = 0
 
     @staticmethod
@@ -132,41 +134,45 @@ class Model:
         return (desc & ~mask & 0x3FF) | ((desc + 1) & mask)
 
     @staticmethod
-    def ptr_fits(s, adm_len):
-        """The message at SND.PTR fits the window, or its length is not known. adm_len is the
-        length of an admission at SND.PTR in this cycle."""
+    def max_fits(s, adm_len):
+        """The message at SND.MAX fits the window, or its length is not known. adm_len is the
+        length of an admission at SND.MAX in this cycle."""
         if s.known:
-            return fits_window(s.ptr, s.rest, s.una, s.wnd)
+            return fits_window(s.max, s.rest, s.una, s.wnd)
         if adm_len is not None:
-            return fits_window(s.ptr, adm_len, s.una, s.wnd)
+            return fits_window(s.max, adm_len, s.una, s.wnd)
         return True
 
-    def look_result(self, adm):
+    def look_result(self, adm, live):
         """The look-up read that returns in this cycle: (connection, length or None, next
-        look pointer or None), or None when no read returns or it is void."""
+        look pointer or None), or None when no read returns, it is void or its word starts
+        after SND.MAX. live is the descriptor's live bit of the read cycle."""
         read = self.look_read
         if read is None:
             return None
-        if self.conns[read["conn"]].restart:
+        if self.conns[read["conn"]].void:
             self.stats["look_void"] += 1
             return None
         if adm is not None and adm["desc"] == read["desc"]:
             self.stale_writes += 1
             return None
+        if not live:
+            self.stats["look_removed"] += 1
+            return read["conn"], None, read["next"]
         word = self.look_word
-        assert word is not None, f"look-up read descriptor {read['desc']:#x}, never written"
-        dist = (read["ptr"] - word[0]) & LOOK_MASK
-        assert dist < 1 << 20, f"look-up of {read['desc']:#x} passed SND.PTR"
+        assert word is not None, f"look-up read live descriptor {read['desc']:#x}, never written"
+        dist = (read["max"] - word[0]) & LOOK_MASK
+        assert dist < 1 << 20, f"look-up of {read['desc']:#x} passed SND.MAX"
         if dist < word[1]:
             return read["conn"], word[1] - dist, None
         return read["conn"], None, read["next"]
 
-    def look_step(self, adm, wants, looks, ptrs, restarted):
+    def look_step(self, adm, wants, looks, maxes, voided):
         """Pick, read and the lengths RAM at the end of the cycle, from the values at its
         start."""
         req = self.look_req
         issue = req is not None and adm is None
-        void = req is not None and restarted[req["conn"]]
+        void = req is not None and voided[req["conn"]]
         self.stats["look_void"] += int(void)
         if req is None or issue or void:
             wanting = [c for c in range(CONNS) if wants[c]]
@@ -179,7 +185,7 @@ class Model:
         if issue and not void:
             c = req["conn"]
             self.look_read = {"conn": c, "desc": req["desc"],
-                              "next": self.ring_next(c, req["desc"]), "ptr": ptrs[c] & LOOK_MASK}
+                              "next": self.ring_next(c, req["desc"]), "max": maxes[c] & LOOK_MASK}
         if adm is not None:
             self.lengths[adm["desc"]] = (adm["seq"] & LOOK_MASK, adm["len"])
         elif req is not None:
@@ -200,14 +206,14 @@ class Model:
         new_aborts = set()
         changed = False
         adm = inp.get("adm")
-        result = self.look_result(adm)
+        result = self.look_result(adm, inp["look_live"])
         busy = {x["conn"] for x in (self.look_req, self.look_read) if x is not None}
-        wants = [s.state in DATA_STATES and lt(s.ptr, inp["nxt"][c]) and not s.known
-                 and not (adm and adm["conn"] == c and adm["seq"] == s.ptr) and c not in busy
+        wants = [s.state in DATA_STATES and lt(s.max, inp["nxt"][c]) and not s.known
+                 and not (adm and adm["conn"] == c and adm["seq"] == s.max) and c not in busy
                  for c, s in enumerate(self.conns)]
         looks = [s.look for s in self.conns]
-        ptrs = [s.ptr for s in self.conns]
-        restarted = [s.restart for s in self.conns]
+        maxes = [s.max for s in self.conns]
+        voided = [s.void for s in self.conns]
         for c in range(CONNS):
             s = self.conns[c]
             before = s.state
@@ -218,27 +224,32 @@ class Model:
             rearm = False
             aborted = False
             send_rst = False
-            adm_here = bool(adm and adm["conn"] == c and adm["seq"] == s.ptr)
-            fits = self.ptr_fits(s, adm["len"] if adm_here else None)
-            # SND.PTR given a value, or PTR.DESC moved, by any step below
-            ptr_set = False
-            desc_moved = False
+            adm_here = bool(adm and adm["conn"] == c and adm["seq"] == s.max)
+            fits = self.max_fits(s, adm["len"] if adm_here else None)
+            # SND.MAX given a value by any step below
+            max_set = False
+            head_moved = head != self.head_prev[c]
 
-            # PTR.DESC behind the walker's head is taken as the head
-            if s.pdesc == self.head_prev[c] and head != self.head_prev[c]:
+            # PTR.DESC and MAX.DESC behind the walker's head are taken as the head
+            if s.pdesc == self.head_prev[c] and head_moved:
                 s.pdesc = head
-                desc_moved = True
+            if s.mdesc == self.head_prev[c] and head_moved:
+                s.mdesc = head
 
-            # Rewind: SND.PTR and SND.MAX back to the new SND.NXT
+            # Rewind: SND.PTR and SND.MAX back to the new SND.NXT. One at or before SND.MAX
+            # removes the message there.
             rw = inp.get("rewind")
             rewound = bool(rw and rw["conn"] == c)
+            rewound_max = rewound and not lt(s.max, rw["seq"])
             if rewound:
                 if not lt(s.ptr, rw["seq"]):
                     s.ptr = rw["seq"]
                     s.pdesc = rw["desc"]
-                    ptr_set = True
                 if lt(rw["seq"], s.max):
                     s.max = rw["seq"]
+                    max_set = True
+                if rewound_max:
+                    s.mdesc = rw["desc"]
 
             # A gate reject owes an acknowledgement on its frame's connection
             rj = inp.get("reject")
@@ -260,9 +271,9 @@ class Model:
                         s.una = seg["ack"]
                         if lt(s.ptr, s.una):
                             s.ptr = s.una
-                            ptr_set = True
                         if lt(s.max, s.una):
                             s.max = s.una
+                            max_set = True
                         s.wnd = seg["wnd"]
                         s.wl1, s.wl2 = seg["seq"], seg["ack"]
                         s.mss = seg["mss"] if seg["mss_valid"] else 536
@@ -299,9 +310,9 @@ class Model:
                                 rearm = True
                                 if lt(s.ptr, s.una):
                                     s.ptr = s.una
-                                    ptr_set = True
                                 if lt(s.max, s.una):
                                     s.max = s.una
+                                    max_set = True
                             elif (ack == s.una and seg["len"] == 0 and not fl & F_FIN
                                   and seg["wnd"] == s.wnd and lt(s.una, s.max)):
                                 ev["dup_acks"] = 1
@@ -309,7 +320,6 @@ class Model:
                                     ev["fast"] = 1
                                     s.ptr = s.una
                                     s.pdesc = head
-                                    ptr_set = True
                                     if s.state in FIN_STATES and s.fsent:
                                         sets.add("fin")
                                 s.dup = min(3, s.dup + 1)
@@ -346,7 +356,6 @@ class Model:
                 if tx["skip"]:
                     if s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
-                        desc_moved = True
                 elif tx["kind"] in (K_DATA, K_RESEND):
                     # A frame met by a rewind at or before its start is dropped and settles
                     # nothing
@@ -355,29 +364,29 @@ class Model:
                         if s.pdesc == tx["desc"] and s.state in DATA_STATES:
                             if lt(s.ptr, end):
                                 s.ptr = end
-                                ptr_set = True
                             s.pdesc = self.ring_next(c, s.pdesc)
-                            desc_moved = True
                         if lt(s.max, end):
                             s.max = end
+                            s.mdesc = self.ring_next(c, tx["desc"])
+                            max_set = True
                         s.wire = {name for name in ("ack", "wupd") if s.due[name]}
                         s.due["ack"] = s.due["wupd"] = False
                 elif tx["kind"] == K_SYN:
                     s.due["syn"] = False
                     if s.state == SYN_SENT:
-                        ptr_set = True
                         s.ptr = (tx["seq"] + 1) & MASK
                         if lt(s.max, s.ptr):
                             s.max = s.ptr
+                            max_set = True
                 elif tx["kind"] == K_FIN:
                     s.due["fin"] = s.due["ack"] = s.due["wupd"] = False
                     if s.state in FIN_STATES:
-                        ptr_set = True
                         s.fseq = tx["seq"]
                         s.fsent = True
                         s.ptr = (tx["seq"] + 1) & MASK
                         if lt(s.max, s.ptr):
                             s.max = s.ptr
+                            max_set = True
                 elif tx["kind"] == K_RST:
                     s.due["rst"] = False
                 elif tx["kind"] == K_PROBE:
@@ -399,7 +408,6 @@ class Model:
                     and not lt(fe["seq"], s.una) and lt(fe["seq"], nxt) and lt(fe["seq"], s.ptr)):
                 s.ptr = fe["seq"]
                 s.pdesc = fe["desc"]
-                ptr_set = True
 
             # Timer expiry, left for the next visit once when another event meets it
             touched = any(inp.get(k) and inp[k]["conn"] == c
@@ -418,7 +426,6 @@ class Model:
                     else:
                         ev["rto"] = 1
                         self.go_back(s, head, sets)
-                        ptr_set = True
                         s.rto = min(2 * s.rto, cfg.rto_max)
                         s.retries += 1
                         rearm = True
@@ -438,7 +445,7 @@ class Model:
                     s.ptr = (iss + 1) & MASK
                     s.max = iss
                     s.wnd = s.wl1 = s.wl2 = 0
-                    s.pdesc = head
+                    s.pdesc = s.mdesc = head
                     s.rnxt = s.irs = 0
                     s.mss = 536
                     s.fseq = 0
@@ -474,9 +481,10 @@ class Model:
             for name in sets:
                 s.due[name] = True
 
-            # Length of the message at SND.PTR: a look-up result and an admission there set
-            # it, and an event that set SND.PTR drops it. A move of PTR.DESC alone keeps a
-            # known length and otherwise restarts the look-up there.
+            # Length of the message at SND.MAX: a look-up result and an admission there set
+            # it, and a move of SND.MAX, a rewind at or before it or a state that sends no data
+            # drops it and sends the look pointer back to MAX.DESC. The look pointer follows
+            # the walker's head off a freed descriptor.
             if result is not None and result[0] == c:
                 if result[1] is not None:
                     s.known, s.rest = True, result[1]
@@ -484,17 +492,18 @@ class Model:
                 else:
                     s.look = result[2]
                     self.stats["look_walk"] += 1
+            s.void = False
+            if s.look == self.head_prev[c] and head_moved:
+                s.look = head
+                s.void = True
+                self.stats["look_head"] += 1
             if adm_here:
                 s.known, s.rest = True, adm["len"]
                 self.stats["length_admitted"] += 1
-            s.restart = False
-            if ptr_set or s.state not in DATA_STATES:
+            if max_set or rewound_max or s.state not in DATA_STATES:
                 s.known = False
-                s.restart = True
-            elif not s.known and desc_moved:
-                s.restart = True
-            if s.restart:
-                s.look = s.pdesc
+                s.look = s.mdesc
+                s.void = True
 
             # Timer, following the state as it stood at the start of the cycle
             load = {T_RETX: start[4], T_PERSIST: cfg.persist,
@@ -513,7 +522,7 @@ class Model:
             changed |= s.state != before
 
         self.head_prev = list(inp["head"])
-        self.look_step(adm, wants, looks, ptrs, restarted)
+        self.look_step(adm, wants, looks, maxes, voided)
         pend = self.abort_pend | new_aborts
         abort = min(pend) if pend else None
         self.abort_pend = pend - {abort}
@@ -553,9 +562,12 @@ class Bench:
         self.rng = random.Random(seed)
         self.nxt = [0] * CONNS
         self.head = [0] * CONNS
-        # Where the accept unit admits next, and the messages it holds
+        # Where the accept unit admits next, the messages it holds by connection and by
+        # descriptor, and the live bit it registers for the look-up's descriptor
         self.tail = [0] * CONNS
         self.rings = [{} for _ in range(CONNS)]
+        self.descs = {}
+        self.look_live = False
         self.cycle = 0
         self.last_seg = [-100] * CONNS
         self.counts = {}
@@ -630,6 +642,7 @@ class Bench:
         dut.acc_adm_desc.value = adm.get("desc", 0)
         dut.acc_adm_seq.value = adm.get("seq", 0)
         dut.acc_adm_len.value = adm.get("len", 0)
+        dut.acc_look_live.value = int(inp.get("look_live", False))
         fe = inp.get("end")
         dut.otx_end_valid.value = int(bool(fe))
         fe = fe or {}
@@ -656,11 +669,15 @@ class Bench:
             self.admit(inp, adm)
         inp["nxt"] = list(self.nxt)
         inp["head"] = list(self.head)
+        inp["look_live"] = self.look_live
         if inp.get("seg"):
             self.last_seg[inp["seg"]["conn"]] = self.cycle
         self.drive(inp)
         await RisingEdge(self.dut.clk)
         self.history = (getattr(self, "history", []) + [inp])[-6:]
+        # The live bit of the descriptor at con_look_desc, registered at this edge
+        req = self.model.look_req
+        self.look_live = req is not None and self.live(req["desc"])
         self.model.step(inp)
         for c, s in enumerate(self.model.conns):
             if s.state != CLOSED and not le(s.una, s.ptr):
@@ -694,9 +711,21 @@ class Bench:
         if not adm.pop("nxt_kept", False):
             self.nxt[c] = (adm["seq"] + adm["len"]) & MASK
             self.tail[c] = self.model.ring_next(c, adm["desc"])
-        self.rings[c][adm["desc"]] = Message(adm["desc"], adm["seq"], adm["len"])
+        message = Message(adm["desc"], adm["seq"], adm["len"])
+        self.rings[c][adm["desc"]] = message
+        self.descs[adm["desc"]] = message
         inp["adm"] = adm
         self.last_adm = adm
+
+    def live(self, desc):
+        m = self.descs.get(desc)
+        return m is not None and m.live
+
+    def free(self, c, desc):
+        """The walker takes the report of a descriptor and frees it."""
+        m = self.rings[c].pop(desc)
+        if self.descs.get(desc) is m:
+            del self.descs[desc]
 
     def compare(self):
         dut = self.dut
@@ -740,20 +769,22 @@ class Bench:
         if p["abort"] is not None:
             assert int(dut.con_abort_conn.value) == p["abort"]
 
-        # The timer kind and the length of the message at SND.PTR, inside the unit
+        # The timer kind and the length of the message at SND.MAX, inside the unit
         kinds = int(dut.cn_tmr_kind.value)
         known = int(dut.cn_rest_known.value)
         rests = int(dut.cn_rest_len.value)
-        looks = int(dut.cn_look_desc.value)
+        mdescs = int(dut.cn_max_desc.value)
+        looks = int(dut.cn_look_ptr.value)
         for c, s in enumerate(self.model.conns):
-            got = (field(kinds, c, 2), (known >> c) & 1, field(rests, c, 11), field(looks, c, 10))
-            want = (s.tkind, int(s.known), s.rest if s.known else got[2], s.look)
+            got = (field(kinds, c, 2), (known >> c) & 1, field(rests, c, 11),
+                   field(mdescs, c, 10), field(looks, c, 10))
+            want = (s.tkind, int(s.known), s.rest if s.known else got[2], s.mdesc, s.look)
             assert got == want, (f"cycle {self.cycle}: connection {c} timer kind, length known, "
-                                 f"length, look pointer {got}, model {want}")
+                                 f"length, MAX.DESC, look pointer {got}, model {want}")
         # The look-up's pick and read in flight
         m = self.model
         got = (int(dut.look_req_valid.value), int(dut.look_req_conn.value),
-               int(dut.look_req_desc.value), int(dut.look_read_valid.value),
+               int(dut.con_look_desc.value), int(dut.look_read_valid.value),
                int(dut.look_read_conn.value), int(dut.look_read_desc.value))
         want = ((1, m.look_req["conn"], m.look_req["desc"]) if m.look_req else (0,) + got[1:3]) + \
             ((1, m.look_read["conn"], m.look_read["desc"]) if m.look_read else (0,) + got[4:6])
@@ -1425,40 +1456,15 @@ async def persist_after_lookup(dut):
     await b.idle(5)
 
 
-@cocotb.test()
-async def lookup_walks_after_go_back(dut):
-    """An acknowledgement that passes SND.PTR after a go-back leaves the look pointer at the
-    head, and the look-up walks over the acknowledged messages to the one at SND.PTR."""
-    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
-    await b.start()
-    b.head[11] = 0x2C0
-    await b.open(11, wnd=1000)
-    s = b.conn(11)
-    for _ in range(6):
-        await b.send(11, 100)
-    waiting = await b.admit_one(11, 300)
-    await b.admit_one(11, 900)
-    while not b.counts.get("rto"):
+async def until_probe(b, c, cycles=60):
+    s = b.conn(c)
+    kinds = []
+    for _ in range(cycles):
         await b.step()
-    assert s.ptr == s.una and s.pdesc == 0x2C0
-    # Everything sent is acknowledged without a resend: nothing is in flight, the message at
-    # SND.PTR fits the window and the backlog does not
-    await b.idle(3)
-    await b.step({"seg": b.segment(11, ack=waiting["seq"], wnd=1000)})
-    assert s.ptr == waiting["seq"] and s.una == s.max and not s.known and s.look == 0x2C0
-    walked = b.model.stats["look_walk"]
-    cycles = 0
-    while not s.known:
-        await b.step()
-        never_persist(b, 11)
-        cycles += 1
-        assert cycles < 100
-    # Six messages passed and one found, three cycles each
-    assert s.rest == 300 and b.model.stats["look_walk"] - walked == 6 and cycles == 21, cycles
-    for _ in range(100):
-        await b.step()
-        never_persist(b, 11)
-    await b.idle(5)
+        kinds.append(s.tkind)
+        if s.due["probe"]:
+            break
+    assert T_PERSIST in kinds[:3] and s.due["probe"], f"cycle {b.cycle}: timer kinds {kinds}"
 
 
 @cocotb.test()
@@ -1476,9 +1482,9 @@ async def lookup_void_on_write(dut):
     await b.step()
     assert b.model.look_read is not None and b.model.look_read["desc"] == second["desc"]
     # The descriptor is written again as the read returns, here with a message of 30 bytes
-    # whose eleventh byte is SND.PTR
+    # whose eleventh byte is SND.MAX
     await b.step({"adm": {"conn": 3, "len": 30, "desc": second["desc"],
-                          "seq": (s.ptr - 10) & MASK, "nxt_kept": True}})
+                          "seq": (s.max - 10) & MASK, "nxt_kept": True}})
     assert not s.known and b.model.stale_writes == 1
     await b.step()
     await b.step()
@@ -1494,84 +1500,313 @@ async def lookup_void_on_write(dut):
 
 
 @cocotb.test()
-async def lookup_restarts_at_head(dut):
-    """While the length is not known, the head taking PTR.DESC along restarts the look-up
-    there and drops the read in flight."""
-    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
-    await b.start()
-    b.head[4] = 0x80
-    await b.open(4, wnd=600)
-    s = b.conn(4)
-    for _ in range(3):
-        await b.send(4, 100)
-    waiting = await b.admit_one(4, 500)
-    await b.admit_one(4, 300)
-    while not b.counts.get("rto"):
-        await b.step()
-    assert s.pdesc == 0x80
-    await b.idle(3)
-    await b.step({"seg": b.segment(4, ack=waiting["seq"], wnd=600)})
-    assert not s.known and s.look == 0x80
-    void = b.model.stats["look_void"]
-    # The walker frees the three acknowledged descriptors, one a cycle
-    for head in (0x81, 0x82, 0x83):
-        b.head[4] = head
-        await b.step()
-        assert s.pdesc == head and s.look == head and not s.known
-        never_persist(b, 4)
-    assert b.model.stats["look_void"] > void
-    for _ in range(4):
-        await b.step()
-        never_persist(b, 4)
-    assert s.known and s.rest == 500
-    walked = b.model.stats["look_walk"]
-    for _ in range(100):
-        await b.step()
-        never_persist(b, 4)
-    assert b.model.stats["look_walk"] == walked
-    await b.idle(5)
-
-
-@cocotb.test()
-async def removed_message_at_ptr(dut):
-    """A message that a cancel removed keeps its place in the ring with the sequence numbers
-    that a later message reuses. The persist timer must still follow the message that holds
-    SND.PTR, which here fits the window."""
+async def lookup_held_by_admissions(dut):
+    """Admission writes hold a registered read on the single RAM port. The read leaves in the
+    first cycle without a write, with the live bit of that cycle."""
     b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
     await b.start()
-    await b.open(5, wnd=1000)
-    s = b.conn(5)
-    first = await b.admit_one(5, 400)
-    removed = await b.admit_one(5, 500)
-    # A cancel removes the second message and SND.NXT goes back, and its rewind reaches the
-    # unit with SND.PTR still before it
-    b.nxt[5] = removed["seq"]
-    b.rings[5][removed["desc"]].live = False
-    await b.idle(3)
-    await b.step({"rewind": {"conn": 5, "seq": removed["seq"], "desc": b.tail[5],
-                             "nxt_moved": True}})
-    reused = await b.admit_one(5, 100)
-    assert reused["seq"] == removed["seq"]
-    await b.step({"tx": {"conn": 5, "kind": K_DATA, "seq": first["seq"], "len": 400,
-                         "desc": first["desc"], "skip": 0}})
-    await b.idle(10)
-    # The scheduler steps over the removed descriptor, and the peer acknowledges the first
-    # message with a window of 300 bytes, which the 100-byte message at SND.PTR takes
-    await b.step({"tx": {"conn": 5, "kind": K_NONE, "seq": 0, "len": 0,
-                         "desc": removed["desc"], "skip": 1}})
-    assert s.pdesc == reused["desc"]
-    await b.step({"seg": b.segment(5, ack=s.max, wnd=300)})
-    for _ in range(60):
+    for c, head in ((1, 0x100), (2, 0x200), (4, 0x300)):
+        b.head[c] = head
+        await b.open(c, wnd=1000)
+    firsts = [await b.admit_one(c, 100) for c in (1, 2)]
+    seconds = [await b.admit_one(c, 500) for c in (1, 2)]
+    removed = await b.admit_one(2, 50)
+    # Both first messages are sent in turn, so both connections want a length
+    for c, first in zip((1, 2), firsts):
+        await b.step({"tx": {"conn": c, "kind": K_DATA, "seq": first["seq"], "len": 100,
+                             "desc": first["desc"], "skip": 0}})
+    assert b.model.look_req is not None and b.model.look_req["conn"] == 1
+    # Eight admissions on connection 4 hold the read of connection 1 in its register
+    held = dict(b.model.look_req)
+    for _ in range(8):
+        await b.admit_one(4, 10)
+        assert b.model.look_req == held and b.model.look_read is None
+        assert int(dut.con_look_desc.value) == seconds[0]["desc"]
+    assert not b.conn(1).known and not b.conn(2).known
+    # The port frees: connection 1 reads, then connection 2 is picked, read and compared
+    for _ in range(6):
         await b.step()
-        never_persist(b, 5)
+    assert b.conn(1).known and b.conn(1).rest == 500
+    assert b.conn(2).known and b.conn(2).rest == 500
+    # Connection 2 sends its second message. A cancel removes the message behind it while
+    # admissions hold the read, so the read leaves with the bit that says removed.
+    await b.step({"tx": {"conn": 2, "kind": K_DATA, "seq": seconds[1]["seq"], "len": 500,
+                         "desc": seconds[1]["desc"], "skip": 0}})
+    assert b.model.look_req is None
+    await b.admit_one(4, 10)
+    assert b.model.look_req["conn"] == 2 and b.model.look_req["desc"] == removed["desc"]
+    b.rings[2][removed["desc"]].live = False
+    b.nxt[2] = removed["seq"]
+    walked = b.model.stats["look_removed"]
+    for _ in range(3):
+        await b.admit_one(4, 10)
+    await b.step()
+    await b.step()
+    assert b.model.stats["look_removed"] == walked + 1 and not b.conn(2).known
+    assert b.conn(2).look == b.model.ring_next(2, removed["desc"])
+    await b.idle(5)
+
+
+async def removed_between(dut, removed_len, reused_len, wnd, probe):
+    """P sent and acknowledged with the window shut, W waits, R admitted behind W is removed
+    by a cancel and Z reuses its sequence numbers. W is sent, so MAX.DESC names R, and W is
+    acknowledged with a window of wnd."""
+    b = Bench(dut, Config(tick=1, persist=3, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(0, wnd=1000)
+    s = b.conn(0)
+    await b.send(0, 300)
+    await b.idle(3)
+    await b.step({"seg": b.segment(0, ack=s.max, wnd=0)})
+    waiting = await b.admit_one(0, 100)
+    assert s.known and s.rest == 100
+    removed = await b.admit_one(0, removed_len)
+    b.rings[0][removed["desc"]].live = False
+    b.nxt[0] = removed["seq"]
+    await b.step({"rewind": {"conn": 0, "seq": removed["seq"], "desc": b.tail[0],
+                             "nxt_moved": True}})
+    assert s.known and s.mdesc == waiting["desc"]
+    reused = await b.admit_one(0, reused_len)
+    assert reused["seq"] == removed["seq"]
+    # The window opens, a probe owed while it was shut leaves, and W is sent
+    await b.idle(3)
+    await b.step({"seg": b.segment(0, wnd=300)})
+    await b.step()
+    if s.due["probe"]:
+        await b.step({"tx": {"conn": 0, "kind": K_PROBE, "seq": b.nxt[0] - 1, "len": 0,
+                             "desc": 0, "skip": 0}})
+    await b.step({"tx": {"conn": 0, "kind": K_DATA, "seq": waiting["seq"], "len": 100,
+                         "desc": waiting["desc"], "skip": 0}})
+    assert s.mdesc == removed["desc"] and s.pdesc == removed["desc"] and not s.known
+    # Pick, read and compare for R and again for Z
+    removed_reads = b.model.stats["look_removed"]
+    for _ in range(6):
+        assert not s.known
+        await b.step()
+    assert s.known and s.rest == reused_len and s.look == reused["desc"]
+    assert b.model.stats["look_removed"] == removed_reads + 1
+    await b.step({"seg": b.segment(0, ack=s.max, wnd=wnd)})
+    if probe:
+        await until_probe(b, 0)
+    else:
+        for _ in range(100):
+            await b.step()
+            never_persist(b, 0)
     await b.idle(5)
 
 
 @cocotb.test()
-async def removed_messages_skipped(dut):
-    """While the scheduler steps PTR.DESC over removed messages, the look-up restarts at each
-    of them. Their sequence numbers lie after SND.PTR, and the message that holds SND.PTR comes
-    after them in the ring."""
+async def removed_shorter_at_max(dut):
+    """A removed message of 100 bytes lies where the 300-byte message at SND.MAX is, and the
+    window after W is 200 bytes: the timer runs."""
+    await removed_between(dut, 100, 300, 200, probe=True)
+
+
+@cocotb.test()
+async def removed_longer_at_max(dut):
+    """A removed message of 400 bytes lies where the 250-byte message at SND.MAX is, and the
+    window after W is 300 bytes: the timer never runs."""
+    await removed_between(dut, 400, 250, 300, probe=False)
+
+
+@cocotb.test()
+async def go_back_onto_removed_head(dut):
+    """Q is sent and rejected, R behind it is cancelled, and Y and Z reuse their sequence
+    numbers. With Q freed, the walker's head is R, which starts after SND.UNA, and a timeout
+    puts PTR.DESC there. The length of the message at SND.MAX is unchanged by the go-back."""
+    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=3))
+    await b.start()
+    b.head[7] = 0x40
+    await b.open(7, wnd=1000)
+    s = b.conn(7)
+    rejected = await b.send(7, 100)
+    removed = await b.admit_one(7, 200)
+    assert s.known and s.rest == 200 and s.mdesc == 0x41
+    # Both are removed, and the rewind reaches the unit
+    for desc in (0x40, 0x41):
+        b.rings[7][desc].live = False
+    b.nxt[7] = rejected
+    await b.step({"rewind": {"conn": 7, "seq": rejected, "desc": 0x42, "nxt_moved": True}})
+    assert s.max == rejected and not s.known and s.mdesc == 0x42 and s.look == 0x42
+    # The walker frees the rejected message
+    b.free(7, 0x40)
+    b.head[7] = 0x41
+    first = await b.admit_one(7, 150)
+    assert s.known and s.rest == 150
+    second = await b.admit_one(7, 300)
+    assert first["seq"] == rejected and first["desc"] == 0x42 and second["desc"] == 0x43
+    await b.step({"tx": {"conn": 7, "kind": K_DATA, "seq": first["seq"], "len": 150,
+                         "desc": 0x42, "skip": 0}})
+    for _ in range(4):
+        await b.step()
+    assert s.known and s.rest == 300
+    while not b.counts.get("rto"):
+        await b.step()
+    assert s.ptr == s.una and s.pdesc == 0x41
+    assert b.rings[7][0x41].seq != s.ptr and lt(s.ptr, b.rings[7][0x41].seq)
+    assert s.known and s.rest == 300
+    # The scheduler skips R and resends Y, which the peer acknowledges with room for Z
+    await b.step({"tx": {"conn": 7, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x41,
+                         "skip": 1}})
+    await b.step({"tx": {"conn": 7, "kind": K_RESEND, "seq": first["seq"], "len": 150,
+                         "desc": 0x42, "skip": 0}})
+    await b.idle(3)
+    reads = b.model.stats["length_read"]
+    await b.step({"seg": b.segment(7, ack=s.max, wnd=400)})
+    for _ in range(100):
+        await b.step()
+        never_persist(b, 7)
+    assert b.model.stats["length_read"] == reads
+    # A window below Z starts the timer at once
+    await b.step({"seg": b.segment(7, wnd=200)})
+    await until_probe(b, 7)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def known_after_go_back(dut):
+    """Ten messages are sent, resent after a timeout, and acknowledged together. The message
+    behind them was known from its admission at SND.MAX, so the timer decides at once and
+    no look-up runs."""
+    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
+    await b.start()
+    b.head[11] = 0x2C0
+    await b.open(11, wnd=4000)
+    s = b.conn(11)
+    sent = [await b.send(11, 100) for _ in range(10)]
+    waiting = await b.admit_one(11, 300)
+    assert s.known and s.rest == 300 and s.mdesc == 0x2CA
+    await b.admit_one(11, 900)
+    while not b.counts.get("rto"):
+        await b.step()
+    assert s.ptr == s.una and s.pdesc == 0x2C0
+    for k, seq in enumerate(sent):
+        await b.step({"tx": {"conn": 11, "kind": K_RESEND, "seq": seq, "len": 100,
+                             "desc": 0x2C0 + k, "skip": 0}})
+    assert s.ptr == waiting["seq"] and s.known
+    reads = b.model.stats["length_read"] + b.model.stats["look_walk"]
+    await b.idle(3)
+    # The acknowledgement reaches SND.MAX with a window that takes the waiting message only
+    await b.step({"seg": b.segment(11, ack=waiting["seq"], wnd=1000)})
+    assert s.una == s.max and s.known and s.rest == 300
+    # The walker frees the ten, one a cycle
+    for k in range(10):
+        b.free(11, 0x2C0 + k)
+        b.head[11] = 0x2C1 + k
+        await b.step()
+        never_persist(b, 11)
+    for _ in range(100):
+        await b.step()
+        never_persist(b, 11)
+    assert b.model.stats["length_read"] + b.model.stats["look_walk"] == reads
+    # The same with a window below the waiting message
+    await b.step({"seg": b.segment(11, wnd=250)})
+    await until_probe(b, 11)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def rewind_at_max(dut):
+    """A cancel removes the message at SND.MAX. Its rewind drops the length, and the next
+    admission there gives it again in its own cycle, also when the rewind reaches the unit in
+    that cycle."""
+    b = Bench(dut, Config(tick=1, persist=3, rto_init=300, rto_max=300))
+    await b.start()
+    await b.open(9, wnd=1000)
+    s = b.conn(9)
+    await b.send(9, 200)
+    await b.idle(3)
+    await b.step({"seg": b.segment(9, ack=s.max, wnd=1000)})
+    cancelled = await b.admit_one(9, 400)
+    assert s.known and s.rest == 400
+    b.rings[9][cancelled["desc"]].live = False
+    b.nxt[9] = cancelled["seq"]
+    tail = b.tail[9]
+    await b.step({"rewind": {"conn": 9, "seq": cancelled["seq"], "desc": tail,
+                             "nxt_moved": True}})
+    assert s.max == cancelled["seq"] and not s.known and s.mdesc == tail
+    await b.idle(10)
+    assert not s.known and b.model.look_req is None
+    never_persist(b, 9)
+    # The next admission there is known at once, and does not fit
+    again = await b.admit_one(9, 1200)
+    assert again["seq"] == s.max and again["desc"] == tail and s.known and s.rest == 1200
+    await until_probe(b, 9)
+    # The window opens, and the probe owed leaves
+    await b.step({"seg": b.segment(9, wnd=1460)})
+    await b.step()
+    await b.step({"tx": {"conn": 9, "kind": K_PROBE, "seq": b.nxt[9] - 1, "len": 0,
+                         "desc": 0, "skip": 0}})
+    assert not s.due["probe"]
+    # A cancel removes that one too, and its rewind reaches the unit in the cycle of the
+    # next admission there. The rewind wins, and a look-up at MAX.DESC finds the new message.
+    b.rings[9][again["desc"]].live = False
+    b.nxt[9] = again["seq"]
+    tail = b.tail[9]
+    await b.idle(2)
+    await b.step({"rewind": {"conn": 9, "seq": again["seq"], "desc": tail, "nxt_moved": True},
+                  "adm": {"conn": 9, "len": 500}})
+    assert not s.known and s.mdesc == tail and s.look == tail
+    for _ in range(3):
+        never_persist(b, 9)
+        await b.step()
+    assert s.known and s.rest == 500
+    for _ in range(60):
+        await b.step()
+        never_persist(b, 9)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def lookup_follows_head(dut):
+    """The walker frees the descriptor under the look pointer while admissions hold its read.
+    The look pointer follows the head, and the held read is dropped."""
+    b = Bench(dut, Config(tick=1, persist=3, rto_init=300, rto_max=300))
+    await b.start()
+    b.head[5] = 0x180
+    await b.open(5, wnd=1000)
+    b.head[4] = 0x80
+    await b.open(4, wnd=1000)
+    s = b.conn(4)
+    first = await b.admit_one(4, 100)
+    removed = await b.admit_one(4, 200)
+    b.rings[4][removed["desc"]].live = False
+    b.nxt[4] = removed["seq"]
+    await b.step({"rewind": {"conn": 4, "seq": removed["seq"], "desc": b.tail[4],
+                             "nxt_moved": True}})
+    reused = await b.admit_one(4, 300)
+    await b.step({"tx": {"conn": 4, "kind": K_DATA, "seq": first["seq"], "len": 100,
+                         "desc": first["desc"], "skip": 0}})
+    assert s.mdesc == removed["desc"] and s.look == removed["desc"] and not s.known
+    # Admissions on another connection from here on, the first message acknowledged
+    await b.admit_one(5, 10)
+    assert b.model.look_req == {"conn": 4, "desc": removed["desc"]}
+    await b.step({"adm": {"conn": 5, "len": 10}, "seg": b.segment(4, ack=s.max)})
+    void = b.model.stats["look_void"]
+    for desc in (first["desc"], removed["desc"]):
+        b.free(4, desc)
+        b.head[4] = b.model.ring_next(4, desc)
+        await b.admit_one(5, 10)
+    assert s.look == reused["desc"] and s.mdesc == reused["desc"] and s.void
+    await b.admit_one(5, 10)
+    assert b.model.stats["look_void"] == void + 1 and b.model.look_req is None
+    for _ in range(4):
+        await b.admit_one(5, 10)
+    assert b.model.look_req == {"conn": 4, "desc": reused["desc"]} and not s.known
+    removed_reads = b.model.stats["look_removed"]
+    await b.idle(3)
+    assert s.known and s.rest == 300 and b.model.stats["look_removed"] == removed_reads
+    for _ in range(60):
+        await b.step()
+        never_persist(b, 4)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def removed_messages_passed(dut):
+    """Three messages behind the first are removed and a later one reuses their sequence
+    numbers. Once the first is sent, the look-up passes the three removed descriptors, three
+    cycles each, and finds the new message at SND.MAX."""
     b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
     await b.start()
     await b.open(8, wnd=1000)
@@ -1587,14 +1822,22 @@ async def removed_messages_skipped(dut):
     reused = await b.admit_one(8, 50)
     await b.step({"tx": {"conn": 8, "kind": K_DATA, "seq": first["seq"], "len": 400,
                          "desc": first["desc"], "skip": 0}})
-    # The scheduler skips one removed descriptor every four cycles
+    cycles = 0
+    while not s.known:
+        await b.step()
+        cycles += 1
+        assert cycles < 30
+    assert s.rest == 50 and s.look == reused["desc"] and cycles == 12, cycles
+    # The scheduler's skips of the removed descriptors change nothing
     for m in removed:
         await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": m["desc"],
                              "skip": 1}})
-        await b.idle(3)
+        assert s.known and s.rest == 50
     assert s.pdesc == reused["desc"]
-    await b.idle(6)
-    assert s.known and s.rest == 50
+    await b.step({"seg": b.segment(8, ack=s.max, wnd=1000)})
+    for _ in range(40):
+        await b.step()
+        never_persist(b, 8)
     await b.idle(5)
 
 
@@ -1628,13 +1871,13 @@ class Accept:
         m = self.message_at(c, b.head[c])
         if m is not None and (not m.live or not lt(conns[c].una, m.end())):
             if self.rng.random() < 0.6:
-                del b.rings[c][m.desc]
+                b.free(c, m.desc)
                 b.head[c] = b.model.ring_next(c, m.desc)
 
-    def cancel(self, c, s):
+    def cancel(self, c, una):
         """Remove the messages from one that is not acknowledged on."""
         b = self.b
-        live = [m for m in b.rings[c].values() if m.live and le(s.una, m.seq)]
+        live = [m for m in b.rings[c].values() if m.live and le(una, m.seq)]
         if not live:
             return
         first = self.rng.choice(live)
@@ -1788,7 +2031,12 @@ def random_inputs(b, acc):
     if live and rng.random() < 0.02:
         c = rng.choice(live)
         if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and "adm" not in inp:
-            acc.cancel(c, conns[c])
+            # Nor what an acknowledgement of this cycle takes
+            una = conns[c].una
+            seg = inp.get("seg")
+            if seg and seg["conn"] == c and not seg["drop"] and lt(una, seg["ack"]):
+                una = seg["ack"]
+            acc.cancel(c, una)
     waiting = [c for c in range(CONNS) if acc.rewinds[c] is not None]
     if waiting and rng.random() < 0.3:
         c = rng.choice(waiting)

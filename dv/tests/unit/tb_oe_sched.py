@@ -68,6 +68,7 @@ class Env:
         self.nxt = [0] * CONNS
         self.tail = [c * RING for c in range(CONNS)]
         self.descs = {}
+        self.look_live = False
         self.group_open = [0] * CONNS
         # Gate queue hold as accept keeps it: the newest data frame's window and number
         self.gate_left = [0] * CONNS
@@ -165,6 +166,11 @@ class Env:
             dut.acc_adm_sum.value = desc.sum
             dut.acc_adm_row.value = desc.row
             dut.acc_adm_ready.value = int(desc.ready)
+        # The live bit of the connection unit's look-up descriptor, a cycle later as the
+        # accept unit registers it
+        dut.acc_look_live.value = int(self.look_live)
+        look = self.descs.get(int(dut.con_look_desc.value))
+        self.look_live = look is not None and look.live
         ready = None
         if self.ready_q and self.ready_q[0][0] <= self.cycle:
             ready = self.ready_q.pop(0)[1]

@@ -22,9 +22,10 @@ CASES = [
     ("head_passes_ptr_desc", 1), ("timer_bound_when_busy", 1),
     ("poisoned_frame_settles_nothing", 1), ("gate_reject_owes_ack", 1),
     ("persist_waits_for_fit", 1), ("persist_first_message_fits", 1),
-    ("persist_after_lookup", 1), ("lookup_walks_after_go_back", 1),
-    ("lookup_void_on_write", 1), ("lookup_restarts_at_head", 1),
-    ("removed_message_at_ptr", 1), ("removed_messages_skipped", 1),
+    ("persist_after_lookup", 1), ("lookup_void_on_write", 1), ("lookup_held_by_admissions", 1),
+    ("removed_shorter_at_max", 1), ("removed_longer_at_max", 1),
+    ("go_back_onto_removed_head", 1), ("known_after_go_back", 1), ("rewind_at_max", 1),
+    ("lookup_follows_head", 1), ("removed_messages_passed", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 
