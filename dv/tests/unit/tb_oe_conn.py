@@ -1665,9 +1665,9 @@ async def go_back_onto_removed_head(dut):
 
 @cocotb.test()
 async def known_after_go_back(dut):
-    """Ten messages are sent, resent after a timeout, and acknowledged together. The message
-    behind them was known from its admission at SND.MAX, so the timer decides at once and
-    no look-up runs."""
+    """Ten messages are sent, a timeout goes back, three are resent, and one acknowledgement
+    takes all ten and passes SND.PTR. The message behind them was known from its admission
+    at SND.MAX, so the timer decides at once and no look-up runs."""
     b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=2))
     await b.start()
     b.head[11] = 0x2C0
@@ -1680,15 +1680,14 @@ async def known_after_go_back(dut):
     while not b.counts.get("rto"):
         await b.step()
     assert s.ptr == s.una and s.pdesc == 0x2C0
-    for k, seq in enumerate(sent):
+    for k, seq in enumerate(sent[:3]):
         await b.step({"tx": {"conn": 11, "kind": K_RESEND, "seq": seq, "len": 100,
                              "desc": 0x2C0 + k, "skip": 0}})
-    assert s.ptr == waiting["seq"] and s.known
+    assert s.ptr == sent[3] and s.known
     reads = b.model.stats["length_read"] + b.model.stats["look_walk"]
-    await b.idle(3)
     # The acknowledgement reaches SND.MAX with a window that takes the waiting message only
     await b.step({"seg": b.segment(11, ack=waiting["seq"], wnd=1000)})
-    assert s.una == s.max and s.known and s.rest == 300
+    assert s.ptr == s.una == s.max and s.known and s.rest == 300
     # The walker frees the ten, one a cycle
     for k in range(10):
         b.free(11, 0x2C0 + k)
@@ -1707,30 +1706,36 @@ async def known_after_go_back(dut):
 
 @cocotb.test()
 async def rewind_at_max(dut):
-    """A cancel removes the message at SND.MAX. Its rewind drops the length, and the next
-    admission there gives it again in its own cycle, also when the rewind reaches the unit in
-    that cycle."""
-    b = Bench(dut, Config(tick=1, persist=3, rto_init=300, rto_max=300))
+    """A cancel removes the message at SND.MAX while a go-back has SND.PTR behind it. The
+    rewind drops the length, and the next admission there gives it again in its own cycle,
+    also when the rewind reaches the unit in that cycle."""
+    b = Bench(dut, Config(tick=2, rto_init=4, rto_max=400, persist=3))
     await b.start()
     await b.open(9, wnd=1000)
     s = b.conn(9)
-    await b.send(9, 200)
-    await b.idle(3)
-    await b.step({"seg": b.segment(9, ack=s.max, wnd=1000)})
+    sent_desc = s.pdesc
+    sent = await b.send(9, 200)
     cancelled = await b.admit_one(9, 400)
     assert s.known and s.rest == 400
+    while not b.counts.get("rto"):
+        await b.step()
+    assert s.ptr == sent
     b.rings[9][cancelled["desc"]].live = False
     b.nxt[9] = cancelled["seq"]
     tail = b.tail[9]
     await b.step({"rewind": {"conn": 9, "seq": cancelled["seq"], "desc": tail,
                              "nxt_moved": True}})
-    assert s.max == cancelled["seq"] and not s.known and s.mdesc == tail
-    await b.idle(10)
+    assert s.max == cancelled["seq"] and s.ptr == sent and not s.known and s.mdesc == tail
+    await b.idle(3)
     assert not s.known and b.model.look_req is None
-    never_persist(b, 9)
-    # The next admission there is known at once, and does not fit
+    # The next admission there is known at once. The first message is resent and
+    # acknowledged, and the new one does not fit the window.
     again = await b.admit_one(9, 1200)
     assert again["seq"] == s.max and again["desc"] == tail and s.known and s.rest == 1200
+    await b.step({"tx": {"conn": 9, "kind": K_RESEND, "seq": sent, "len": 200,
+                         "desc": sent_desc, "skip": 0}})
+    await b.idle(2)
+    await b.step({"seg": b.segment(9, ack=again["seq"], wnd=1000)})
     await until_probe(b, 9)
     # The window opens, and the probe owed leaves
     await b.step({"seg": b.segment(9, wnd=1460)})
