@@ -545,8 +545,9 @@ two ways:
 While the length is not known the persist timer is not armed. A frame event that moves
 SND.MAX leaves that frame's data in flight, so the look-up has the frame's time on the wire
 and the peer's answer to finish. With the port free it takes three cycles a descriptor
-(pick, read, compare), so the length of the message after the frame's is known three cycles
-after the frame event. A rewind at or before SND.MAX leaves no message beyond it, and the
+(pick, read, compare), so the length of a message right behind the frame's is known three
+cycles after the frame event, and every removed descriptor between the two adds three
+cycles. A rewind at or before SND.MAX leaves no message beyond it, and the
 next admission there gives its length directly. The length is therefore known whenever
 nothing is in flight, unless many connections look up at once or admissions hold the RAM.
 
