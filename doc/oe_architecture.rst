@@ -75,6 +75,7 @@ message descriptors             1,024 x ~100   ``amb_oe_accept``   admission, su
 RX buffer                       8,192 x 64     ``amb_oe_receive``  writes from the parser, reads for
                                                                    ``amb_oe_deliver``
 segment descriptors             512 x 25       ``amb_oe_receive``  commit writes, reads for ``amb_oe_deliver``
+message lengths                 1,024 x 32     ``amb_oe_conn``     admission writes, reads for the persist timer
 host message staging            512 x 32       ``amb_oe_regs``     APB writes, reads for ``amb_oe_accept``
 raw transmit and receive FIFOs  512 x 32 each  ``amb_oe_regs``     APB, ``amb_oe_tx``, ``amb_oe_parser``
 ==============================  =============  ==================  ===========================================
@@ -338,6 +339,9 @@ Signal                                                    Width      Meaning
 ``acc_snd_nxt`` [c]                                       32         SND.NXT, moved in the cycle the event applies
 ``acc_head`` [c]                                          10         oldest descriptor whose report is not yet taken
 ``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
+``acc_adm_write``                                         1          every admission, also one removed in its own
+                                                                     cycle, with ``acc_adm_conn``, ``desc``,
+                                                                     ``seq`` and ``len``, edge n + 1
 ``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
 ``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n, only for a message that no event of
 ``acc_adm_row``, ``acc_adm_ready``                        13, 1      the same cycle removed. ``sum`` is the supplied
@@ -351,6 +355,8 @@ Signal                                                    Width      Meaning
                                                                      and has not yet left on ``acc_rewind_*``
 ``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
                                                                      entry's connection, whether it rewound or not
+``acc_look_live``                                         1          ``con_look_desc`` of the cycle before is live
+                                                                     after that cycle's events
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -453,6 +459,7 @@ Signal                                                 Width   Meaning
 ``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` [c]  32      send variables
 ``con_snd_wnd`` [c]                                    16      peer's window
 ``con_ptr_desc`` [c]                                   10      ``PTR.DESC``
+``con_look_desc``                                      10      descriptor of the persist timer's length read
 ``con_rcv_nxt`` [c], ``con_irs`` [c]                   32
 ``con_peer_mss`` [c]                                   16      peer MSS, 536 until the SYN-ACK, for the live state
 ``con_send_limit`` [c]                                 11      min(1,460, peer MSS)
@@ -506,15 +513,60 @@ the next admission.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
 nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
-at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). We learn that
-message's length from the scheduler's descriptor reads. ``sch_desc_idx`` is kept for two
-cycles, and read data (``acc_desc_*``) of a live descriptor that is ``PTR.DESC`` and starts
-at SND.PTR gives the length, which is kept until an event gives SND.PTR or ``PTR.DESC`` a
-new value. The message also counts as fitting when all data up to SND.NXT fits, which is
-all we can tell before its length is known. For example, with SND.WND 2,000 a lone 1,400-byte message still waiting for its payload
-never arms the timer, and a second message of 1,000 bytes behind it arms the timer only
-until the first one's descriptor has been read. The timer follows the state one cycle
-late. A timer expires on the first tick after its count has reached zero, and the scanner
+at SND.PTR does not fit the window (it ends after SND.UNA + SND.WND). With nothing in flight
+SND.PTR equals SND.MAX, so the test needs the length of the message at SND.MAX, and that
+message changes only when SND.MAX moves or a rewind removes it. We keep per connection
+``MAX.DESC``, the descriptor that holds or will hold the message at SND.MAX, and the bytes
+from SND.MAX to the end of that message, or the fact that we do not know them.
+
+``MAX.DESC`` is ``acc_head`` at OPEN, the descriptor after the frame's when a data frame event
+moves SND.MAX, and ``acc_rewind_desc`` for a rewind at or before SND.MAX. The length is
+dropped whenever SND.MAX takes a value, by a rewind at or before SND.MAX (which removes the
+message there) and when the connection leaves the states that send data. It is learned in
+two ways:
+
+- An admission whose first sequence number is SND.MAX (``acc_adm_write``, every admission,
+  also one removed in its own cycle) gives its length in that cycle, and the timer test of
+  that cycle already uses it.
+- Otherwise a look-up in the message lengths RAM, which every admission writes at its
+  descriptor with bits 20:0 of its first sequence number and its length. A drop sets the
+  connection's look pointer to ``MAX.DESC``. One connection in a state that sends data,
+  with SND.MAX before SND.NXT, no length and no read outstanding is picked round robin, and
+  its look pointer is registered as ``con_look_desc``. The word there is read in the next
+  cycle without an admission write. ``amb_oe_accept`` registers in every cycle whether
+  ``con_look_desc`` is live (``acc_look_live``), so the bit of the read cycle arrives with
+  the word. A descriptor that is not live (a message removed by a rewind, whose sequence
+  numbers have been given out again) moves the look pointer one descriptor on around the
+  ring. Otherwise the word is compared with SND.MAX. A message that holds SND.MAX gives the
+  length from SND.MAX to its end, and one that ends at or before SND.MAX also moves the look
+  pointer on. A read is discarded when its connection's length is dropped before it returns
+  or when an admission writes the same descriptor in the cycle it returns.
+
+While the length is not known the persist timer is not armed. A frame event that moves
+SND.MAX leaves that frame's data in flight, so the look-up has the frame's time on the wire
+and the peer's answer to finish. With the port free it takes three cycles a descriptor
+(pick, read, compare), so the length of a message right behind the frame's is known three
+cycles after the frame event, and every removed descriptor between the two adds three
+cycles. A rewind at or before SND.MAX leaves no message beyond it, and the
+next admission there gives its length directly. The length is therefore known whenever
+nothing is in flight, unless many connections look up at once or admissions hold the RAM.
+
+The walker frees a descriptor once its message is acknowledged or removed and its report
+taken. ``MAX.DESC`` and the look pointer follow the head off a freed descriptor as
+``PTR.DESC`` does, and a read in flight for the old one is discarded, so an admission never
+reuses a descriptor that the look-up still rests on. Bits 20:0 are enough to place a
+message against SND.MAX, because the look pointer starts at or behind the message at
+SND.MAX and everything between is still in the TX buffer, less than 2^16 bytes. A
+difference SND.MAX - SEQ taken mod 2^21 at or above 2^20 would mean a live message that
+starts after SND.MAX. The checker asserts that this never happens, and such a read changes
+nothing.
+
+For example, with SND.WND 1,000 a 600-byte message with a second one of 600 bytes behind it
+never arms the timer. The first is known from its admission. The second is looked up while
+the first is in flight, and arms the timer only if the window left after the first one's
+acknowledgement is below 600.
+
+The timer follows the state one cycle late. A timer expires on the first tick after its count has reached zero, and the scanner
 takes the expiry within 16 cycles. An expiry that meets any other event of its connection
 in a cycle waits for the scanner's next visit. On that visit
 it is taken after the cycle's other events unless an acknowledgement of that cycle moved
@@ -540,9 +592,9 @@ connection. A control frame never leaves poisoned, so its transmit event records
 
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
-``sch_desc_idx`` and ``acc_desc_valid``, ``acc_desc_live``, ``acc_desc_seq`` and
-``acc_desc_len`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and every
-field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
+``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq``, ``acc_adm_len`` and
+``acc_look_live`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and
+every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -65,3 +65,34 @@ def test_oe_random(testcase, seed):
 ])
 def test_oe_acks(testcase, seed):
     run_oe_top("tb_oe_acks", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("no_probe_behind_seven_busy_connections", 61),
+    ("no_probe_behind_fifteen_busy_connections", 62),
+    ("probe_while_the_message_exceeds_the_window", 63),
+    ("probe_while_the_message_exceeds_the_window_fast_timer", 64),
+    ("probe_after_the_first_message_is_acknowledged", 65),
+    ("probe_after_the_first_message_is_acknowledged_fast_timer", 66),
+])
+def test_oe_persist(testcase, seed):
+    run_oe_top("tb_oe_persist", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("go_back_first_message_fits", 61),
+    ("go_back_first_message_too_long", 62),
+    ("go_back_long_walk", 73),
+    ("partial_ack_first_message_fits", 63),
+    ("partial_ack_first_message_too_long", 64),
+    ("gate_reject_first_message_fits", 65),
+    ("gate_reject_first_message_too_long", 66),
+    ("window_shrinks_and_grows", 67),
+    ("host_message_fits", 68),
+    ("host_message_too_long", 69),
+    ("close_wait", 70),
+    ("one_descriptor_region", 71),
+    ("two_descriptor_region", 72),
+])
+def test_oe_persist_corners(testcase, seed):
+    run_oe_top("tb_oe_persist_corners", testcase, seed)
