@@ -549,6 +549,21 @@ names are the cases of ``dv/tests/top/test_oe_top.py``, ``test_oe_perf.py`` and
        SND.NXT, so a 1,400-byte message whose payload was still arriving drew three
        zero-window probes with the window open.
      - Low
-     - The timer arms only when the message at SND.PTR does not fit the window, using its
-       length from the scheduler's descriptor reads.
+     - The timer arms only when the message at SND.PTR does not fit the window. OE-11
+       gives the way its length is learned.
      - ``no_probe_while_the_message_is_written``; unit ``persist_waits_for_fit``
+   * - OE-11
+     - The length for the persist timer came from the scheduler's descriptor reads, which
+       reach a connection's message only when its class 1 turn comes. Behind seven busy
+       connections a 600-byte message that fitted a window of 1,000 drew two zero-window
+       probes. Looking the length up from ``PTR.DESC`` instead took the length of a
+       cancelled message whose sequence numbers had been given out again, and walked for
+       many cycles after an acknowledgement passed SND.PTR.
+     - Medium
+     - The timer tests the message at SND.MAX, which is the message at SND.PTR whenever
+       nothing is in flight. ``amb_oe_conn`` tracks its descriptor exactly, takes its
+       length from an admission there or from a look-up in its own RAM of message lengths,
+       and steps over descriptors that are not live.
+     - ``no_probe_behind_seven_busy_connections``, ``no_probe_behind_fifteen_busy_connections``,
+       ``go_back_first_message_fits``, ``host_message_fits``, ``close_wait``; unit
+       ``removed_shorter_at_max``, ``removed_longer_at_max``, ``known_after_go_back``

@@ -556,7 +556,7 @@ taken. ``MAX.DESC`` and the look pointer follow the head off a freed descriptor 
 ``PTR.DESC`` does, and a read in flight for the old one is discarded, so an admission never
 reuses a descriptor that the look-up still rests on. Bits 20:0 are enough to place a
 message against SND.MAX, because the look pointer starts at or behind the message at
-SND.MAX and everything between is still in the TX buffer, less than 2^16 bytes. A
+SND.MAX and everything between is still in the TX buffer, at most 2^16 bytes. A
 difference SND.MAX - SEQ taken mod 2^21 at or above 2^20 would mean a live message that
 starts after SND.MAX. The checker asserts that this never happens, and such a read changes
 nothing.
@@ -566,8 +566,8 @@ never arms the timer. The first is known from its admission. The second is looke
 the first is in flight, and arms the timer only if the window left after the first one's
 acknowledgement is below 600.
 
-The timer follows the state one cycle late. A timer expires on the first tick after its count has reached zero, and the scanner
-takes the expiry within 16 cycles. An expiry that meets any other event of its connection
+The timer follows the state one cycle late. A timer expires on the first tick after its
+count has reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any other event of its connection
 in a cycle waits for the scanner's next visit. On that visit
 it is taken after the cycle's other events unless an acknowledgement of that cycle moved
 SND.UNA or the connection was aborted, so an expiry is taken at most 33 cycles after its
