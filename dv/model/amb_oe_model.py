@@ -1,5 +1,6 @@
 """Transaction-level model of the Amber order-entry engine."""
 
+import bisect
 import collections
 import re
 import struct
@@ -82,6 +83,12 @@ TIMER_SCAN = 40
 # idle transmitter needs a few cycles to reach /S/
 PERSIST_LAG = 24
 PROBE_IDLE = 12
+# A frame is chosen and its header formed some cycles before its /S/, by a connection unit
+# that applies a segment some cycles after the model, so the sender pointers it carries may
+# be this old
+CHOICE_LAG = 32
+# Pointer histories reach back this far, enough for the longest probe look-back
+HISTORY_CYCLES = 20000
 # A probe may wait in class 3 for the bound and a few of the longest frames after its expiry
 PROBE_WAIT = 4 * 400
 IRQ_STATE = 1 << REGMAP["AMB_OE_IRQ_STATE"]
@@ -299,7 +306,8 @@ class Conn:
         self.last_sent = None
         self.last_commit = None
         self.persist_log = []
-        self.walk_end = None
+        self.ptr_history = []
+        self.nxt_history = []
         self.airborne_dups = 0
         self.maybe_fast = None
 
@@ -443,6 +451,7 @@ class OeModel:
         self.messages = []
         self.errors = []
         self.last_tx_end = None
+        self.tx_log = collections.deque(maxlen=64)
 
     def ready(self, edge):
         return edge >= self.init_done_edge
@@ -913,8 +922,19 @@ class OeModel:
         problems = self._persist_gap(first, start - 1)
         self.last_tx_end = end
         problems += self._tx_frame(start, fcs_edge, end, body, good)
+        self.tx_log.append((start, end))
         self._persist_update(end + 1)
         return problems
+
+    def busy_since(self, start):
+        """First edge of the run of frames that kept the transmit port busy up to edge
+        start, or start when it was idle just before."""
+        begin = start
+        for first, last in reversed(self.tx_log):
+            if last + PROBE_IDLE < begin:
+                break
+            begin = min(begin, first)
+        return begin
 
     def _tx_frame(self, start, fcs_edge, end, body, good):
         problems = []
@@ -1002,13 +1022,50 @@ class OeModel:
             kind = "ACK"
         if not good and c.abort_edge is None:
             problems.append("%s: %s left poisoned" % (where, kind))
+        # A segment carries SND.PTR or SND.NXT as they stood when its header was formed,
+        # which may be before a rewind that the model has already applied
+        nxt = self.highest(self.values_between(c.nxt_history, start - CHOICE_LAG,
+                                               start + HEADER_CYCLES) + [c.snd_nxt])
         if kind == "ACK" and not (seq_le(seq_add(c.snd_una, MASK32), seq)
-                                  and seq_le(seq, seq_add(c.snd_nxt, 1))):
+                                  and seq_le(seq, seq_add(nxt, 1))):
             problems.append("%s: ACK seq 0x%x outside SND.UNA 0x%x to SND.NXT 0x%x" % (
-                where, seq, c.snd_una, c.snd_nxt))
+                where, seq, c.snd_una, nxt))
         if not good:
             self.count("TX_POISONED")
         return problems + self.tx_control_frame(c, kind, seq, start)
+
+    # Pointer histories
+    @staticmethod
+    def _record(history, edge, value):
+        """Note that a pointer took value at edge, and forget what is too old to matter."""
+        if history and history[-1][0] <= edge and history[-1][1] == value:
+            return
+        bisect.insort(history, (edge, value), key=lambda entry: entry[0])
+        while len(history) > 1 and history[1][0] < edge - HISTORY_CYCLES:
+            history.pop(0)
+
+    @staticmethod
+    def held_between(history, first, last):
+        """(edge, value) of every value a pointer held at some edge from first to last,
+        with the edge at which it took that value."""
+        found = []
+        for edge, value in history:
+            if edge <= first:
+                found = [(edge, value)]
+            elif edge <= last:
+                found.append((edge, value))
+        return found
+
+    def values_between(self, history, first, last):
+        return [value for _, value in self.held_between(history, first, last)]
+
+    @staticmethod
+    def highest(values):
+        best = values[0]
+        for value in values[1:]:
+            if seq_lt(best, value):
+                best = value
+        return best
 
     def tx_raw_frame(self, body, good):
         self.count("TX_FRAMES")
@@ -1101,7 +1158,10 @@ class OeModel:
         # A resend that does not continue from SND.PTR is a rewind, by a third duplicate
         # acknowledgement when one is due and by a timeout otherwise
         live_at_start = m.live or (m.reason == ACKED and m.end_edge > start)
-        if not first and live_at_start and not m.resend_due and seq != c.snd_ptr:
+        continued, doubtful = self._continues(c, m, start)
+        if not first and live_at_start and not m.resend_due and continued and doubtful:
+            self.possible["RTO"] += 1
+        if not first and live_at_start and not m.resend_due and not continued:
             if c.fast_retransmit_due:
                 c.fast_retransmit_due = False
             elif c.maybe_fast is not None and c.maybe_fast <= start:
@@ -1118,6 +1178,9 @@ class OeModel:
             c.snd_ptr = m.end_seq
             if seq_lt(c.snd_max, m.end_seq):
                 c.snd_max = m.end_seq
+        # The engine moved SND.PTR when it chose the frame
+        if m.end_edge is None or m.end_edge > start:
+            self._record(c.ptr_history, start, m.end_seq)
 
         # Gate frame queue
         if self.regs["CTRL"] & 1:
@@ -1126,6 +1189,22 @@ class OeModel:
             while len(self.gate_queue) > GATE_QUEUE:
                 self.gate_queue.popleft()
         return problems
+
+    def _continues(self, c, m, start):
+        """Whether a resend of m continues from SND.PTR as it stood when the frame was
+        chosen, that is, m held SND.PTR then. A partial acknowledgement can leave SND.PTR
+        inside m, and m then goes again whole. Such a resend that starts a timeout or more
+        after the acknowledgement may also have been a timeout, which the model cannot
+        tell apart, so the second value says the RTO count may be one higher."""
+        inside = [(edge, value) for edge, value in
+                  self.held_between(c.ptr_history, start - CHOICE_LAG, start)
+                  if seq_le(m.seq, value) and seq_lt(value, m.end_seq)]
+        if m.seq == c.snd_ptr or any(value == m.seq for _, value in inside):
+            return True, False
+        if not inside:
+            return False, False
+        rto = c.rto * self.regs["TICK_PERIOD"]
+        return True, start - max(edge for edge, _ in inside) >= rto
 
     def timeout_seen(self, c, edge):
         """A resend of the message at SND.UNA with nothing else to explain it."""
@@ -1165,18 +1244,22 @@ class OeModel:
             if not c.rst_due:
                 problems.append("RST on conn %d not owed" % c.index)
             c.rst_due = False
-        elif seq == seq_add(c.snd_nxt, MASK32) and seq != c.snd_ptr:
+        elif seq != c.snd_ptr and seq_add(seq, 1) in self.values_between(
+                c.nxt_history, start - CHOICE_LAG, start + HEADER_CYCLES) + [c.snd_nxt]:
+            # The timer may have expired before the frames that kept the port busy up to
+            # the probe, and the window may have opened since
             m = c.message_at(c.snd_ptr)
-            right = self.lowest_right_edge(c, start - self.persist_cycles() - PERSIST_LAG,
+            expiry = self.busy_since(start) - PROBE_IDLE
+            right = self.lowest_right_edge(c, expiry - self.persist_cycles() - PERSIST_LAG,
                                            start - 2)
             if m is not None and m.edge <= start - self.persist_cycles() \
                     and right is not None and seq_le(m.end_seq, right):
                 problems.append("zero-window probe on conn %d at edge %d while %r fits the "
                                 "window up to 0x%x" % (c.index, start, m, right))
-            elif not self._persist_ran(c, start):
+            elif not self._persist_ran(c, start, expiry):
                 problems.append("zero-window probe on conn %d at edge %d, but the persist "
-                                "timer had not run for PERSIST_TIME since edge %d" % (
-                                    c.index, start, start - self.probe_lookback()))
+                                "timer had not run for PERSIST_TIME up to edge %d" % (
+                                    c.index, start, expiry))
         if kind == "ACK" and seq != c.snd_ptr and any(
                 seq_add(seq, 1) == x.end_seq for x in c.messages
                 if x.admitted and x.edge <= start):
@@ -1210,22 +1293,24 @@ class OeModel:
             due = self.persist_due(c)
             last = c.persist_log[-1] if c.persist_log else None
             if due and (last is None or last.end is not None):
-                base = edge if c.walk_end is None else max(edge, c.walk_end)
-                c.persist_log.append(Stretch(edge, base))
+                c.persist_log.append(Stretch(edge, edge))
             elif not due and last is not None and last.end is None:
                 last.end = edge
             while c.persist_log and c.persist_log[0].end is not None \
                     and c.persist_log[0].end < keep:
                 c.persist_log.pop(0)
+            self._record(c.ptr_history, edge, c.snd_ptr)
+            self._record(c.nxt_history, edge, c.snd_nxt)
 
-    def _persist_ran(self, c, start):
-        """The persist timer can have expired by edge start: its condition held for
-        PERSIST_TIME, less the model's lag, and not too long before."""
+    def _persist_ran(self, c, start, expiry):
+        """The persist timer can have expired between edge expiry and the probe's /S/ at
+        edge start: its condition held for PERSIST_TIME, less the model's lag, and still
+        held then. A probe owed on an idle port leaves within PROBE_IDLE cycles, so it
+        cannot have expired before the frames that kept the port busy up to the probe."""
         need = self.persist_cycles() - PERSIST_LAG
-        since = start - self.probe_lookback()
         for s in c.persist_log:
             end = start if s.end is None else min(s.end, start)
-            if s.start <= start + 2 and end >= since and end - s.start >= need:
+            if s.start <= start + 2 and end + PERSIST_LAG >= expiry and end - s.start >= need:
                 return True
         return False
 
@@ -1404,12 +1489,6 @@ class OeModel:
                     if m.live and seq_le(m.end_seq, ack):
                         self._end(m, ACKED, edge)
                 if seq_lt(c.snd_ptr, ack):
-                    # The engine then walks its message lengths to the new SND.PTR, a
-                    # descriptor at a time and round robin with the other connections, and
-                    # starts the persist timer only when it gets there
-                    passed = sum(1 for m in c.held if seq_le(c.snd_ptr, m.seq)
-                                 and seq_lt(m.seq, ack))
-                    c.walk_end = edge + 2 * CONNS * (passed + 1)
                     c.snd_ptr = ack
                 self._fin_acked(c, edge)
             elif ack == c.snd_una:
