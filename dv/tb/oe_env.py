@@ -66,6 +66,8 @@ class OeEnv:
         self.order = 0
         self.peers = {}
         self.rep_ready_prob = 0.7
+        # Reports the port may still take, or None for no limit
+        self.reports_to_take = None
         self.cons_ready_prob = 0.7
         self.reports = []
         self.bursts = []
@@ -487,7 +489,8 @@ class OeEnv:
         self.current_burst = None
         while True:
             await RisingEdge(dut.clk)
-            dut.rep_ready.value = int(self.rng.random() < self.rep_ready_prob)
+            ready = self.rng.random() < self.rep_ready_prob
+            dut.rep_ready.value = int(ready and self.reports_to_take != 0)
             dut.cons_ready.value = int(self.rng.random() < self.cons_ready_prob)
             await ReadOnly()
             now = cycle_now()
@@ -514,6 +517,8 @@ class OeEnv:
                 if int(dut.rep_ready.value):
                     self.at(now + 1, TAKE, self._report_taken, presented, *fields)
                     held_rep = None
+                    if self.reports_to_take:
+                        self.reports_to_take -= 1
                 else:
                     held_rep = (fields, presented)
             elif held_rep is not None:

@@ -96,3 +96,14 @@ def test_oe_persist(testcase, seed):
 ])
 def test_oe_persist_corners(testcase, seed):
     run_oe_top("tb_oe_persist_corners", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("probe_behind_a_cancelled_shorter_message", 61),
+    ("no_probe_behind_a_cancelled_longer_message", 62),
+    ("probe_after_an_ack_past_the_resends", 63),
+    ("probe_after_an_ack_past_the_short_resends", 65),
+    ("go_back_onto_a_removed_descriptor", 64),
+])
+def test_oe_persist_removed(testcase, seed):
+    run_oe_top("tb_oe_persist_removed", testcase, seed)
