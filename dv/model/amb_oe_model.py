@@ -308,6 +308,7 @@ class Conn:
         self.persist_log = []
         self.ptr_history = []
         self.nxt_history = []
+        self.una_edge = 0
         self.airborne_dups = 0
         self.maybe_fast = None
 
@@ -1159,9 +1160,10 @@ class OeModel:
         # acknowledgement when one is due and by a timeout otherwise
         live_at_start = m.live or (m.reason == ACKED and m.end_edge > start)
         continued, doubtful = self._continues(c, m, start)
+        rewound = not first and live_at_start and not m.resend_due and not continued
         if not first and live_at_start and not m.resend_due and continued and doubtful:
             self.possible["RTO"] += 1
-        if not first and live_at_start and not m.resend_due and not continued:
+        if rewound:
             if c.fast_retransmit_due:
                 c.fast_retransmit_due = False
             elif c.maybe_fast is not None and c.maybe_fast <= start:
@@ -1178,6 +1180,12 @@ class OeModel:
             c.snd_ptr = m.end_seq
             if seq_lt(c.snd_max, m.end_seq):
                 c.snd_max = m.end_seq
+        elif rewound and seq_lt(c.snd_una, c.snd_ptr):
+            # The model learns of a go-back only now, so an acknowledgement of m that came
+            # during the frame did not move SND.PTR, which the go-back had put behind it
+            c.snd_ptr = m.end_seq if seq_lt(c.snd_una, m.end_seq) else c.snd_una
+            if c.una_edge > start and c.snd_ptr == c.snd_una:
+                self._record(c.ptr_history, c.una_edge, c.snd_una)
         # The engine moved SND.PTR when it chose the frame
         if m.end_edge is None or m.end_edge > start:
             self._record(c.ptr_history, start, m.end_seq)
@@ -1479,6 +1487,7 @@ class OeModel:
                 return "ack unsent"
             if seq_lt(c.snd_una, ack):
                 c.snd_una = ack
+                c.una_edge = edge
                 c.rto = self.regs["RTO_INIT"]
                 c.retries = 0
                 c.dup_count = 0
