@@ -214,15 +214,11 @@ def open_window(env, peer, value=65535):
 
 
 async def counters_after_go_back(env, rto):
-    """Every counter against the model but RTO, which must read rto. The model takes a
-    resend that was chosen before an acknowledgement passed SND.PTR, or one of the message
-    holding a partly acknowledged SND.PTR, for another timeout."""
-    for name in M.COUNTERS:
-        if name != "RTO":
-            await env.counter(name)
-    value, err, _ = await env.apb._transfer(REG["CNT_BASE"] + 4 * M.CNT_INDEX["RTO"], False, 0)
-    if err or value != rto:
-        env.error("RTO reads %d, pslverr %d, after %d timeouts" % (value, err, rto))
+    """Every counter against the model, and RTO must read rto."""
+    await env.check_counters()
+    value = await env.counter("RTO")
+    if value != rto:
+        env.error("RTO reads %d after %d timeouts" % (value, rto))
 
 
 async def held_long_enough(env, m, began, limit=3000):
