@@ -1200,12 +1200,16 @@ class OeModel:
 
     def _continues(self, c, m, start):
         """Whether a resend of m continues from SND.PTR as it stood when the frame was
-        chosen, that is, m held SND.PTR then. A partial acknowledgement can leave SND.PTR
-        inside m, and m then goes again whole. Such a resend that starts a timeout or more
-        after the acknowledgement may also have been a timeout, which the model cannot
-        tell apart, so the second value says the RTO count may be one higher."""
+        chosen, that is, m held SND.PTR then. The frame was chosen after the one before it
+        on the port started. A partial acknowledgement can leave SND.PTR inside m, and m
+        then goes again whole. Such a resend that starts a timeout or more after the
+        acknowledgement may also have been a timeout, which the model cannot tell apart,
+        so the second value says the RTO count may be one higher."""
+        chosen = start - CHOICE_LAG
+        if self.tx_log:
+            chosen = max(chosen, self.tx_log[-1][0])
         inside = [(edge, value) for edge, value in
-                  self.held_between(c.ptr_history, start - CHOICE_LAG, start)
+                  self.held_between(c.ptr_history, chosen, start)
                   if seq_le(m.seq, value) and seq_lt(value, m.end_seq)]
         if m.seq == c.snd_ptr or any(value == m.seq for _, value in inside):
             return True, False
