@@ -519,11 +519,12 @@ minutes in both models.
 | Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
 | Full-size timing not measured | `make synth-oe` has not finished: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when it was stopped. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
-| A persist probe can start before the message's length is known | The persist timer arms only when the message at SND.PTR does not fit the window, and the connection unit learns that message's length from the scheduler's descriptor reads. Until the first read, it tests the whole backlog instead, so a window that takes the first message but not the whole backlog arms the timer for a few cycles (up to about 64 with all 16 connections backlogged). A probe follows only if the persist time ends first. |
+| The persist timer can start late under load | The timer waits for the length of the message at SND.MAX, which the connection unit looks up in its own RAM for one connection at a time, three cycles a descriptor, in cycles without an admission write. After a frame event the look-up has that frame's time in flight to finish. Only when many connections look up at once, or admissions take the RAM's port in most cycles, can the timer start later than the Timers section allows. No test drives that case. |
+| Small or full descriptor rings | Descriptor indices have no wrap bit, so a full ring looks empty. With a one-descriptor region (`MDESC` log2 0) the walker never reports a message and every later admission drops with `DROP_DESC`, and with two descriptors it can stop the same way when admissions take the walker's RAM cycles. In a full ring of any size from two descriptors up, with every message sent, taking the head's report moves `PTR.DESC` onto a message already sent, and the scheduler resends it and every sent message behind it before the next new one. The tests `one_descriptor_region` and `two_descriptor_region` fail on these and are listed in `dv/tests/known_issues.txt`. |
 | First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
 | A late class 2 frame can leave the wire idle | While the front of the late queue is a class 2 wait, only that connection's descriptor read may start, so the wire can idle for up to about 8 cycles (more when removed descriptors must be stepped over) until its read returns. Waits that pass the bound in the same cycle enter the queue lowest number first. |
 | The engine model leaves some rules out | The model does not refuse a FIN while every segment descriptor is in use, does not abort at `RETRY_LIMIT`, does not restart the duplicate acknowledgement row on a non-duplicate acknowledgement equal to SND.UNA, and has no rule for a gate reject that matches no queue entry. Owed acknowledgements and window updates are bounded in time only by the tests written for them, and a frame that started up to 16 cycles before an owed event is taken as settling it. |
-| Resend of a freed descriptor not checked | A resend on the wire is poisoned when its message is acknowledged and its report taken. No test covers a descriptor that is freed that way and admitted again while the resend is still on the wire, where the frame would not be poisoned and its rows could be overwritten. |
+| Resend of a freed descriptor not checked | A resend on the wire is poisoned when its message is acknowledged and its report taken. No test covers a descriptor that is freed that way and admitted again while the resend is still on the wire, where the frame would not be poisoned and its rows could be overwritten. In the runs of `two_descriptor_region` such a reuse happened, and the new message was marked as sent, so its first frame counted as `TX_RESEND` and lost its first-frame status. |
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
