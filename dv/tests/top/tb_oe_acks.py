@@ -1,12 +1,11 @@
 """Order-entry engine top: acknowledgements, window updates and probes the peer is owed."""
 
-import struct
-
 import cocotb
 
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add, seq_le
 from tb.oe_env import cycle_now, start_env
+from tb.oe_frames import tcp_header
 
 # A 64-byte frame with its preamble and the shortest gap, in cycles
 CONTROL_SLOT = 21
@@ -15,20 +14,6 @@ SLACK = 8
 
 def payload(n, fill=0):
     return bytes((fill + 13 * i + 5) & 0xFF for i in range(n))
-
-
-def tcp_header(body):
-    """(seq, ack, flags, window, data bytes) of an IPv4 TCP frame, or None."""
-    l3 = 18 if body[12:14] == b"\x81\x00" else 14
-    if len(body) < l3 + 40 or body[l3 - 2:l3] != b"\x08\x00" or body[l3 + 9] != 6:
-        return None
-    ihl = 4 * (body[l3] & 0xF)
-    total = int.from_bytes(body[l3 + 2:l3 + 4], "big")
-    tcp = l3 + ihl
-    seq, ack = struct.unpack_from("!II", body, tcp + 4)
-    offset = 4 * (body[tcp + 12] >> 4)
-    window = struct.unpack_from("!H", body, tcp + 14)[0]
-    return seq, ack, body[tcp + 13], window, total - ihl - offset
 
 
 def frames_of(env, peer, since=0):

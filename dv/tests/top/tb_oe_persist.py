@@ -1,13 +1,12 @@
 """Order-entry engine top: the persist timer and zero-window probes."""
 
 import random
-import struct
-
 import cocotb
 
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add, seq_lt
 from tb.oe_env import LOCAL_MAC, cycle_now, start_env
+from tb.oe_frames import tcp_header
 from tb.oe_peer import Peer
 
 # A 64-byte frame with its preamble and the shortest gap, in cycles
@@ -52,18 +51,6 @@ async def timers(env, tick, persist):
     await env.reg_write(REG["RTO_INIT"], 20000)
 
 
-def tcp_header(body):
-    """(seq, flags, data bytes) of an IPv4 TCP frame, or None."""
-    l3 = 18 if body[12:14] == b"\x81\x00" else 14
-    if len(body) < l3 + 40 or body[l3 - 2:l3] != b"\x08\x00" or body[l3 + 9] != 6:
-        return None
-    ihl = 4 * (body[l3] & 0xF)
-    total = int.from_bytes(body[l3 + 2:l3 + 4], "big")
-    tcp = l3 + ihl
-    seq = struct.unpack_from("!I", body, tcp + 4)[0]
-    return seq, body[tcp + 13], total - ihl - 4 * (body[tcp + 12] >> 4)
-
-
 def probes_on_the_wire(env, peer, messages, since=0):
     """Start edges of the engine's zero-window probes to a peer: ACK only, no data, and
     the sequence number one before the end of an admitted message (SND.NXT - 1)."""
@@ -74,7 +61,7 @@ def probes_on_the_wire(env, peer, messages, since=0):
         if frame.start_cycle < since or env._peer_of(body) is not peer:
             continue
         header = tcp_header(body)
-        if header and header[1] == PROBE and header[2] == 0 and seq_add(header[0], 1) in ends:
+        if header and header[2] == PROBE and header[4] == 0 and seq_add(header[0], 1) in ends:
             found.append(frame.start_cycle)
     return found
 

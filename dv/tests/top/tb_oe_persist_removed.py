@@ -1,12 +1,11 @@
 """Order-entry engine top: the persist timer next to removed messages and go-backs."""
 
-import struct
-
 import cocotb
 
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add
 from tb.oe_env import cycle_now, start_env
+from tb.oe_frames import tcp_header, wire_free
 
 ACK_ONLY = 0x10
 # From a control frame falling due on an idle transmitter to its /S/
@@ -19,20 +18,6 @@ FORMED = 32
 
 def payload(n, fill=0):
     return bytes((fill + 17 * i + 9) & 0xFF for i in range(n))
-
-
-def tcp_header(body):
-    """(seq, ack, flags, window, data bytes) of an IPv4 TCP frame, or None."""
-    l3 = 18 if body[12:14] == b"\x81\x00" else 14
-    if len(body) < l3 + 40 or body[l3 - 2:l3] != b"\x08\x00" or body[l3 + 9] != 6:
-        return None
-    ihl = 4 * (body[l3] & 0xF)
-    total = int.from_bytes(body[l3 + 2:l3 + 4], "big")
-    tcp = l3 + ihl
-    seq, ack = struct.unpack_from("!II", body, tcp + 4)
-    offset = 4 * (body[tcp + 12] >> 4)
-    window = struct.unpack_from("!H", body, tcp + 14)[0]
-    return seq, ack, body[tcp + 13], window, total - ihl - offset
 
 
 # Registers and bounds
@@ -49,15 +34,6 @@ def persist_cycles(env):
 def expiry_limit(env, count):
     """Latest expiry of a timer armed for count ticks, in cycles after it was armed."""
     return (count + 1) * env.model.regs["TICK_PERIOD"] + M.TIMER_SCAN
-
-
-def wire_free(env, edge, skip=None):
-    """First edge at or after edge at which no frame but skip is on the wire."""
-    free = edge
-    for frame in sorted(env.tx_frames, key=lambda f: f.start_cycle):
-        if frame is not skip and frame.start_cycle <= free <= frame.end_cycle + 3:
-            free = frame.end_cycle + 4
-    return free
 
 
 # What the peer sent and the engine sent

@@ -1,0 +1,26 @@
+"""Fields of the engine's frames as the tests read them off the wire."""
+
+import struct
+
+
+def tcp_header(body):
+    """(seq, ack, flags, window, data bytes) of an IPv4 TCP frame, or None."""
+    l3 = 18 if body[12:14] == b"\x81\x00" else 14
+    if len(body) < l3 + 40 or body[l3 - 2:l3] != b"\x08\x00" or body[l3 + 9] != 6:
+        return None
+    ihl = 4 * (body[l3] & 0xF)
+    total = int.from_bytes(body[l3 + 2:l3 + 4], "big")
+    tcp = l3 + ihl
+    seq, ack = struct.unpack_from("!II", body, tcp + 4)
+    offset = 4 * (body[tcp + 12] >> 4)
+    window = struct.unpack_from("!H", body, tcp + 14)[0]
+    return seq, ack, body[tcp + 13], window, total - ihl - offset
+
+
+def wire_free(env, edge, skip=None):
+    """First edge at or after edge at which no frame but skip is on the wire."""
+    free = edge
+    for frame in sorted(env.tx_frames, key=lambda f: f.start_cycle):
+        if frame is not skip and frame.start_cycle <= free <= frame.end_cycle + 3:
+            free = frame.end_cycle + 4
+    return free
