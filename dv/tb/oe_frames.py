@@ -24,3 +24,15 @@ def wire_free(env, edge, skip=None):
         if frame is not skip and frame.start_cycle <= free <= frame.end_cycle + 3:
             free = frame.end_cycle + 4
     return free
+
+
+def frames_of(env, peer, since=0, until=None):
+    """(frame, header) of every frame to a peer that started in [since, until]."""
+    found = []
+    for frame in env.tx_frames:
+        if frame.start_cycle < since or (until is not None and frame.start_cycle > until):
+            continue
+        body = bytes(frame.raw[7:-4])
+        if env._peer_of(body) is peer:
+            found.append((frame, tcp_header(body)))
+    return found

@@ -5,7 +5,7 @@ import cocotb
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add, seq_le
 from tb.oe_env import cycle_now, start_env
-from tb.oe_frames import tcp_header
+from tb.oe_frames import frames_of, tcp_header
 
 # A 64-byte frame with its preamble and the shortest gap, in cycles
 CONTROL_SLOT = 21
@@ -14,16 +14,6 @@ SLACK = 8
 
 def payload(n, fill=0):
     return bytes((fill + 13 * i + 5) & 0xFF for i in range(n))
-
-
-def frames_of(env, peer, since=0):
-    """The engine's frames to a peer that started at or after edge since."""
-    found = []
-    for frame in env.tx_frames:
-        body = bytes(frame.raw[7:-4])
-        if frame.start_cycle >= since and env._peer_of(body) is peer:
-            found.append((frame, tcp_header(body)))
-    return found
 
 
 async def on_the_wire(env, seq, limit=300):

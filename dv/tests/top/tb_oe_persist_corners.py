@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add, seq_diff, seq_lt
 from tb.oe_env import REPORT_LAG, cycle_now, start_env
-from tb.oe_frames import tcp_header, wire_free
+from tb.oe_frames import frames_of, tcp_header, wire_free
 
 ACK_ONLY = 0x10
 # From a control frame falling due on an idle transmitter to its /S/
@@ -104,25 +104,12 @@ class Arrivals:
 
 
 # What the engine sent
-def frames_of(env, conn, since=0, until=None):
-    """(frame, header) of every frame to conn's peer that started in [since, until]."""
-    peer = env.peers[conn]
-    found = []
-    for frame in env.tx_frames:
-        if frame.start_cycle < since or (until is not None and frame.start_cycle > until):
-            continue
-        body = bytes(frame.raw[7:-4])
-        if env._peer_of(body) is peer:
-            found.append((frame, tcp_header(body)))
-    return found
-
-
 def probes(env, conn, since=0, until=None):
     """Zero-window probes to conn's peer. Every message and partial acknowledgement in
     these tests is an even number of bytes, so SND.PTR keeps the parity of ISS + 1 and a
     segment without data at SND.NXT - 1 has the other one."""
     first = seq_add(env.model.conns[conn].iss, 1)
-    return [(frame, header) for frame, header in frames_of(env, conn, since, until)
+    return [(frame, header) for frame, header in frames_of(env, env.peers[conn], since, until)
             if header is not None and header[2] == ACK_ONLY and header[4] == 0
             and seq_diff(header[0], first) % 2 == 1]
 

@@ -5,7 +5,7 @@ import cocotb
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add
 from tb.oe_env import cycle_now, start_env
-from tb.oe_frames import tcp_header, wire_free
+from tb.oe_frames import frames_of, tcp_header, wire_free
 
 ACK_ONLY = 0x10
 # From a control frame falling due on an idle transmitter to its /S/
@@ -63,17 +63,6 @@ async def arrival(env, arrivals, condition, since, what, limit):
     await env.wait_for(lambda: arrivals.first(condition, since) is not None, what, limit)
     await env.cycles(2)
     return arrivals.first(condition, since)
-
-
-def frames_of(env, peer, since=0, until=None):
-    found = []
-    for frame in env.tx_frames:
-        if frame.start_cycle < since or (until is not None and frame.start_cycle > until):
-            continue
-        body = bytes(frame.raw[7:-4])
-        if env._peer_of(body) is peer:
-            found.append((frame, tcp_header(body)))
-    return found
 
 
 def probes(env, peer, since=0, until=None):
