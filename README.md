@@ -196,7 +196,7 @@ minimum delays changed:
 | Unit | Cells | Stopped in | WC setup WS after global route (ps) | Hold violations |
 | --- | --- | --- | --- | --- |
 | `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
-| `amb_field_extract` | 50,545 and 6 macros | detailed routing, 20% of the first pass, killed by the kernel's out-of-memory killer at 12.9 GB while another layout and test runs shared the machine | +72.3 | one before detailed routing's repair, -4.9 ps at a RAM macro's data input |
+| `amb_field_extract` | 50,545 and 6 macros | detailed routing, twice: first killed by the kernel's out-of-memory killer at 12.9 GB in the first pass while another layout and test runs shared the machine, then resumed and stopped at 60% of the second pass with 10,291 router violations left and 18.3 GB in use, to free the machine for a CI run | +72.3 | one before detailed routing's repair, -4.9 ps at a RAM macro's data input |
 
 `amb_instr_state` was laid out against the budgets before their regeneration, because its
 run was started first. Its logic and ports did not change, but its port delays did, so its
@@ -266,7 +266,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | Ten units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl`, `amb_regs` (+32.2 ps), `amb_table_access` (+70.1 ps), `amb_order_builder` (+111.0 ps) and `amb_rule_engine` (+305.2 ps). `amb_instr_state` (18.4 GB) and `amb_field_extract` (12.9 GB, at +72.3 ps WC setup after global routing) were each killed by the out-of-memory killer in detailed routing while other jobs shared the machine. Both have positive setup slack after global routing, so what is missing is routing memory rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
+| Layout not closed after three attempts | Ten units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl`, `amb_regs` (+32.2 ps), `amb_table_access` (+70.1 ps), `amb_order_builder` (+111.0 ps) and `amb_rule_engine` (+305.2 ps). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other jobs shared the machine. `amb_field_extract` (+72.3 ps WC setup after global routing) was killed the same way at 12.9 GB, and a resumed run was stopped in the second pass of detailed routing at 18.3 GB with 10,291 router violations left. Both have positive setup slack after global routing, so what is missing is routing memory and time rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
