@@ -107,11 +107,12 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-19 minutes with `JOBS=8` on this machine while four layout runs shared it: 8 minutes of
-lint, elaboration and tests (664 passed), 3 of mutants (84 killed, 4 equivalent, 1
-waived), then the formal tasks (68 of 68, 2 minutes) beside the mutants' equivalence
-proofs (4 of 4, 8 minutes). Its stages used about 4,400 processor-seconds, so on two idle
-cores the run would take about 37 minutes, inside CI's limit of 120 minutes.
+14 minutes with `JOBS=8` on this machine with nothing else running: 6.5 minutes of lint,
+elaboration and tests (697 passed, and the 2 listed known issues failing as listed), 2 of
+mutants (89 killed, 4 equivalent, 1 waived), 1.5 of formal tasks (68 of 68), then the
+mutants' equivalence proofs (4 of 4, 5.5 minutes). Its stages used about 3,850
+processor-seconds, so on two idle cores the run would take about 32 minutes, inside CI's
+limit of 120 minutes.
 
 ## Layout
 
@@ -488,7 +489,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
-| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,231 of 3,258) and 99.1% of branches (3,783 of 3,817); the engine has no cover points of its own yet | `make coverage` |
+| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,308 of 3,335) and 99.2% of branches (3,876 of 3,909); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 36 rows over the engine's units, half control: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, and M97 to M101, picked by hand on the persist timer's length look-up. 31 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 32 directed cases, both random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
@@ -530,5 +531,5 @@ minutes in both models.
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
-| CI is a little over half an hour on two cores | The last run's processor time gives about 37 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with layouts. |
+| CI is a little over half an hour on two cores | The last run's processor time gives about 32 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
