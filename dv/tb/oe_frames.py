@@ -36,3 +36,24 @@ def frames_of(env, peer, since=0, until=None):
         if env._peer_of(body) is peer:
             found.append((frame, tcp_header(body)))
     return found
+
+
+class Arrivals:
+    """Edges at which a peer's segments reached the engine, with their ack and window."""
+
+    def __init__(self, peer):
+        self.seen = []
+        original = peer.frame_sent
+
+        def frame_sent(frame, edge):
+            header = tcp_header(bytes(frame.data))
+            if header is not None:
+                self.seen.append((edge, header[1], header[3]))
+            original(frame, edge)
+
+        peer.frame_sent = frame_sent
+
+    def first(self, condition, since=0):
+        """Edge of the first segment at or after since whose (ack, window) meets condition."""
+        return next((edge for edge, ack, window in self.seen
+                     if edge >= since and condition(ack, window)), None)

@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add, seq_diff, seq_lt
 from tb.oe_env import REPORT_LAG, cycle_now, start_env
-from tb.oe_frames import frames_of, tcp_header, wire_free
+from tb.oe_frames import Arrivals, frames_of, tcp_header, wire_free
 
 ACK_ONLY = 0x10
 # From a control frame falling due on an idle transmitter to its /S/
@@ -81,26 +81,6 @@ class Mute:
             return [f for f in frames if f.what.startswith("raw")]
 
         peer.due = due
-
-
-class Arrivals:
-    """Edges at which the peer's segments were applied, with their ack and window."""
-
-    def __init__(self, peer):
-        self.seen = []
-        original = peer.frame_sent
-
-        def frame_sent(frame, edge):
-            header = tcp_header(bytes(frame.data))
-            if header is not None:
-                self.seen.append((edge, header[1], header[3], frame.what))
-            original(frame, edge)
-
-        peer.frame_sent = frame_sent
-
-    def first(self, condition, since=0):
-        return next(((edge, ack, window) for edge, ack, window, _ in self.seen
-                     if edge >= since and condition(ack, window)), None)
 
 
 # What the engine sent
@@ -228,7 +208,7 @@ async def go_back(dut, seed, count, size, first, crowded):
     end = msgs[-1].end_seq
     await env.wait_for(lambda: arrivals.first(lambda ack, _: ack == end, since),
                        "acknowledgement of every message", 1000)
-    edge = arrivals.first(lambda ack, _: ack == end, since)[0]
+    edge = arrivals.first(lambda ack, _: ack == end, since)
 
     # Resends chosen by then moved SND.PTR, the rest are passed by the acknowledgement
     resent = [m for m in msgs if len(starts_of(env, m)) >= 2 and starts_of(env, m)[1] <= edge]
@@ -325,7 +305,7 @@ async def partial_ack(dut, seed, first, crowded):
     peer.raw(cycle_now(), "A", peer.snd_nxt, ack=middle, window=window)
     await env.wait_for(lambda: arrivals.first(lambda ack, _: ack == middle, since),
                        "partial acknowledgement", 600)
-    partial = arrivals.first(lambda ack, _: ack == middle, since)[0]
+    partial = arrivals.first(lambda ack, _: ack == middle, since)
     if any(start <= partial for start in starts_of(env, msgs[1])[1:]):
         env.error("the second message was resent before the partial acknowledgement at edge "
                   "%d, which then did not pass SND.PTR" % partial)
@@ -336,7 +316,7 @@ async def partial_ack(dut, seed, first, crowded):
     mute.on = False
     await env.wait_for(lambda: arrivals.first(lambda ack, _: ack == third.end_seq, since),
                        "acknowledgement of the third message", 1000)
-    edge = arrivals.first(lambda ack, _: ack == third.end_seq, since)[0]
+    edge = arrivals.first(lambda ack, _: ack == third.end_seq, since)
     no_probes(env, 0, since, edge, "rest of a message in flight")
     return env, peer, msgs, backlog, edge, busy
 
@@ -477,7 +457,7 @@ async def window_shrinks_and_grows(dut):
     open_window(env, peer, 1000)
     await env.wait_for(lambda: arrivals.first(lambda _, wnd: wnd == 1000, since),
                        "window of 1,000", 300)
-    shrunk = arrivals.first(lambda _, wnd: wnd == 1000, since)[0]
+    shrunk = arrivals.first(lambda _, wnd: wnd == 1000, since)
     no_probes(env, 0, since, shrunk, "1,400 bytes in a window of 2,000")
     probe = await first_probe(env, 0, shrunk, 1000)
     check_probe(env, shrunk, probe, "window update to 1,000 bytes")
@@ -485,7 +465,7 @@ async def window_shrinks_and_grows(dut):
     open_window(env, peer, 2000)
     await env.wait_for(lambda: arrivals.first(lambda _, wnd: wnd == 2000, probe.end_cycle),
                        "window of 2,000", 300)
-    grown = arrivals.first(lambda _, wnd: wnd == 2000, probe.end_cycle)[0]
+    grown = arrivals.first(lambda _, wnd: wnd == 2000, probe.end_cycle)
     pending = await writing
     big, = await env.reported([pending])
     assert big.reason == M.ACKED and big.frames, big
@@ -503,7 +483,7 @@ async def window_shrinks_and_grows(dut):
     a = await env.settle(ahead)
     await env.wait_for(lambda: arrivals.first(lambda ack, _: ack == a.end_seq, since),
                        "acknowledgement of %r" % a, 600)
-    acked = arrivals.first(lambda ack, _: ack == a.end_seq, since)[0]
+    acked = arrivals.first(lambda ack, _: ack == a.end_seq, since)
     probe = await first_probe(env, 0, acked, 1000)
     check_probe(env, acked, probe, "right edge moved back by an acknowledgement")
     b = await env.settle(behind)

@@ -5,7 +5,7 @@ import cocotb
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add
 from tb.oe_env import cycle_now, start_env
-from tb.oe_frames import frames_of, tcp_header, wire_free
+from tb.oe_frames import Arrivals, frames_of, wire_free
 
 ACK_ONLY = 0x10
 # From a control frame falling due on an idle transmitter to its /S/
@@ -37,26 +37,6 @@ def expiry_limit(env, count):
 
 
 # What the peer sent and the engine sent
-class Arrivals:
-    """Edges at which the peer's segments reached the engine, with their ack and window."""
-
-    def __init__(self, peer):
-        self.seen = []
-        original = peer.frame_sent
-
-        def frame_sent(frame, edge):
-            header = tcp_header(bytes(frame.data))
-            if header is not None:
-                self.seen.append((edge, header[1], header[3]))
-            original(frame, edge)
-
-        peer.frame_sent = frame_sent
-
-    def first(self, condition, since=0):
-        return next((edge for edge, ack, window in self.seen
-                     if edge >= since and condition(ack, window)), None)
-
-
 async def arrival(env, arrivals, condition, since, what, limit):
     """Wait until a segment that meets condition has reached the engine and the model
     has applied it, and return the edge at which it arrived."""
