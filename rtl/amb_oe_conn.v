@@ -523,12 +523,10 @@ module amb_oe_conn (
   wire look_req_void = cn_look_void[look_req_conn];
   wire look_free = !look_req_valid || look_issue || look_req_void;
 
-  // Next descriptor around the ring, as ring_next
+  // Next descriptor around the ring
   wire [AMB_OE_LOG2_W-1:0] look_req_log2 =
       or_mdesc_log2[look_req_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-  wire [DW-1:0] look_req_mask = ~({DW{1'b1}} << look_req_log2);
-  wire [DW-1:0] look_req_next = (con_look_desc & ~look_req_mask) |
-      ((con_look_desc + 1'b1) & look_req_mask);
+  wire [DW-1:0] look_req_next = ring_next(con_look_desc, look_req_log2);
 
   always @* begin
     // First wanting connection from the turn on, else the first of all
