@@ -84,6 +84,24 @@ Per-descriptor state that events change in bulk (live or removed, final reason, 
 first good frame sent) is held in flops in ``amb_oe_accept``, so that an event that ends
 many messages at once writes them in one cycle and never waits.
 
+Descriptor positions
+--------------------
+
+A connection's descriptors form a ring in its region. Every pointer into that ring (the
+ring tail, the walker's head and walk pointer, ``PTR.DESC``, ``MAX.DESC``, the rewind's
+ring tail, an admission's descriptor, a transmit event's descriptor and the persist
+look-up's descriptors) is a position of 11 bits (``AMB_OE_DPOS_W``): the descriptor index in
+bits 9:0 and a wrap bit in bit 10. A step from the region's last descriptor to its first
+flips the wrap bit, so in a region of one descriptor every step flips it. Two positions
+are equal only when both parts are, so a full region, whose tail has the head's index and
+the other wrap bit, is never taken for an empty one, and the distance from position p to
+position q is a number from 0 to the region's size. The RAMs and the per-descriptor flops
+are indexed with bits 9:0. The scheduler's frame command and the transmitter's
+descriptors (``sch_frm_desc``, ``sch_desc_idx``, ``otx_wire_desc``, ``otx_end_desc``,
+``otx_timeout_desc``) and ``acc_ready_desc`` carry the index alone. A region written while
+its connection is idle puts every position of the connection at the new base with the
+wrap bit clear.
+
 Cut-through budget
 ------------------
 
@@ -136,7 +154,8 @@ already acknowledged after a go-back) with a skip event and sends nothing for it
   poisoned.
 - A go-back (timeout, fast retransmit) sets ``PTR.DESC`` to the walker's head for the
   connection (``acc_head``) and SND.PTR to SND.UNA, and the scheduler skips forward over
-  acknowledged and removed descriptors. Descriptor indices carry a wrap bit, and
+  acknowledged and removed descriptors. Descriptor positions carry a wrap bit (see
+  Descriptor positions), and
   ``amb_oe_conn`` takes a ``PTR.DESC`` that is behind ``acc_head`` as ``acc_head``.
 - A data frame that left poisoned by the engine itself (underrun or sum mismatch) sets
   SND.PTR and ``PTR.DESC`` back to that message when the message is still live and starts
@@ -337,26 +356,28 @@ Signal                                                    Width      Meaning
 ========================================================  =========  ===============================================
 ``msg_ready``, ``rep_*``                                  -          ports
 ``acc_snd_nxt`` [c]                                       32         SND.NXT, moved in the cycle the event applies
-``acc_head`` [c]                                          10         oldest descriptor whose report is not yet taken
+``acc_head`` [c]                                          11         position of the oldest descriptor whose report
+                                                                     is not yet taken, the tail when there is none
 ``acc_conn_idle`` [c]                                     1          no descriptor of the connection outstanding
 ``acc_adm_write``                                         1          every admission, also one removed in its own
                                                                      cycle, with ``acc_adm_conn``, ``desc``,
                                                                      ``seq`` and ``len``, edge n + 1
-``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,10,    an admission, edge n + 1 for a first beat at
+``acc_adm_valid``, ``acc_adm_conn``, ``acc_adm_desc``,    1,4,11,    an admission, edge n + 1 for a first beat at
 ``acc_adm_seq``, ``acc_adm_len``, ``acc_adm_sum``,        32,11,16,  edge n, only for a message that no event of
 ``acc_adm_row``, ``acc_adm_ready``                        13, 1      the same cycle removed. ``sum`` is the supplied
                                                                      sum. ``ready`` is set for a cut-through message
 ``acc_ready_valid``, ``acc_ready_desc``                   1, 10      a live message without a supplied sum is now
                                                                      whole: every row written, sum known
-``acc_rewind_valid``, ``acc_rewind_conn``,                1,4,32,10  SND.NXT moved back, ``seq`` and ``desc`` (the
-``acc_rewind_seq``, ``acc_rewind_desc``                              ring tail) as they stood at the rewind, see
+``acc_rewind_valid``, ``acc_rewind_conn``,                1,4,32,11  SND.NXT moved back, ``seq`` and ``desc`` (the
+``acc_rewind_seq``, ``acc_rewind_desc``                              ring tail's position) as they stood at the rewind, see
                                                                      Rewinds
 ``acc_rewind_wait`` [c]                                   1          a rewind of the connection has been applied
                                                                      and has not yet left on ``acc_rewind_*``
 ``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
                                                                      entry's connection, whether it rewound or not
-``acc_look_live``                                         1          ``con_look_desc`` of the cycle before is live
-                                                                     after that cycle's events
+``acc_look_valid``, ``acc_look_found``,                  1, 1, 11   the answer to ``con_look_*`` of 3 cycles before:
+``acc_look_desc``                                                    the first live descriptor from ``con_look_desc``
+                                                                     on and before the ring tail, see Persist look-up
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -405,6 +426,14 @@ must drop ``otx_wire_valid`` between two frames of one descriptor, because a fra
 started before its message was whole (and can then be poisoned for ``UNDERRUN``) only when it
 starts while the last word is still missing, and a frame counts as the message's first one
 only when no frame of it has been on the wire before.
+
+A descriptor's sent flag is set when a frame of it starts on the wire. A frame whose
+descriptor is freed while the frame is on the wire (its message acknowledged or removed
+and its report taken) leaves poisoned with ``POISON_REMOVED``, also when an admission has
+taken the descriptor again before the frame's FCS decision, because the unit keeps a
+flag for the frame on the wire that the free sets, rather than reading the descriptor's
+flags, which by then describe the new message. For the same reason a frame still on the
+wire never marks a new message in its descriptor as sent.
 
 A wrong supplied sum poisons (``SUM_MISMATCH``) every frame that started before the message
 was whole and the message's first frame wherever it starts, because the first frame of a
@@ -458,8 +487,9 @@ Signal                                                 Width   Meaning
 ``con_state`` [c]                                      4       connection state
 ``con_snd_una``, ``con_snd_ptr``, ``con_snd_max`` [c]  32      send variables
 ``con_snd_wnd`` [c]                                    16      peer's window
-``con_ptr_desc`` [c]                                   10      ``PTR.DESC``
-``con_look_desc``                                      10      descriptor of the persist timer's length read
+``con_ptr_desc`` [c]                                   11      ``PTR.DESC``, a position
+``con_look_valid``, ``con_look_conn``,                 1,4,11  a persist look-up: search the connection's ring
+``con_look_desc``                                              from this position, see Persist look-up
 ``con_rcv_nxt`` [c], ``con_irs`` [c]                   32
 ``con_peer_mss`` [c]                                   16      peer MSS, 536 until the SYN-ACK, for the live state
 ``con_send_limit`` [c]                                 11      min(1,460, peer MSS)
@@ -509,7 +539,9 @@ SND.UNA (after that cycle's segment event), before SND.NXT and before SND.PTR.
 The walker's head moves by at most one descriptor a cycle, so we keep last cycle's
 ``acc_head`` and, when it equalled ``PTR.DESC`` and has moved since, take the new head as
 ``PTR.DESC`` before the cycle's events. That descriptor has been freed and may be reused by
-the next admission.
+the next admission. The comparison is of positions, so in a full ring whose messages have
+all been sent, ``PTR.DESC`` (the tail, at the head's index with the other wrap bit) is not
+taken for the head when the head's report is taken.
 
 The retransmission timer runs while SND.UNA is before SND.MAX, and the persist timer while
 nothing is in flight, SND.PTR is before SND.NXT in a state that sends data and the message
@@ -519,7 +551,7 @@ message changes only when SND.MAX moves or a rewind removes it. We keep per conn
 ``MAX.DESC``, the descriptor that holds or will hold the message at SND.MAX, and the bytes
 from SND.MAX to the end of that message, or the fact that we do not know them.
 
-``MAX.DESC`` is ``acc_head`` at OPEN, the descriptor after the frame's when a data frame event
+``MAX.DESC`` is ``acc_head`` at OPEN, the position after the frame's when a data frame event
 moves SND.MAX, and ``acc_rewind_desc`` for a rewind at or before SND.MAX. The length is
 dropped whenever SND.MAX takes a value, by a rewind at or before SND.MAX (which removes the
 message there) and when the connection leaves the states that send data. It is learned in
@@ -528,43 +560,56 @@ two ways:
 - An admission whose first sequence number is SND.MAX (``acc_adm_write``, every admission,
   also one removed in its own cycle) gives its length in that cycle, and the timer test of
   that cycle already uses it.
-- Otherwise a look-up in the message lengths RAM, which every admission writes at its
-  descriptor with bits 20:0 of its first sequence number and its length. A drop sets the
-  connection's look pointer to ``MAX.DESC``. One connection in a state that sends data,
-  with SND.MAX before SND.NXT, no length and no read outstanding is picked round robin, and
-  its look pointer is registered as ``con_look_desc``. The word there is read in the next
-  cycle without an admission write. ``amb_oe_accept`` registers in every cycle whether
-  ``con_look_desc`` is live (``acc_look_live``), so the bit of the read cycle arrives with
-  the word. A descriptor that is not live (a message removed by a rewind, whose sequence
-  numbers have been given out again) moves the look pointer one descriptor on around the
-  ring. Otherwise the word is compared with SND.MAX. A message that holds SND.MAX gives the
-  length from SND.MAX to its end, and one that ends at or before SND.MAX also moves the look
-  pointer on. A read is discarded when its connection's length is dropped before it returns
-  or when an admission writes the same descriptor in the cycle it returns.
+- Otherwise by the persist look-up below, which every connection in a state that sends data
+  with SND.MAX before SND.NXT and no length asks for.
 
-While the length is not known the persist timer is not armed. A frame event that moves
-SND.MAX leaves that frame's data in flight, so the look-up has the frame's time on the wire
-and the peer's answer to finish. With the port free it takes three cycles a descriptor
-(pick, read, compare), so the length of a message right behind the frame's is known three
-cycles after the frame event, and every removed descriptor between the two adds three
-cycles. A rewind at or before SND.MAX leaves no message beyond it, and the
-next admission there gives its length directly. The length is therefore known whenever
-nothing is in flight, unless many connections look up at once or admissions hold the RAM.
+Persist look-up
+^^^^^^^^^^^^^^^
+
+Live messages of a connection sit in its ring in sequence order, and a removed message
+keeps its place until its report is taken. So the message at SND.MAX is the first live
+descriptor from ``MAX.DESC`` on, however many removed descriptors lie before it, and the
+look-up finds it in a fixed number of cycles from the live flops instead of stepping over
+the removed ones:
+
+- ``amb_oe_conn`` raises ``con_look_valid`` with the connection and ``MAX.DESC`` as
+  ``con_look_desc``. A request can leave in every cycle.
+- ``amb_oe_accept`` answers exactly 3 cycles later, in request order, with
+  ``acc_look_found`` and ``acc_look_desc``: the first descriptor from ``con_look_desc`` on
+  and before the connection's ring tail, in ring order, that is live, with the
+  descriptors and the tail as they stand after the events of the request cycle. It finds
+  it with a masked search of the 1,024 live flops, pipelined over its two stages.
+- ``amb_oe_conn`` reads the message lengths RAM at the answer's index in a cycle without an
+  admission write. Every admission writes that RAM at its descriptor with bits 20:0 of its
+  first sequence number and its length. A message that holds SND.MAX gives the length
+  from SND.MAX to its end.
+
+A frame event that moves SND.MAX asks at once, ahead of every other request, so the
+length of the next message, when it has been admitted, is known at most 16 cycles after
+the frame event, whatever the other connections and the message port do. That frame's
+data is then still in flight: its acknowledgement cannot be applied so soon. Other
+requests (a connection whose length was dropped by a rewind that met an admission at its
+new SND.MAX) are taken round robin. An answer is discarded when its connection's length
+was dropped or set after the request, and a connection that finds no live descriptor
+asks again, because a rewind that removed its message has not reached it yet.
+
+While the length is not known the persist timer is not armed. A rewind at or before
+SND.MAX leaves no message beyond it, and the next admission there gives its length
+directly.
 
 The walker frees a descriptor once its message is acknowledged or removed and its report
-taken. ``MAX.DESC`` and the look pointer follow the head off a freed descriptor as
-``PTR.DESC`` does, and a read in flight for the old one is discarded, so an admission never
-reuses a descriptor that the look-up still rests on. Bits 20:0 are enough to place a
-message against SND.MAX, because the look pointer starts at or behind the message at
-SND.MAX and everything between is still in the TX buffer, at most 2^16 bytes. A
-difference SND.MAX - SEQ taken mod 2^21 at or above 2^20 would mean a live message that
-starts after SND.MAX. The checker asserts that this never happens, and such a read changes
-nothing.
+taken. ``MAX.DESC`` follows the head off a freed descriptor as ``PTR.DESC`` does, so a
+look-up never starts behind the head. Bits 20:0 are enough to place a message against
+SND.MAX, because the answer lies at or after the message at SND.MAX and everything between
+is still in the TX buffer, at most 2^16 bytes. A difference SND.MAX - SEQ taken mod 2^21 at
+or above 2^20 would mean a live message that starts after SND.MAX, and one that ends at or
+before SND.MAX would mean a live message between ``MAX.DESC`` and the message at SND.MAX.
+The checker asserts that neither happens, and such an answer changes nothing.
 
 For example, with SND.WND 1,000 a 600-byte message with a second one of 600 bytes behind it
 never arms the timer. The first is known from its admission. The second is looked up while
-the first is in flight, and arms the timer only if the window left after the first one's
-acknowledgement is below 600.
+the first is in flight, also with any number of cancelled messages between the two, and
+arms the timer only if the window left after the first one's acknowledgement is below 600.
 
 The timer follows the state one cycle late. A timer expires on the first tick after its
 count has reached zero, and the scanner takes the expiry within 16 cycles. An expiry that meets any other event of its connection
@@ -593,7 +638,7 @@ connection. A control frame never leaves poisoned, so its transmit event records
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
 ``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq``, ``acc_adm_len`` and
-``acc_look_live`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and
+``acc_look_*`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and
 every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
@@ -610,7 +655,7 @@ Signal                                               Width       Meaning
 ``sch_frm_row``, ``sch_frm_first``                   13, 1       first row, first transmission
 ``sch_desc_rd``, ``sch_desc_idx``                    1, 10       descriptor read
 ``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,  1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
-``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,     32,11,10,1  or a skip of ``PTR.DESC``
+``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,     32,11,11,1  or a skip of ``PTR.DESC`` (``desc`` a position)
 ``sch_ev_skip``
 ===================================================  ==========  =================================================
 

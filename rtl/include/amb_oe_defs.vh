@@ -22,6 +22,10 @@ localparam integer AMB_OE_TXB_ROWS = 8192;
 localparam integer AMB_OE_TXB_AW = 13;
 localparam integer AMB_OE_MDESC = 1024;
 localparam integer AMB_OE_MDESC_AW = 10;
+// A descriptor position: the index in bits 9:0 and the ring's wrap bit in bit 10
+localparam integer AMB_OE_DPOS_W = AMB_OE_MDESC_AW + 1;
+// Cycles from a con_look_* request to its acc_look_* answer
+localparam integer AMB_OE_LOOK_LAT = 3;
 localparam integer AMB_OE_RXB_ROWS = 8192;
 localparam integer AMB_OE_RXB_AW = 13;
 localparam integer AMB_OE_RSEG = 512;
