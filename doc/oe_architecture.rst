@@ -154,12 +154,16 @@ already acknowledged after a go-back) with a skip event and sends nothing for it
   poisoned.
 - A go-back (timeout, fast retransmit) sets ``PTR.DESC`` to the walker's head for the
   connection (``acc_head``) and SND.PTR to SND.UNA, and the scheduler skips forward over
-  acknowledged and removed descriptors. Descriptor positions carry a wrap bit (see
-  Descriptor positions), and
-  ``amb_oe_conn`` takes a ``PTR.DESC`` that is behind ``acc_head`` as ``acc_head``.
+  acknowledged and removed descriptors. When the walker frees the descriptor at
+  ``PTR.DESC``, ``amb_oe_conn`` moves ``PTR.DESC`` on to the new head (see the
+  ``amb_oe_conn`` section). Positions carry a wrap bit, so this never fires for a
+  ``PTR.DESC`` at the tail of a full ring.
 - A data frame that left poisoned by the engine itself (underrun or sum mismatch) sets
   SND.PTR and ``PTR.DESC`` back to that message when the message is still live and starts
-  at or after SND.UNA as it stands after that cycle's segment event.
+  at or after SND.UNA as it stands after that cycle's segment event. ``otx_end_desc`` is an
+  index, and the position is rebuilt against the head: the head's wrap bit, flipped when
+  the index lies below the head's index in the region. This holds while the message is
+  live, because a live message lies within one lap of the head.
 
 The pipeline model (Protocol models in the interface specification) found each of these
 conditions as a counterexample to the plain rules, and also fixed these:
@@ -468,7 +472,8 @@ Rewinds
 A cancel can rewind many connections in one cycle. SND.NXT on ``acc_snd_nxt`` moves at once,
 and each rewound connection keeps one waiting rewind (sequence number and ring tail). A second
 rewind of a connection whose rewind still waits is merged into it, keeping the one with the
-earlier sequence number. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
+earlier sequence number, or the newer one when the two are equal, because the older ring
+tail may have been freed and taken again since. The waiting rewinds leave on ``acc_rewind_*`` one a cycle, connections
 taken round robin. A rewind is merged in the cycle after it was applied, so it reaches
 ``amb_oe_conn`` at most 17 cycles after the last rewind merged into it.
 ``acc_rewind_wait`` is high from the cycle after the rewind was applied until the one
@@ -525,7 +530,9 @@ rewind's sequence number instead of comparing with the rewound SND.PTR. The wind
 the persist timer is likewise computed from the registered state at the start of the cycle.
 
 After OPEN, SND.UNA and SND.MAX are ISS and SND.PTR is ISS + 1, and ``PTR.DESC`` is
-``acc_head``. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
+``acc_head``. OPEN drops a rewind still waiting in ``amb_oe_accept``, but one already on
+``acc_rewind_*`` in the cycle of OPEN belongs to the old connection, so ``amb_oe_conn``
+ignores a rewind of a connection that is CLOSED or in SYN_SENT. Sending the SYN moves SND.MAX to ISS + 1. A data frame event moves SND.PTR
 forward to the message's end and ``PTR.DESC`` one step only when its descriptor is still
 ``PTR.DESC``, so an event of a message removed in the same cycle moves neither. SND.MAX
 follows every data frame event. A rewind moves ``PTR.DESC`` to ``acc_rewind_desc`` when
@@ -591,7 +598,14 @@ data is then still in flight: its acknowledgement cannot be applied so soon. Oth
 requests (a connection whose length was dropped by a rewind that met an admission at its
 new SND.MAX) are taken round robin. An answer is discarded when its connection's length
 was dropped or set after the request, and a connection that finds no live descriptor
-asks again, because a rewind that removed its message has not reached it yet.
+asks again.
+
+A rewind reaches ``amb_oe_conn`` up to 17 cycles after ``amb_oe_accept`` applied it, and in
+those cycles SND.MAX and ``MAX.DESC`` still describe messages that are gone, while new
+admissions may already reuse their sequence numbers. A connection therefore sends no
+request while ``acc_rewind_wait`` is high for it or its rewind is on ``acc_rewind_*``, and
+an answer that returns in such a cycle is discarded. The rewind then drops the length and
+sets ``MAX.DESC`` afresh.
 
 While the length is not known the persist timer is not armed. A rewind at or before
 SND.MAX leaves no message beyond it, and the next admission there gives its length
@@ -604,7 +618,8 @@ SND.MAX, because the answer lies at or after the message at SND.MAX and everythi
 is still in the TX buffer, at most 2^16 bytes. A difference SND.MAX - SEQ taken mod 2^21 at
 or above 2^20 would mean a live message that starts after SND.MAX, and one that ends at or
 before SND.MAX would mean a live message between ``MAX.DESC`` and the message at SND.MAX.
-The checker asserts that neither happens, and such an answer changes nothing.
+The checker asserts that neither happens for an answer that is not discarded, and such
+an answer changes nothing.
 
 For example, with SND.WND 1,000 a 600-byte message with a second one of 600 bytes behind it
 never arms the timer. The first is known from its admission. The second is looked up while

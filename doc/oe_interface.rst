@@ -308,7 +308,9 @@ A poisoned frame has the FCS of its bytes inverted (XOR 0xFFFFFFFF). A frame is 
 for a cancel, a resolve timeout, a gate-rejected or otherwise removed message, an underrun,
 a sum mismatch, or an abort of its connection while it is on the wire. A data frame is
 also poisoned when its message is acknowledged and its report is taken (for a host
-message, queued) while the frame is on the wire, as can happen to a resend.
+message, queued) while the frame is on the wire, as can happen to a resend. As for a
+resolve, a report taken at edge n poisons the frame when its FCS starts after edge n + 3
+or later, whether or not a new message has taken the descriptor since.
 
 Scheduling
 ~~~~~~~~~~
