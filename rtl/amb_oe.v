@@ -215,12 +215,12 @@ module amb_oe (
   wire [AMB_OE_TAG_W-1:0] acc_hrep_tag;
   wire [AMB_OE_REASON_W-1:0] acc_hrep_reason;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_snd_nxt;
-  wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] acc_head;
+  wire [AMB_OE_CONNS*AMB_OE_DPOS_W-1:0] acc_head;
   wire [AMB_OE_CONNS-1:0] acc_conn_idle;
   wire acc_adm_write;
   wire acc_adm_valid;
   wire [AMB_OE_CONN_W-1:0] acc_adm_conn;
-  wire [AMB_OE_MDESC_AW-1:0] acc_adm_desc;
+  wire [AMB_OE_DPOS_W-1:0] acc_adm_desc;
   wire [AMB_OE_SEQ_W-1:0] acc_adm_seq;
   wire [AMB_OE_LEN_W-1:0] acc_adm_len;
   wire [AMB_OE_SUM_W-1:0] acc_adm_sum;
@@ -231,11 +231,13 @@ module amb_oe (
   wire acc_rewind_valid;
   wire [AMB_OE_CONN_W-1:0] acc_rewind_conn;
   wire [AMB_OE_SEQ_W-1:0] acc_rewind_seq;
-  wire [AMB_OE_MDESC_AW-1:0] acc_rewind_desc;
+  wire [AMB_OE_DPOS_W-1:0] acc_rewind_desc;
   wire [AMB_OE_CONNS-1:0] acc_rewind_wait;
   wire acc_reject_valid;
   wire [AMB_OE_CONN_W-1:0] acc_reject_conn;
-  wire acc_look_live;
+  wire acc_look_valid;
+  wire acc_look_found;
+  wire [AMB_OE_DPOS_W-1:0] acc_look_desc;
   wire [AMB_OE_CONNS-1:0] acc_gate_hold;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_gate_seq;
   wire [AMB_OE_CONNS-1:0] acc_group_open;
@@ -269,8 +271,10 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_snd_ptr;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_snd_max;
   wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_snd_wnd;
-  wire [AMB_OE_CONNS*AMB_OE_MDESC_AW-1:0] con_ptr_desc;
-  wire [AMB_OE_MDESC_AW-1:0] con_look_desc;
+  wire [AMB_OE_CONNS*AMB_OE_DPOS_W-1:0] con_ptr_desc;
+  wire con_look_valid;
+  wire [AMB_OE_CONN_W-1:0] con_look_conn;
+  wire [AMB_OE_DPOS_W-1:0] con_look_desc;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_rcv_nxt;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] con_irs;
   wire [AMB_OE_CONNS*AMB_OE_WND_W-1:0] con_peer_mss;
@@ -321,7 +325,7 @@ module amb_oe (
   wire [AMB_OE_KIND_W-1:0] sch_ev_kind;
   wire [AMB_OE_SEQ_W-1:0] sch_ev_seq;
   wire [AMB_OE_LEN_W-1:0] sch_ev_len;
-  wire [AMB_OE_MDESC_AW-1:0] sch_ev_desc;
+  wire [AMB_OE_DPOS_W-1:0] sch_ev_desc;
   wire sch_ev_skip;
 
   // Transmitter outputs
@@ -614,6 +618,8 @@ module amb_oe (
       .con_open_conn(con_open_conn),
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
+      .con_look_valid(con_look_valid),
+      .con_look_conn(con_look_conn),
       .con_look_desc(con_look_desc),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_head(acc_head),
@@ -636,7 +642,9 @@ module amb_oe (
       .acc_rewind_wait(acc_rewind_wait),
       .acc_reject_valid(acc_reject_valid),
       .acc_reject_conn(acc_reject_conn),
-      .acc_look_live(acc_look_live),
+      .acc_look_valid(acc_look_valid),
+      .acc_look_found(acc_look_found),
+      .acc_look_desc(acc_look_desc),
       .acc_gate_hold(acc_gate_hold),
       .acc_gate_seq(acc_gate_seq),
       .acc_group_open(acc_group_open),
@@ -708,7 +716,9 @@ module amb_oe (
       .acc_adm_desc(acc_adm_desc),
       .acc_adm_seq(acc_adm_seq),
       .acc_adm_len(acc_adm_len),
-      .acc_look_live(acc_look_live),
+      .acc_look_valid(acc_look_valid),
+      .acc_look_found(acc_look_found),
+      .acc_look_desc(acc_look_desc),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -743,6 +753,8 @@ module amb_oe (
       .con_snd_max(con_snd_max),
       .con_snd_wnd(con_snd_wnd),
       .con_ptr_desc(con_ptr_desc),
+      .con_look_valid(con_look_valid),
+      .con_look_conn(con_look_conn),
       .con_look_desc(con_look_desc),
       .con_rcv_nxt(con_rcv_nxt),
       .con_irs(con_irs),

@@ -84,6 +84,7 @@ module amb_oe_sched (
   localparam integer SW = AMB_OE_SEQ_W;
   localparam integer WW = AMB_OE_WND_W;
   localparam integer DW = AMB_OE_MDESC_AW;
+  localparam integer PW = AMB_OE_DPOS_W;
   localparam integer LW = AMB_OE_LEN_W;
   localparam integer RWD = AMB_OE_TXB_AW;
   localparam integer SUMW = AMB_OE_SUM_W;
@@ -124,7 +125,7 @@ module amb_oe_sched (
   input wire [CONNS*SW-1:0] con_snd_ptr;
   input wire [CONNS*SW-1:0] con_snd_max;
   input wire [CONNS*WW-1:0] con_snd_wnd;
-  input wire [CONNS*DW-1:0] con_ptr_desc;
+  input wire [CONNS*PW-1:0] con_ptr_desc;
   input wire [CONNS*SW-1:0] con_rcv_nxt;
   input wire [CONNS-1:0] con_due_syn;
   input wire [CONNS-1:0] con_due_fin;
@@ -139,7 +140,7 @@ module amb_oe_sched (
 
   input wire acc_adm_valid;
   input wire [CW-1:0] acc_adm_conn;
-  input wire [DW-1:0] acc_adm_desc;
+  input wire [PW-1:0] acc_adm_desc;
   input wire [SW-1:0] acc_adm_seq;
   input wire [LW-1:0] acc_adm_len;
   input wire [SUMW-1:0] acc_adm_sum;
@@ -181,7 +182,7 @@ module amb_oe_sched (
   output reg [KW-1:0] sch_ev_kind;
   output reg [SW-1:0] sch_ev_seq;
   output reg [LW-1:0] sch_ev_len;
-  output reg [DW-1:0] sch_ev_desc;
+  output reg [PW-1:0] sch_ev_desc;
   output reg sch_ev_skip;
 
   function data_state;
@@ -263,7 +264,7 @@ module amb_oe_sched (
 
   // Admission queue
   reg [CW-1:0] aq_conn[0:AQ_DEPTH-1];
-  reg [DW-1:0] aq_desc[0:AQ_DEPTH-1];
+  reg [PW-1:0] aq_desc[0:AQ_DEPTH-1];
   reg [SW-1:0] aq_seq[0:AQ_DEPTH-1];
   reg [LW-1:0] aq_len[0:AQ_DEPTH-1];
   reg [SUMW-1:0] aq_sum[0:AQ_DEPTH-1];
@@ -282,20 +283,20 @@ module amb_oe_sched (
   wire hd_valid = aq_empty ? acc_adm_valid : 1'b1;
   wire hd_alive = aq_empty ? !adm_killed : aq_alive[aq_rd];
   wire [CW-1:0] hd_conn = aq_empty ? acc_adm_conn : aq_conn[aq_rd];
-  wire [DW-1:0] hd_desc = aq_empty ? acc_adm_desc : aq_desc[aq_rd];
+  wire [PW-1:0] hd_desc = aq_empty ? acc_adm_desc : aq_desc[aq_rd];
   wire [SW-1:0] hd_seq = aq_empty ? acc_adm_seq : aq_seq[aq_rd];
   wire [LW-1:0] hd_len = aq_empty ? acc_adm_len : aq_len[aq_rd];
   wire [SUMW-1:0] hd_sum = aq_empty ? acc_adm_sum : aq_sum[aq_rd];
   wire [RWD-1:0] hd_row = aq_empty ? acc_adm_row : aq_row[aq_rd];
   wire hd_ready = aq_empty ? acc_adm_ready :
-      (aq_ready[aq_rd] || (acc_ready_valid && acc_ready_desc == aq_desc[aq_rd]));
+      (aq_ready[aq_rd] || (acc_ready_valid && acc_ready_desc == aq_desc[aq_rd][DW-1:0]));
 
   wire [STW-1:0] hd_state = con_state[hd_conn*STW+:STW];
   wire [SW-1:0] hd_una = con_snd_una[hd_conn*SW+:SW];
   wire [SW-1:0] hd_ptr = con_snd_ptr[hd_conn*SW+:SW];
   wire [SW-1:0] hd_max = con_snd_max[hd_conn*SW+:SW];
   wire [WW-1:0] hd_wnd = con_snd_wnd[hd_conn*WW+:WW];
-  wire [DW-1:0] hd_ptr_desc = con_ptr_desc[hd_conn*DW+:DW];
+  wire [PW-1:0] hd_ptr_desc = con_ptr_desc[hd_conn*PW+:PW];
 
   wire c1_ok = hd_valid && hd_alive && !stale[hd_conn] && !gate_block[hd_conn] && data_state(
       hd_state
@@ -308,7 +309,7 @@ module amb_oe_sched (
   // Backlog candidate
   reg [1:0] pf_state;
   reg [CW-1:0] pf_conn;
-  reg [DW-1:0] pf_idx;
+  reg [PW-1:0] pf_pos;
   reg pf_killed;
   reg pf_wait;
   reg [CW-1:0] pf_rr;
@@ -340,10 +341,10 @@ module amb_oe_sched (
   wire [STW-1:0] pf_st = con_state[pf_conn*STW+:STW];
   wire [SW-1:0] pf_una = con_snd_una[pf_conn*SW+:SW];
   wire [WW-1:0] pf_wnd = con_snd_wnd[pf_conn*WW+:WW];
-  wire [DW-1:0] pf_ptr_desc = con_ptr_desc[pf_conn*DW+:DW];
+  wire [PW-1:0] pf_ptr_desc = con_ptr_desc[pf_conn*PW+:PW];
   wire [SW-1:0] rd_end = acc_desc_seq + {{(SW - LW) {1'b0}}, acc_desc_len};
   wire pf_return = (pf_state == PF_READ) && !pf_wait && acc_desc_valid;
-  wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_idx;
+  wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_pos;
   wire pf_skip = pf_return && pf_current && (!acc_desc_live || !seq_lt(pf_una, rd_end));
   wire pf_open = pf_return && pf_current && acc_desc_live && seq_lt(pf_una, rd_end);
   wire rd_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], acc_desc_seq);
@@ -356,7 +357,7 @@ module amb_oe_sched (
   wire pf_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], pf_seq);
   wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && !pf_gate && data_state(
       pf_st
-  ) && pf_ptr_desc == pf_idx && fits_window(
+  ) && pf_ptr_desc == pf_pos && fits_window(
       pf_seq, pf_len, pf_una, pf_wnd
   );
 
@@ -440,7 +441,7 @@ module amb_oe_sched (
       aq_alive <= {AQ_DEPTH{1'b0}};
     end else begin
       for (q = 0; q < AQ_DEPTH; q = q + 1) begin
-        if (acc_ready_valid && aq_desc[q] == acc_ready_desc) begin
+        if (acc_ready_valid && aq_desc[q][DW-1:0] == acc_ready_desc) begin
           aq_ready[q] <= 1'b1;
         end
         if (acc_rewind_valid && aq_conn[q] == acc_rewind_conn) begin
@@ -448,7 +449,8 @@ module amb_oe_sched (
         end
       end
       if (aq_push) begin
-        aq_ready[aq_wr] <= acc_adm_ready || (acc_ready_valid && acc_ready_desc == acc_adm_desc);
+        aq_ready[aq_wr] <= acc_adm_ready ||
+            (acc_ready_valid && acc_ready_desc == acc_adm_desc[DW-1:0]);
         aq_alive[aq_wr] <= !adm_killed;
         aq_wr <= aq_wr + 1'b1;
       end
@@ -475,7 +477,7 @@ module amb_oe_sched (
     if (!rst_n) begin
       pf_state <= PF_IDLE;
       pf_conn <= {CW{1'b0}};
-      pf_idx <= {DW{1'b0}};
+      pf_pos <= {PW{1'b0}};
       pf_killed <= 1'b0;
       pf_wait <= 1'b0;
       pf_rr <= {CW{1'b0}};
@@ -489,9 +491,9 @@ module amb_oe_sched (
           if (pf_issue) begin
             pf_state <= PF_READ;
             pf_conn <= pf_pick_conn;
-            pf_idx <= con_ptr_desc[pf_pick_conn*DW+:DW];
+            pf_pos <= con_ptr_desc[pf_pick_conn*PW+:PW];
             pf_killed <= 1'b0;
-            sch_desc_idx <= con_ptr_desc[pf_pick_conn*DW+:DW];
+            sch_desc_idx <= con_ptr_desc[pf_pick_conn*PW+:DW];
           end
         end
         PF_READ: begin
@@ -728,14 +730,14 @@ module amb_oe_sched (
     if (take1) begin
       sch_frm_seq   <= hd_seq;
       sch_frm_flags <= FL_DATA;
-      sch_frm_desc  <= hd_desc;
+      sch_frm_desc  <= hd_desc[DW-1:0];
       sch_frm_len   <= hd_len;
       sch_frm_sum   <= hd_sum;
       sch_frm_row   <= hd_row;
     end else if (take2) begin
       sch_frm_seq   <= pf_seq;
       sch_frm_flags <= FL_DATA;
-      sch_frm_desc  <= pf_idx;
+      sch_frm_desc  <= pf_pos[DW-1:0];
       sch_frm_len   <= pf_len;
       sch_frm_sum   <= pf_sum;
       sch_frm_row   <= pf_row;
@@ -767,17 +769,17 @@ module amb_oe_sched (
       sch_ev_conn <= pf_conn;
       sch_ev_seq  <= pf_seq;
       sch_ev_len  <= pf_len;
-      sch_ev_desc <= pf_idx;
+      sch_ev_desc <= pf_pos;
     end else if (take3) begin
       sch_ev_conn <= c3_conn;
       sch_ev_seq  <= c3_seq;
       sch_ev_len  <= {LW{1'b0}};
-      sch_ev_desc <= {DW{1'b0}};
+      sch_ev_desc <= {PW{1'b0}};
     end else if (pf_skip) begin
       sch_ev_conn <= pf_conn;
       sch_ev_seq  <= acc_desc_seq;
       sch_ev_len  <= acc_desc_len;
-      sch_ev_desc <= pf_idx;
+      sch_ev_desc <= pf_pos;
     end
   end
 
