@@ -8,7 +8,7 @@ module amb_oe_sched_chk (
     input logic [511:0] con_snd_ptr,
     input logic [511:0] con_snd_max,
     input logic [255:0] con_snd_wnd,
-    input logic [159:0] con_ptr_desc,
+    input logic [175:0] con_ptr_desc,
     input logic [15:0] con_due_rst,
     input logic [15:0] con_due_syn,
     input logic [15:0] con_due_fin,
@@ -25,12 +25,13 @@ module amb_oe_sched_chk (
     input logic [10:0] sch_frm_len,
     input logic sch_frm_first,
     input logic sch_desc_rd,
+    input logic [9:0] sch_desc_idx,
     input logic sch_ev_valid,
     input logic [3:0] sch_ev_conn,
     input logic [3:0] sch_ev_kind,
     input logic [31:0] sch_ev_seq,
     input logic [10:0] sch_ev_len,
-    input logic [9:0] sch_ev_desc,
+    input logic [10:0] sch_ev_desc,
     input logic sch_ev_skip,
     input logic [4:0] aq_count,
     input logic [1:0] pf_state,
@@ -40,6 +41,7 @@ module amb_oe_sched_chk (
     input logic take4,
     input logic [15:0] stale,
     input logic [3:0] pf_conn,
+    input logic [10:0] pf_pos,
     input logic [3:0] c3_conn,
     input logic [32:0] queued,
     input logic [5:0] late_count,
@@ -68,7 +70,7 @@ module amb_oe_sched_chk (
   // Values of the cycle before, indexed by the frame's connection
   logic [511:0] con_snd_una_q, con_snd_ptr_q, con_snd_max_q, acc_snd_nxt_q;
   logic [255:0] con_snd_wnd_q;
-  logic [159:0] con_ptr_desc_q;
+  logic [175:0] con_ptr_desc_q;
   logic [63:0] con_state_q;
   logic [15:0] con_due_rst_q, con_due_syn_q, con_due_fin_q, acc_group_open_q, stale_q;
   logic [15:0] acc_gate_hold_q;
@@ -109,6 +111,33 @@ module amb_oe_sched_chk (
   a_one_read :
   assert property (@(posedge clk) disable iff (checks_off) sch_desc_rd |=> !sch_desc_rd);
 
+  // The read carries the index of PTR.DESC of its issue cycle, and the candidate keeps the
+  // whole position
+  a_read_at_pointer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_desc_rd |-> pf_pos == con_ptr_desc_q[pf_conn*11+:11] && sch_desc_idx == pf_pos[9:0]);
+
+  // A skip steps over a descriptor inside the ring. The read was issued while the
+  // connection had unsent data, so PTR.DESC lay before the ring tail, and the skip names
+  // the position it read.
+  logic rd_unsent;
+  logic [3:0] rd_conn;
+  logic [10:0] rd_pos;
+  wire [31:0] rd_ahead = acc_snd_nxt_q[pf_conn*32+:32] - con_snd_ptr_q[pf_conn*32+:32];
+
+  always_ff @(posedge clk) begin
+    if (sch_desc_rd) begin
+      rd_conn <= pf_conn;
+      rd_pos <= pf_pos;
+      rd_unsent <= rd_ahead != 32'd0 && !rd_ahead[31];
+    end
+  end
+
+  a_skip_in_ring :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip |->
+      rd_unsent && sch_ev_conn == rd_conn && sch_ev_desc == rd_pos);
+
   // Choice
   a_one_class :
   assert property (@(posedge clk) disable iff (checks_off)
@@ -127,7 +156,7 @@ module amb_oe_sched_chk (
            con_snd_wnd_q[sch_frm_conn*16+:16]));
   a_data_at_pointer :
   assert property (@(posedge clk) disable iff (checks_off)
-      sch_frm_valid && frm_data |-> sch_frm_desc == con_ptr_desc_q[sch_frm_conn*10+:10]);
+      sch_frm_valid && frm_data |-> sch_frm_desc == con_ptr_desc_q[sch_frm_conn*11+:10]);
   a_data_above_gate :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_frm_valid && frm_data && acc_gate_hold_q[sch_frm_conn] |->
@@ -165,13 +194,14 @@ module amb_oe_sched_chk (
       sch_ev_kind == sch_frm_kind && sch_ev_seq == sch_frm_seq);
   a_event_data :
   assert property (@(posedge clk) disable iff (checks_off)
-      sch_frm_valid && frm_data |-> sch_ev_desc == sch_frm_desc && sch_ev_len == sch_frm_len);
+      sch_frm_valid && frm_data |->
+      sch_ev_desc == con_ptr_desc_q[sch_frm_conn*11+:11] && sch_ev_len == sch_frm_len);
   a_skip_alone :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |-> !sch_frm_valid);
   a_skip_at_pointer :
   assert property (@(posedge clk) disable iff (checks_off)
-      sch_ev_valid && sch_ev_skip |-> sch_ev_desc == con_ptr_desc_q[sch_ev_conn*10+:10]);
+      sch_ev_valid && sch_ev_skip |-> sch_ev_desc == con_ptr_desc_q[sch_ev_conn*11+:11]);
   a_no_event_alone :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && !sch_ev_skip |-> sch_frm_valid);
@@ -259,6 +289,7 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .sch_frm_len(sch_frm_len),
     .sch_frm_first(sch_frm_first),
     .sch_desc_rd(sch_desc_rd),
+    .sch_desc_idx(sch_desc_idx),
     .sch_ev_valid(sch_ev_valid),
     .sch_ev_conn(sch_ev_conn),
     .sch_ev_kind(sch_ev_kind),
@@ -274,6 +305,7 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .take4(take4),
     .stale(stale),
     .pf_conn(pf_conn),
+    .pf_pos(pf_pos),
     .c3_conn(c3_conn),
     .queued(queued),
     .late_count(late_count),

@@ -14,11 +14,11 @@ module amb_oe_sched_tb (
     input wire [2:0] or_cmd,
     input wire [3:0] or_cmd_conn,
     input wire [511:0] acc_snd_nxt,
-    input wire [159:0] acc_head,
+    input wire [175:0] acc_head,
     input wire acc_rewind_valid,
     input wire [3:0] acc_rewind_conn,
     input wire [31:0] acc_rewind_seq,
-    input wire [9:0] acc_rewind_desc,
+    input wire [10:0] acc_rewind_desc,
     input wire [15:0] acc_rewind_wait,
     input wire [15:0] acc_gate_hold,
     input wire [511:0] acc_gate_seq,
@@ -71,10 +71,12 @@ module amb_oe_sched_tb (
     input wire acc_adm_write,
     input wire acc_adm_valid,
     input wire [3:0] acc_adm_conn,
-    input wire [9:0] acc_adm_desc,
+    input wire [10:0] acc_adm_desc,
     input wire [31:0] acc_adm_seq,
     input wire [10:0] acc_adm_len,
-    input wire acc_look_live,
+    input wire acc_look_valid,
+    input wire acc_look_found,
+    input wire [10:0] acc_look_desc,
     input wire [15:0] acc_adm_sum,
     input wire [12:0] acc_adm_row,
     input wire acc_adm_ready,
@@ -102,7 +104,9 @@ module amb_oe_sched_tb (
     output wire sch_frm_first,
     output wire sch_desc_rd,
     output wire [9:0] sch_desc_idx,
-    output wire [9:0] con_look_desc
+    output wire con_look_valid,
+    output wire [3:0] con_look_conn,
+    output wire [10:0] con_look_desc
 );
 
   wire [15:0] con_due_ack;
@@ -112,7 +116,7 @@ module amb_oe_sched_tb (
   wire [15:0] con_due_rst;
   wire [15:0] con_due_syn;
   wire [15:0] con_due_wupd;
-  wire [159:0] con_ptr_desc;
+  wire [175:0] con_ptr_desc;
   wire [511:0] con_rcv_nxt;
   wire [511:0] con_snd_max;
   wire [511:0] con_snd_ptr;
@@ -120,7 +124,7 @@ module amb_oe_sched_tb (
   wire [255:0] con_snd_wnd;
   wire [63:0] con_state;
   wire [3:0] sch_ev_conn;
-  wire [9:0] sch_ev_desc;
+  wire [10:0] sch_ev_desc;
   wire [3:0] sch_ev_kind;
   wire [10:0] sch_ev_len;
   wire [31:0] sch_ev_seq;
@@ -154,7 +158,9 @@ module amb_oe_sched_tb (
       .acc_adm_desc(acc_adm_desc),
       .acc_adm_seq(acc_adm_seq),
       .acc_adm_len(acc_adm_len),
-      .acc_look_live(acc_look_live),
+      .acc_look_valid(acc_look_valid),
+      .acc_look_found(acc_look_found),
+      .acc_look_desc(acc_look_desc),
       .rcv_ev_valid(rcv_ev_valid),
       .rcv_ev_conn(rcv_ev_conn),
       .rcv_ev_seq(rcv_ev_seq),
@@ -189,6 +195,8 @@ module amb_oe_sched_tb (
       .con_snd_max(con_snd_max),
       .con_snd_wnd(con_snd_wnd),
       .con_ptr_desc(con_ptr_desc),
+      .con_look_valid(con_look_valid),
+      .con_look_conn(con_look_conn),
       .con_look_desc(con_look_desc),
       .con_rcv_nxt(con_rcv_nxt),
       .con_irs(con_irs),

@@ -9,6 +9,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 CONNS = 16
 MASK = 0xFFFF_FFFF
 RING = 64
+# A descriptor position: the index in bits 9:0 and the ring's wrap bit in bit 10
+INDEX = 0x3FF
+WRAP = 0x400
+LOOK_LAT = 3
 
 CLOSED, SYN_SENT, ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 = 0, 1, 2, 3, 4
 TIME_WAIT, CLOSE_WAIT = 6, 7
@@ -36,8 +40,9 @@ def pack(values, width):
 
 
 class Desc:
-    def __init__(self, conn, seq, length, ready):
+    def __init__(self, conn, pos, seq, length, ready):
         self.conn = conn
+        self.pos = pos
         self.seq = seq
         self.len = length
         self.sum = (seq * 7 + length) & 0xFFFF
@@ -45,6 +50,7 @@ class Desc:
         self.ready = ready
         self.live = True
         self.sent = False
+        self.freed = False
 
     def end(self):
         return (self.seq + self.len) & MASK
@@ -66,9 +72,12 @@ class Env:
         self.cycle = 0
         self.iss = [(0xFFFF_FF00 + 0x0100_0000 * c) & MASK for c in range(CONNS)]
         self.nxt = [0] * CONNS
+        self.log2 = [6] * CONNS
         self.tail = [c * RING for c in range(CONNS)]
+        self.ring = [[] for _ in range(CONNS)]
         self.descs = {}
-        self.look_live = False
+        self.looks = []
+        self.look_reqs = []
         self.group_open = [0] * CONNS
         # Gate queue hold as accept keeps it: the newest data frame's window and number
         self.gate_left = [0] * CONNS
@@ -83,6 +92,7 @@ class Env:
         self.raw_len = 0
         # Descriptor reads in flight and segments to the connection unit
         self.reads = []
+        self.returns = []
         self.segs = []
         self.last_seg = [-100] * CONNS
         # Transmitter
@@ -94,6 +104,7 @@ class Env:
         self.poisoned = []
         # Peer
         self.peer_next = [0] * CONNS
+        self.peer_quiet = False
         self.peer_wnds = [peer_wnd] * CONNS
         self.frames = []
         self.first_end = {}
@@ -119,7 +130,7 @@ class Env:
         dut.or_persist_time.value = 20
         dut.or_time_wait.value = 10
         dut.or_iss.value = pack(self.iss, 32)
-        dut.or_mdesc_log2.value = pack([6] * CONNS, 4)
+        dut.or_mdesc_log2.value = pack(self.log2, 4)
         dut.or_wait_bound.value = self.wait_bound
         dut.rcv_wnd.value = pack([4096] * CONNS, 16)
         self.drive()
@@ -129,16 +140,39 @@ class Env:
         await FallingEdge(dut.clk)
         dut.rst_n.value = 1
 
+    def ring_next(self, c, pos):
+        """The next position round connection c's ring, flipping the wrap bit at its end."""
+        base = c * RING
+        if (pos & INDEX) - base + 1 == 1 << self.log2[c]:
+            return (pos & WRAP) ^ WRAP | base
+        return pos + 1
+
     def head(self, c):
+        """Free every acknowledged or removed message at the front of the ring, as the walker
+        does with reports taken at once, and give the oldest one left, or the tail."""
         if self.cycle == 0:
             return self.tail[c]
         una = self.con("con_snd_una", c, 32)
-        for i in range(RING):
-            idx = c * RING + (self.tail[c] - c * RING + i) % RING
-            desc = self.descs.get(idx)
-            if desc and desc.live and lt(una, desc.end()):
-                return idx
-        return self.tail[c]
+        ring = self.ring[c]
+        while ring and (not self.descs[ring[0] & INDEX].live or
+                        not lt(una, self.descs[ring[0] & INDEX].end())):
+            self.descs[ring.pop(0) & INDEX].freed = True
+        return ring[0] if ring else self.tail[c]
+
+    def room(self, c):
+        self.head(c)
+        return (1 << self.log2[c]) - len(self.ring[c])
+
+    def look_up(self, c, pos):
+        """The first live descriptor from pos on and before the ring tail."""
+        for _ in range(1 << self.log2[c]):
+            if pos == self.tail[c]:
+                break
+            desc = self.descs.get(pos & INDEX)
+            if desc and desc.pos == pos and desc.live and not desc.freed:
+                return 1, pos
+            pos = self.ring_next(c, pos)
+        return 0, 0
 
     def outstanding(self, c):
         una = self.con("con_snd_una", c, 32)
@@ -152,25 +186,27 @@ class Env:
         dut.or_cmd.value = cmd[0] if cmd else 0
         dut.or_cmd_conn.value = cmd[1] if cmd else 0
         dut.acc_snd_nxt.value = pack(self.nxt, 32)
-        dut.acc_head.value = pack([self.head(c) for c in range(CONNS)], 10)
+        dut.acc_head.value = pack([self.head(c) for c in range(CONNS)], 11)
         dut.acc_group_open.value = pack(self.group_open, 1)
         adm = self.adm
         dut.acc_adm_write.value = int(adm is not None)
         dut.acc_adm_valid.value = int(adm is not None)
         if adm:
             dut.acc_adm_conn.value = adm[0]
-            desc = self.descs[adm[1]]
+            desc = self.descs[adm[1] & INDEX]
             dut.acc_adm_desc.value = adm[1]
             dut.acc_adm_seq.value = desc.seq
             dut.acc_adm_len.value = desc.len
             dut.acc_adm_sum.value = desc.sum
             dut.acc_adm_row.value = desc.row
             dut.acc_adm_ready.value = int(desc.ready)
-        # The live bit of the connection unit's look-up descriptor, a cycle later as the
-        # accept unit registers it
-        dut.acc_look_live.value = int(self.look_live)
-        look = self.descs.get(int(dut.con_look_desc.value))
-        self.look_live = look is not None and look.live
+        # Persist look-ups answered LOOK_LAT cycles after the request
+        answer = None
+        if self.looks and self.looks[0][0] == self.cycle:
+            answer = self.looks.pop(0)
+        dut.acc_look_valid.value = int(answer is not None)
+        dut.acc_look_found.value = answer[1] if answer else 0
+        dut.acc_look_desc.value = answer[2] if answer else 0
         ready = None
         if self.ready_q and self.ready_q[0][0] <= self.cycle:
             ready = self.ready_q.pop(0)[1]
@@ -189,6 +225,10 @@ class Env:
             idx = self.reads.pop(0)[1]
             assert idx in self.descs, f"cycle {self.cycle}: read of descriptor {idx} never written"
             resp = self.descs[idx]
+            pf_conn = int(dut.u_sched.pf_conn.value)
+            self.returns.append({"cycle": self.cycle, "conn": pf_conn,
+                                 "pos": int(dut.u_sched.pf_pos.value),
+                                 "ptr": self.con("con_ptr_desc", pf_conn, 11)})
         dut.acc_desc_valid.value = int(resp is not None)
         if resp:
             dut.acc_desc_live.value = int(resp.live)
@@ -238,15 +278,22 @@ class Env:
             self.gate_left[c] = max(self.gate_left[c], self.gate_window)
         dut.or_raw_pending.value = self.raw_pending
         dut.or_raw_len.value = self.raw_len
+        # The look-up sees the descriptors and tails after this cycle's events
+        for c, pos in self.look_reqs:
+            self.looks.append((self.cycle + LOOK_LAT, *self.look_up(c, pos)))
+        self.look_reqs = []
 
     def admit(self, c, length, ready=True, ready_after=10):
         """Admit a message in the coming cycle, as the accept unit would at its edge n + 1."""
-        idx = self.tail[c]
-        desc = Desc(c, self.nxt[c], length, ready)
+        assert self.room(c), f"no free descriptor on connection {c}"
+        pos = self.tail[c]
+        idx = pos & INDEX
+        desc = Desc(c, pos, self.nxt[c], length, ready)
         self.descs[idx] = desc
-        self.tail[c] = c * RING + (idx - c * RING + 1) % RING
+        self.ring[c].append(pos)
+        self.tail[c] = self.ring_next(c, pos)
         self.nxt[c] = (self.nxt[c] + length) & MASK
-        self.adm = (c, idx)
+        self.adm = (c, pos)
         self.adm_cycle[idx] = self.cycle
         self.admitted += 1
         if not ready:
@@ -266,6 +313,8 @@ class Env:
         dut = self.dut
         if int(dut.u_sched.sch_ev_valid.value) and int(dut.u_sched.sch_ev_skip.value):
             self.skips += 1
+        if int(dut.con_look_valid.value):
+            self.look_reqs.append((int(dut.con_look_conn.value), int(dut.con_look_desc.value)))
         if int(dut.sch_desc_rd.value):
             self.reads.append((self.cycle + 2, int(dut.sch_desc_idx.value)))
         if int(dut.sch_frm_valid.value):
@@ -274,6 +323,7 @@ class Env:
                    for name in ("kind", "conn", "seq", "ack", "wnd", "flags", "desc", "len",
                                 "sum", "row", "first")}
             frm["cycle"] = self.cycle
+            frm["pos"] = int(dut.u_sched.sch_ev_desc.value)
             self.frames.append(frm)
             self.check_frame(frm)
             length = frm["len"] if frm["kind"] in (K_DATA, K_RESEND, K_RAW) else 0
@@ -329,7 +379,7 @@ class Env:
             self.raw_pending = 0
         if poison:
             return
-        # Peer
+        # Peer. A quiet peer takes the data but sends nothing until the test acknowledges it.
         if frm["kind"] == K_SYN:
             self.peer_next[c] = (frm["seq"] + 1) & MASK
             self.segment(c, self.cycle + self.ack_delay, seq=IRS, ack=self.peer_next[c],
@@ -338,7 +388,8 @@ class Env:
             length = frm["len"] if frm["kind"] != K_FIN else 1
             if frm["seq"] == self.peer_next[c]:
                 self.peer_next[c] = (self.peer_next[c] + length) & MASK
-            self.segment(c, self.cycle + self.ack_delay, ack=self.peer_next[c])
+            if not self.peer_quiet:
+                self.segment(c, self.cycle + self.ack_delay, ack=self.peer_next[c])
 
     async def step(self):
         self.drive()
@@ -619,6 +670,8 @@ async def starved_classes(dut):
         dut.or_wait_bound.value = bound
         start = len(env.frames)
         raw_due = ack_due = None
+        # A message takes a first beat and at least one payload beat on the message port,
+        # so first beats come every other cycle at most
         for k in range(4 * 40):
             if k == 100:
                 env.raw_pending, env.raw_len = 1, 64
@@ -627,7 +680,11 @@ async def starved_classes(dut):
                             data=1)
                 peer_seq = (peer_seq + 20) & MASK
             env.admit(busy[k % len(busy)], 8)
-            await env.step()
+            for _ in range(2):
+                await env.step()
+                if ack_due is None and raw_due is not None and \
+                        env.con("con_due_ack", 0, 16) >> 7 & 1:
+                    ack_due = env.cycle
             if ack_due is None and raw_due is not None and env.con("con_due_ack", 0, 16) >> 7 & 1:
                 ack_due = env.cycle
 
@@ -726,3 +783,127 @@ async def queued_first_transmissions(dut):
         check_wait(frames, what, due, chosen, limit, 0)
     assert waits[0][2] - raw_due > bound and waits[1][2] - ack_due > bound, \
         "a request went before its bound while class 1 was busy"
+
+
+def data_frames(env, c, seq=None):
+    return [f for f in env.frames if f["conn"] == c and f["kind"] in (K_DATA, K_RESEND)
+            and (seq is None or f["seq"] == seq)]
+
+
+@cocotb.test()
+async def ring_of_one(dut):
+    """A region of one descriptor: each message is admitted once the one before is freed,
+    flips the wrap bit of every position, and leaves once, or again after a poisoned frame."""
+    env = Env(dut, seed=23, peer_wnd=4000)
+    env.log2[0] = 0
+    await env.start()
+    await env.open(0)
+    await env.settle()
+    rng = env.rng
+    for poison_rate in (0.0, 0.3):
+        env.poison_rate = poison_rate
+        start = len(env.frames)
+        sent = []
+        for _ in range(24):
+            for _ in range(2000):
+                if env.room(0):
+                    break
+                await env.step()
+            sent.append(env.descs[env.admit(0, rng.randint(1, 300))])
+            await env.step()
+        env.poison_rate = 0.0
+        await env.settle()
+        assert env.con("con_ptr_desc", 0, 11) == env.tail[0], \
+            f"PTR.DESC {env.con('con_ptr_desc', 0, 11):#x}, tail {env.tail[0]:#x}"
+        for desc in sent:
+            firsts = [f for f in env.frames[start:] if f["kind"] == K_DATA and f["seq"] == desc.seq]
+            assert len(firsts) == 1 and firsts[0]["pos"] == desc.pos, (desc.pos, firsts)
+        resends = [f for f in env.frames[start:] if f["kind"] == K_RESEND]
+        assert bool(resends) == bool(poison_rate), f"{len(resends)} resends at rate {poison_rate}"
+        assert all(f["pos"] in (0, WRAP) for f in data_frames(env, 0))
+
+
+@cocotb.test()
+async def full_ring(dut):
+    """A full region whose messages have all left: the peer acknowledges the oldest, and the
+    next message takes its descriptor. PTR.DESC stays at the tail, so nothing is sent again."""
+    env = Env(dut, seed=29, rto=2000, peer_wnd=60000)
+    for c, log2 in ((1, 1), (2, 2)):
+        env.log2[c] = log2
+    await env.start()
+    for c in (1, 2):
+        await env.open(c)
+    await env.settle()
+    for c in (1, 2):
+        size = 1 << env.log2[c]
+        start = len(env.frames)
+        env.peer_quiet = True
+        msgs = []
+        for _ in range(size):
+            msgs.append(env.descs[env.admit(c, 100)])
+            await env.step()
+        while env.busy or len([f for f in env.frames[start:] if f["kind"] == K_DATA]) < size:
+            await env.step()
+        await env.idle(5)
+        assert env.room(c) == 0 and env.con("con_ptr_desc", c, 11) == env.tail[c]
+        assert env.tail[c] == msgs[0].pos ^ WRAP
+        # Acknowledge the oldest only, and queue the next message as soon as it is freed
+        env.segment(c, env.cycle, ack=msgs[0].end())
+        for _ in range(100):
+            await env.step()
+            if env.room(c):
+                break
+        assert env.room(c) == 1, "the oldest message was never freed"
+        late = env.descs[env.admit(c, 100)]
+        await env.idle(200)
+        frames = [f for f in env.frames[start:] if f["kind"] in (K_DATA, K_RESEND)]
+        assert [f["seq"] for f in frames] == [m.seq for m in msgs] + [late.seq], frames
+        assert frames[-1]["pos"] == late.pos and frames[-1]["kind"] == K_DATA
+        env.peer_quiet = False
+        env.segment(c, env.cycle, ack=late.end())
+        await env.settle()
+
+
+@cocotb.test()
+async def wrap_only_read(dut):
+    """A read of the descriptor at PTR.DESC returns after the walker has freed it and the
+    next message has taken its index with the other wrap bit. PTR.DESC has followed the head
+    to the new position, so the read must not be used even though the index matches."""
+    env = Env(dut, seed=31, tick=2, rto=20)
+    c = 3
+    env.log2[c] = 0
+    await env.start()
+    await env.open(c)
+    await env.settle()
+    env.peer_quiet = True
+    first = env.descs[env.admit(c, 8)]
+    await env.step()
+    for _ in range(400):
+        await env.step()
+        if int(dut.sch_desc_rd.value) and int(dut.sch_desc_idx.value) == first.pos & INDEX:
+            break
+    else:
+        raise AssertionError("no go-back read of the unacknowledged message")
+    read_cycle = env.cycle
+    # The acknowledgement reaches the connection unit while the read is in flight, the
+    # message is freed, and the next one takes the descriptor a cycle later
+    env.segment(c, env.cycle, ack=first.end())
+    await env.step()
+    assert env.room(c), "the acknowledged message was not freed"
+    second = env.descs[env.admit(c, 8)]
+    assert second.pos == first.pos ^ WRAP
+    env.peer_quiet = False
+    await env.idle(2)
+    back = [r for r in env.returns if r["cycle"] == read_cycle + 2]
+    assert back and back[0]["pos"] == first.pos and back[0]["ptr"] == second.pos, \
+        f"the read did not return after PTR.DESC moved on: {back}"
+    # The edge after the return neither holds the read as a candidate nor skips it
+    sched = dut.u_sched
+    assert env.cycle == read_cycle + 3
+    assert int(sched.pf_state.value) != 2, "the stale read was held as a candidate"
+    assert not int(sched.sch_ev_valid.value), "the stale read gave a transmit event"
+    await env.settle()
+    frames = data_frames(env, c, second.seq)
+    assert len(frames) == 1 and frames[0]["kind"] == K_DATA, frames
+    assert frames[0]["pos"] == second.pos, \
+        f"the message left on the stale read of position {frames[0]['pos']:#x}"
