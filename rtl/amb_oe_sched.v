@@ -344,6 +344,8 @@ module amb_oe_sched (
   wire [PW-1:0] pf_ptr_desc = con_ptr_desc[pf_conn*PW+:PW];
   wire [SW-1:0] rd_end = acc_desc_seq + {{(SW - LW) {1'b0}}, acc_desc_len};
   wire pf_return = (pf_state == PF_READ) && !pf_wait && acc_desc_valid;
+  // Compare whole positions. In a small ring the walker can free the descriptor we read and
+  // an admission can take its index with the other wrap bit before the data returns.
   wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_pos;
   wire pf_skip = pf_return && pf_current && (!acc_desc_live || !seq_lt(pf_una, rd_end));
   wire pf_open = pf_return && pf_current && acc_desc_live && seq_lt(pf_una, rd_end);
