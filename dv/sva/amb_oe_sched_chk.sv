@@ -117,9 +117,9 @@ module amb_oe_sched_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       sch_desc_rd |-> pf_pos == con_ptr_desc_q[pf_conn*11+:11] && sch_desc_idx == pf_pos[9:0]);
 
-  // A skip steps over a descriptor inside the ring. The read was issued while the
-  // connection had unsent data, so PTR.DESC lay before the ring tail, and the skip names
-  // the position it read.
+  // A skip names the position its read was issued for, and that read was issued while the
+  // connection had unsent data, so PTR.DESC lay inside the ring then. A descriptor the walker
+  // frees in the return cycle is still skipped, and the connection unit drops that skip.
   logic rd_unsent;
   logic [3:0] rd_conn;
   logic [10:0] rd_pos;
