@@ -6,7 +6,8 @@
 // only selects run through that chain. Timers count down on the tick in parallel, and a
 // scanner takes the expiry of one connection a cycle. Aborts queue so that one leaves a cycle.
 // The persist timer tests the message at SND.MAX, whose length comes from an admission there
-// or from a look-up in a RAM of message lengths that every admission writes.
+// or from a fixed-time search of the accept unit's live flags and a read of a RAM of message
+// lengths that every admission writes.
 module amb_oe_conn (
     clk,
     rst_n,
@@ -34,7 +35,9 @@ module amb_oe_conn (
     acc_adm_desc,
     acc_adm_seq,
     acc_adm_len,
-    acc_look_live,
+    acc_look_valid,
+    acc_look_found,
+    acc_look_desc,
     rcv_ev_valid,
     rcv_ev_conn,
     rcv_ev_seq,
@@ -69,6 +72,8 @@ module amb_oe_conn (
     con_snd_max,
     con_snd_wnd,
     con_ptr_desc,
+    con_look_valid,
+    con_look_conn,
     con_look_desc,
     con_rcv_nxt,
     con_irs,
@@ -107,6 +112,7 @@ module amb_oe_conn (
   localparam integer SW = AMB_OE_SEQ_W;
   localparam integer WW = AMB_OE_WND_W;
   localparam integer DW = AMB_OE_MDESC_AW;
+  localparam integer PW = AMB_OE_DPOS_W;
   localparam integer TW = AMB_OE_TIMER_W;
   localparam integer RW = AMB_OE_RETRY_W;
   localparam integer STW = AMB_OE_STATE_W;
@@ -118,6 +124,10 @@ module amb_oe_conn (
   // Message length word: bits 20:0 of the first sequence number, then the length
   localparam integer LOOK_SW = 21;
   localparam integer LOOK_W = LOOK_SW + LW;
+  localparam integer LAT = AMB_OE_LOOK_LAT;
+  localparam integer QUEUE = 4;
+  localparam integer QUEUE_CW = 4;
+  localparam [QUEUE_CW-1:0] QUEUE_FULL = QUEUE[QUEUE_CW-1:0];
 
   // Timer kinds
   localparam [1:0] TK_NONE = 2'd0;
@@ -165,19 +175,26 @@ module amb_oe_conn (
   input wire [CW-1:0] or_cmd_conn;
 
   input wire [CONNS*SW-1:0] acc_snd_nxt;
-  input wire [CONNS*DW-1:0] acc_head;
+  input wire [CONNS*PW-1:0] acc_head;
   input wire acc_rewind_valid;
   input wire [CW-1:0] acc_rewind_conn;
   input wire [SW-1:0] acc_rewind_seq;
-  input wire [DW-1:0] acc_rewind_desc;
+  input wire [PW-1:0] acc_rewind_desc;
   input wire acc_reject_valid;
   input wire [CW-1:0] acc_reject_conn;
   input wire acc_adm_write;
   input wire [CW-1:0] acc_adm_conn;
-  input wire [DW-1:0] acc_adm_desc;
+  // The lengths RAM takes the index alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PW-1:0] acc_adm_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [SW-1:0] acc_adm_seq;
   input wire [LW-1:0] acc_adm_len;
-  input wire acc_look_live;
+  input wire acc_look_valid;
+  input wire acc_look_found;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [PW-1:0] acc_look_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   input wire rcv_ev_valid;
   input wire [CW-1:0] rcv_ev_conn;
@@ -200,7 +217,7 @@ module amb_oe_conn (
   input wire [AMB_OE_KIND_W-1:0] sch_ev_kind;
   input wire [SW-1:0] sch_ev_seq;
   input wire [LW-1:0] sch_ev_len;
-  input wire [DW-1:0] sch_ev_desc;
+  input wire [PW-1:0] sch_ev_desc;
   input wire sch_ev_skip;
 
   input wire otx_end_valid;
@@ -215,8 +232,10 @@ module amb_oe_conn (
   output reg [CONNS*SW-1:0] con_snd_ptr;
   output reg [CONNS*SW-1:0] con_snd_max;
   output reg [CONNS*WW-1:0] con_snd_wnd;
-  output reg [CONNS*DW-1:0] con_ptr_desc;
-  output reg [DW-1:0] con_look_desc;
+  output reg [CONNS*PW-1:0] con_ptr_desc;
+  output reg con_look_valid;
+  output reg [CW-1:0] con_look_conn;
+  output reg [PW-1:0] con_look_desc;
   output reg [CONNS*SW-1:0] con_rcv_nxt;
   output reg [CONNS*SW-1:0] con_irs;
   output reg [CONNS*MSS_W-1:0] con_peer_mss;
@@ -257,14 +276,24 @@ module amb_oe_conn (
     end
   endfunction
 
-  // Next descriptor in an aligned ring of 2^log2 entries
-  function [DW-1:0] ring_next;
-    input [DW-1:0] desc;
+  // Next position in an aligned ring of 2^log2 descriptors
+  function [PW-1:0] ring_next;
+    input [PW-1:0] pos;
     input [AMB_OE_LOG2_W-1:0] log2;
     reg [DW-1:0] mask;
     begin
       mask = ~({DW{1'b1}} << log2);
-      ring_next = (desc & ~mask) | ((desc + 1'b1) & mask);
+      ring_next[DW-1:0] = (pos[DW-1:0] & ~mask) | ((pos[DW-1:0] + 1'b1) & mask);
+      ring_next[DW] = pos[DW] ^ ((pos[DW-1:0] & mask) == mask);
+    end
+  endfunction
+
+  // Position of a descriptor index that lies at or after the ring's head
+  function [PW-1:0] ring_place;
+    input [DW-1:0] index;
+    input [PW-1:0] head;
+    begin
+      ring_place = {head[DW] ^ (index < head[DW-1:0]), index};
     end
   endfunction
 
@@ -324,15 +353,14 @@ module amb_oe_conn (
   reg [CONNS-1:0] cn_tmr_expired;
   reg [CONNS-1:0] cn_tmr_waited;
   reg [CONNS-1:0] cn_rearm;
-  reg [CONNS*DW-1:0] cn_head;
+  reg [CONNS*PW-1:0] cn_head;
   reg [CONNS-1:0] cn_abort_pend;
   reg [CW-1:0] cn_scan;
   reg [CONNS-1:0] cn_wire_ack;
   reg [CONNS-1:0] cn_wire_wupd;
   reg [CONNS*LW-1:0] cn_rest_len;
   reg [CONNS-1:0] cn_rest_known;
-  reg [CONNS*DW-1:0] cn_max_desc;
-  reg [CONNS*DW-1:0] cn_look_ptr;
+  reg [CONNS*PW-1:0] cn_max_desc;
   reg [CONNS-1:0] cn_look_void;
 
   // Next values
@@ -343,7 +371,7 @@ module amb_oe_conn (
   reg [CONNS*WW-1:0] wnd_d;
   reg [CONNS*SW-1:0] wl1_d;
   reg [CONNS*SW-1:0] wl2_d;
-  reg [CONNS*DW-1:0] pdesc_d;
+  reg [CONNS*PW-1:0] pdesc_d;
   reg [CONNS*SW-1:0] rnxt_d;
   reg [CONNS*SW-1:0] irs_d;
   reg [CONNS*MSS_W-1:0] mss_d;
@@ -363,10 +391,11 @@ module amb_oe_conn (
   reg [CONNS-1:0] wire_wupd_d;
   reg [CONNS*LW-1:0] rest_len_d;
   reg [CONNS-1:0] rest_known_d;
-  reg [CONNS*DW-1:0] max_desc_d;
-  reg [CONNS*DW-1:0] look_ptr_d;
+  reg [CONNS*PW-1:0] max_desc_d;
   reg [CONNS-1:0] look_void_d;
   reg [CONNS-1:0] look_want;
+  reg look_prio_want;
+  reg [PW-1:0] look_prio_desc;
   reg [CONNS*2-1:0] tkind_d;
   reg [CONNS*TW-1:0] tcount_d;
   reg [CONNS-1:0] texp_d;
@@ -390,7 +419,7 @@ module amb_oe_conn (
   reg [WW-1:0] wnd;
   reg [SW-1:0] wl1;
   reg [SW-1:0] wl2;
-  reg [DW-1:0] pdesc;
+  reg [PW-1:0] pdesc;
   reg [SW-1:0] rnxt;
   reg [SW-1:0] irs;
   reg [MSS_W-1:0] mss;
@@ -401,7 +430,7 @@ module amb_oe_conn (
   reg [RW-1:0] retries;
   reg [SW-1:0] nxt;
   reg [SW-1:0] iss;
-  reg [DW-1:0] head;
+  reg [PW-1:0] head;
   reg head_moved;
   reg [AMB_OE_LOG2_W-1:0] ring_log2;
   reg rearm;
@@ -433,14 +462,13 @@ module amb_oe_conn (
   reg wire_ack;
   reg wire_wupd;
 
-  // Bytes from SND.MAX to the end of its message, MAX.DESC and the look pointer
+  // Bytes from SND.MAX to the end of its message, and MAX.DESC
   reg adm_at_max;
   reg [LW-1:0] fit_len;
   reg max_fits;
   reg rest_known;
   reg [LW-1:0] rest_len;
-  reg [DW-1:0] mdesc;
-  reg [DW-1:0] look;
+  reg [PW-1:0] mdesc;
   reg look_void;
 
   reg [SW-1:0] una_before;
@@ -496,40 +524,84 @@ module amb_oe_conn (
   reg [7:0] max_before_tx_next;
   reg [7:0] poison_before_ptr;
   reg [3:0] pdesc_is_tx;
-  reg [DW-1:0] tx_desc_next;
+  reg [PW-1:0] tx_desc_next;
 
-  // Length look-up. A connection that wants a length is picked round robin and registered,
-  // its word is read at con_look_desc in the next cycle without an admission write, and in
-  // the cycle after that the word is compared with SND.MAX. The accept unit registers the
-  // live bit of con_look_desc in every cycle, so the bit that comes with the word is the one
-  // of the read cycle. The result is applied after the chain of events.
-  reg look_req_valid;
-  reg [CW-1:0] look_req_conn;
+  // Persist look-up. A frame event that moves SND.MAX asks at once on a path of its own, whose
+  // answer waits in the hold register. Other wants are picked round robin, only while the
+  // queue has a place for every answer still to come. A held answer is read ahead of the
+  // queue in a cycle without an admission write, and the word is compared with SND.MAX in the
+  // next cycle. Requests, answers and reads of a connection whose length was dropped or set
+  // since they were made are void (cn_look_void, one cycle late, so a request made at the edge
+  // that registered the void is spared).
+  reg look_req_prio;
+  reg [LAT-1:0] look_tag_asked;
+  reg [LAT-1:0] look_tag_live;
+  reg [LAT-1:0] look_tag_prio;
+  reg [LAT*CW-1:0] look_tag_conn;
+  reg look_hold_valid;
+  reg [CW-1:0] look_hold_conn;
+  reg [DW-1:0] look_hold_desc;
+  reg [QUEUE-1:0] look_queue_used;
+  reg [QUEUE-1:0] look_queue_live;
+  reg [QUEUE*CW-1:0] look_queue_conn;
+  reg [QUEUE*DW-1:0] look_queue_desc;
   reg look_read_valid;
   reg [CW-1:0] look_read_conn;
-  reg [DW-1:0] look_read_desc;
-  reg [DW-1:0] look_read_next;
   reg [LOOK_SW-1:0] look_read_max;
   reg [CW-1:0] look_turn;
+  wire [LOOK_W-1:0] look_word;
+
+  reg [LAT-1:0] look_tag_void;
+  reg [QUEUE-1:0] look_queue_void;
+  reg [CONNS-1:0] look_busy;
+  reg look_prio_busy;
+  reg [QUEUE_CW-1:0] look_rr_count;
   reg look_pick;
   reg [CW-1:0] look_pick_conn;
   reg look_later;
   reg [CW-1:0] look_later_conn;
-  wire [LOOK_W-1:0] look_word;
   integer w;
+  integer q;
 
-  // A pick is void when its connection sent the look pointer elsewhere since
-  wire look_issue = look_req_valid && !acc_adm_write;
-  wire look_req_void = cn_look_void[look_req_conn];
-  wire look_free = !look_req_valid || look_issue || look_req_void;
-
-  // Next descriptor around the ring
-  wire [AMB_OE_LOG2_W-1:0] look_req_log2 =
-      or_mdesc_log2[look_req_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
-  wire [DW-1:0] look_req_next = ring_next(con_look_desc, look_req_log2);
-
+  // Void entries and connections with a request on its way
   always @* begin
-    // First wanting connection from the turn on, else the first of all
+    look_busy = {CONNS{1'b0}};
+    look_prio_busy = look_hold_valid || (con_look_valid && look_req_prio);
+    look_rr_count = {{(QUEUE_CW - 1) {1'b0}}, con_look_valid && !look_req_prio};
+    if (con_look_valid) begin
+      look_busy[con_look_conn] = 1'b1;
+    end
+    for (q = 0; q < LAT; q = q + 1) begin
+      look_tag_void[q] = cn_look_void[look_tag_conn[q*CW+:CW]];
+      if (look_tag_live[q]) begin
+        look_busy[look_tag_conn[q*CW+:CW]] = 1'b1;
+      end
+      if (look_tag_asked[q] && look_tag_prio[q]) begin
+        look_prio_busy = 1'b1;
+      end
+      if (look_tag_asked[q] && !look_tag_prio[q]) begin
+        look_rr_count = look_rr_count + 1'b1;
+      end
+    end
+    for (q = 0; q < QUEUE; q = q + 1) begin
+      look_queue_void[q] = cn_look_void[look_queue_conn[q*CW+:CW]];
+      if (look_queue_used[q]) begin
+        look_rr_count = look_rr_count + 1'b1;
+      end
+      if (look_queue_used[q] && look_queue_live[q]) begin
+        look_busy[look_queue_conn[q*CW+:CW]] = 1'b1;
+      end
+    end
+    if (look_hold_valid) begin
+      look_busy[look_hold_conn] = 1'b1;
+    end
+    if (look_read_valid) begin
+      look_busy[look_read_conn] = 1'b1;
+    end
+  end
+
+  // Round robin pick: first wanting connection from the turn on, else the first of all
+  always @* begin
     look_pick = 1'b0;
     look_pick_conn = {CW{1'b0}};
     look_later = 1'b0;
@@ -549,33 +621,114 @@ module amb_oe_conn (
     end
   end
 
+  wire look_prio_go = look_prio_want && !look_prio_busy;
+  wire look_rr_go = look_pick && !look_prio_go && look_rr_count < QUEUE_FULL;
+
+  // Answer of the request made LAT cycles ago
+  wire look_answer = acc_look_valid && acc_look_found && look_tag_live[LAT-1] &&
+      !look_tag_void[LAT-1];
+  wire [CW-1:0] look_answer_conn = look_tag_conn[(LAT-1)*CW+:CW];
+  wire look_answer_hold = look_answer && look_tag_prio[LAT-1];
+  wire look_answer_queue = look_answer && !look_tag_prio[LAT-1];
+
+  // Read in a cycle without an admission write, the held answer first
+  wire look_hold_live = look_hold_valid && !cn_look_void[look_hold_conn];
+  wire look_head_live = look_queue_used[0] && look_queue_live[0] && !look_queue_void[0];
+  wire look_rd = !acc_adm_write && (look_hold_live || look_head_live);
+  wire [CW-1:0] look_rd_conn = look_hold_live ? look_hold_conn : look_queue_conn[CW-1:0];
+  wire [DW-1:0] look_rd_desc = look_hold_live ? look_hold_desc : look_queue_desc[DW-1:0];
+  wire look_hold_pop = look_hold_valid && (!look_hold_live || !acc_adm_write);
+  wire look_queue_pop = look_queue_used[0] &&
+      (!look_head_live || (!acc_adm_write && !look_hold_live));
+
+  // Queue: the head leaves when read or void, and an answer goes to the first free place
+  reg [QUEUE-1:0] queue_used_d;
+  reg [QUEUE-1:0] queue_live_d;
+  reg [QUEUE*CW-1:0] queue_conn_d;
+  reg [QUEUE*DW-1:0] queue_desc_d;
+  reg queue_placed;
+
+  always @* begin
+    queue_used_d = look_queue_used;
+    queue_live_d = look_queue_live & ~look_queue_void;
+    queue_conn_d = look_queue_conn;
+    queue_desc_d = look_queue_desc;
+    if (look_queue_pop) begin
+      queue_used_d = queue_used_d >> 1;
+      queue_live_d = queue_live_d >> 1;
+      queue_conn_d = queue_conn_d >> CW;
+      queue_desc_d = queue_desc_d >> DW;
+    end
+    queue_placed = 1'b0;
+    for (q = 0; q < QUEUE; q = q + 1) begin
+      if (look_answer_queue && !queue_used_d[q] && !queue_placed) begin
+        queue_placed = 1'b1;
+        queue_used_d[q] = 1'b1;
+        queue_live_d[q] = 1'b1;
+        queue_conn_d[q*CW+:CW] = look_answer_conn;
+        queue_desc_d[q*DW+:DW] = acc_look_desc[DW-1:0];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_req_valid <= 1'b0;
-      look_req_conn <= {CW{1'b0}};
-      con_look_desc <= {DW{1'b0}};
+      con_look_valid <= 1'b0;
+      con_look_conn <= {CW{1'b0}};
+      con_look_desc <= {PW{1'b0}};
+      look_req_prio <= 1'b0;
+      look_turn <= {CW{1'b0}};
+      look_tag_asked <= {LAT{1'b0}};
+      look_tag_live <= {LAT{1'b0}};
+      look_tag_prio <= {LAT{1'b0}};
+      look_tag_conn <= {(LAT * CW) {1'b0}};
+      look_hold_valid <= 1'b0;
+      look_hold_conn <= {CW{1'b0}};
+      look_hold_desc <= {DW{1'b0}};
+      look_queue_used <= {QUEUE{1'b0}};
+      look_queue_live <= {QUEUE{1'b0}};
+      look_queue_conn <= {(QUEUE * CW) {1'b0}};
+      look_queue_desc <= {(QUEUE * DW) {1'b0}};
       look_read_valid <= 1'b0;
       look_read_conn <= {CW{1'b0}};
-      look_read_desc <= {DW{1'b0}};
-      look_read_next <= {DW{1'b0}};
       look_read_max <= {LOOK_SW{1'b0}};
-      look_turn <= {CW{1'b0}};
     end else begin
-      if (look_free) begin
-        look_req_valid <= look_pick;
-        if (look_pick) begin
-          look_req_conn <= look_pick_conn;
-          con_look_desc <= cn_look_ptr[look_pick_conn*DW+:DW];
-          look_turn <= look_pick_conn + 1'b1;
-        end
+      // Request
+      con_look_valid <= look_prio_go || look_rr_go;
+      look_req_prio <= look_prio_go;
+      if (look_prio_go) begin
+        con_look_conn <= sch_ev_conn;
+        con_look_desc <= look_prio_desc;
+      end else if (look_rr_go) begin
+        con_look_conn <= look_pick_conn;
+        con_look_desc <= max_desc_d[look_pick_conn*PW+:PW];
+        look_turn <= look_pick_conn + 1'b1;
       end
 
-      look_read_valid <= look_issue && !look_req_void;
-      if (look_issue) begin
-        look_read_conn <= look_req_conn;
-        look_read_desc <= con_look_desc;
-        look_read_next <= look_req_next;
-        look_read_max <= con_snd_max[look_req_conn*SW+:LOOK_SW];
+      // Requests on their way to the answer
+      look_tag_asked <= {look_tag_asked[LAT-2:0], con_look_valid};
+      look_tag_live <= {look_tag_live[LAT-2:0] & ~look_tag_void[LAT-2:0], con_look_valid};
+      look_tag_prio <= {look_tag_prio[LAT-2:0], look_req_prio};
+      look_tag_conn <= {look_tag_conn[(LAT-1)*CW-1:0], con_look_conn};
+
+      // Held answer and queue
+      if (look_answer_hold) begin
+        look_hold_valid <= 1'b1;
+        look_hold_conn <= look_answer_conn;
+        look_hold_desc <= acc_look_desc[DW-1:0];
+      end else if (look_hold_pop) begin
+        look_hold_valid <= 1'b0;
+      end
+      look_queue_used <= queue_used_d;
+      look_queue_live <= queue_live_d;
+      look_queue_conn <= queue_conn_d;
+      look_queue_desc <= queue_desc_d;
+
+      // Read
+      look_read_valid <= look_rd;
+      if (look_rd) begin
+        look_read_conn <= look_rd_conn;
+        look_read_max <= con_snd_max[look_rd_conn*SW+:LOOK_SW];
       end
     end
   end
@@ -586,26 +739,26 @@ module amb_oe_conn (
       .AW(DW)
   ) u_lengths (
       .clk(clk),
-      .ram_en(acc_adm_write || look_req_valid),
+      .ram_en(acc_adm_write || look_rd),
       .ram_we(acc_adm_write),
-      .ram_addr(acc_adm_write ? acc_adm_desc : con_look_desc),
+      .ram_addr(acc_adm_write ? acc_adm_desc[DW-1:0] : look_rd_desc),
       .ram_wdata({acc_adm_seq[LOOK_SW-1:0], acc_adm_len}),
       .ram_rdata(look_word)
   );
 
-  // A read that comes back is dropped when its connection sent the look pointer elsewhere in
-  // the read cycle, or when an admission writes its descriptor now. A removed message moves
-  // the look pointer on, and so does a live one that ends at or before SND.MAX. A live one
-  // that starts after SND.MAX leaves it in place.
+  // Compare. A message that holds SND.MAX gives the rest of its length. Any other word
+  // changes nothing, and the connection asks again while it still wants.
   wire [LOOK_SW-1:0] look_seq = look_word[LOOK_W-1:LW];
   wire [LW-1:0] look_len = look_word[LW-1:0];
   wire [LOOK_SW-1:0] look_dist = look_read_max - look_seq;
-  wire look_back = look_read_valid && !cn_look_void[look_read_conn] &&
-      !(acc_adm_write && acc_adm_desc == look_read_desc);
+  wire look_back = look_read_valid && !cn_look_void[look_read_conn];
   wire look_near = look_dist[LOOK_SW-1:LW] == {(LOOK_SW - LW) {1'b0}};
-  wire look_hit = look_back && acc_look_live && look_near && look_dist[LW-1:0] < look_len;
-  wire look_on = look_back && (!acc_look_live || (!look_dist[LOOK_SW-1] && !look_hit));
+  wire look_hit = look_back && look_near && look_dist[LW-1:0] < look_len;
   wire [LW-1:0] look_rest = look_len - look_dist[LW-1:0];
+
+  // A frame event's own request needs its connection's SND.NXT past the frame
+  wire [SW-1:0] tx_conn_nxt = acc_snd_nxt[sch_ev_conn*SW+:SW];
+  wire tx_end_before_nxt = seq_lt(tx_end, tx_conn_nxt);
 
   integer c;
 
@@ -638,8 +791,9 @@ module amb_oe_conn (
     rest_len_d = cn_rest_len;
     rest_known_d = cn_rest_known;
     max_desc_d = cn_max_desc;
-    look_ptr_d = cn_look_ptr;
     look_void_d = {CONNS{1'b0}};
+    look_prio_want = 1'b0;
+    look_prio_desc = {PW{1'b0}};
     tkind_d = cn_tmr_kind;
     tcount_d = con_timer;
     texp_d = cn_tmr_expired;
@@ -663,7 +817,7 @@ module amb_oe_conn (
       wnd = con_snd_wnd[c*WW+:WW];
       wl1 = cn_wl1[c*SW+:SW];
       wl2 = cn_wl2[c*SW+:SW];
-      pdesc = con_ptr_desc[c*DW+:DW];
+      pdesc = con_ptr_desc[c*PW+:PW];
       rnxt = con_rcv_nxt[c*SW+:SW];
       irs = con_irs[c*SW+:SW];
       mss = con_peer_mss[c*MSS_W+:MSS_W];
@@ -674,8 +828,8 @@ module amb_oe_conn (
       retries = con_retries[c*RW+:RW];
       nxt = acc_snd_nxt[c*SW+:SW];
       iss = or_iss[c*SW+:SW];
-      head = acc_head[c*DW+:DW];
-      head_moved = head != cn_head[c*DW+:DW];
+      head = acc_head[c*PW+:PW];
+      head_moved = head != cn_head[c*PW+:PW];
       ring_log2 = or_mdesc_log2[c*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
       own_syn = con_due_syn[c];
       own_fin = con_due_fin[c];
@@ -712,8 +866,7 @@ module amb_oe_conn (
                       con_snd_wnd[c*WW+:WW]);
       look_want[c] = data_state(con_state[c*STW+:STW]) &&
           seq_lt(con_snd_max[c*SW+:SW], nxt) && !cn_rest_known[c] && !adm_at_max &&
-          !(look_req_valid && look_req_conn == c[CW-1:0]) &&
-          !(look_read_valid && look_read_conn == c[CW-1:0]);
+          !look_busy[c];
       want = timer_want(
         con_state[c*STW+:STW],
         con_snd_una[c*SW+:SW],
@@ -725,15 +878,19 @@ module amb_oe_conn (
 
       // The walker has freed the descriptor at PTR.DESC when its head was there a cycle ago
       // and has moved since. The head moves by at most one a cycle, so PTR.DESC is then
-      // behind the head and is taken as the head. MAX.DESC follows the same rule.
+      // behind the head and is taken as the head. MAX.DESC follows the same rule, and a
+      // look-up from the freed position is void. These are positions, so a PTR.DESC at the
+      // tail of a full ring (the head's index, the other wrap bit) stays where it is.
       pdesc_src = PD_START;
-      if (pdesc == cn_head[c*DW+:DW] && head_moved) begin
+      if (pdesc == cn_head[c*PW+:PW] && head_moved) begin
         pdesc = head;
         pdesc_src = PD_HEAD;
       end
-      mdesc = cn_max_desc[c*DW+:DW];
-      if (mdesc == cn_head[c*DW+:DW] && head_moved) begin
+      look_void = 1'b0;
+      mdesc = cn_max_desc[c*PW+:PW];
+      if (mdesc == cn_head[c*PW+:PW] && head_moved) begin
         mdesc = head;
+        look_void = 1'b1;
       end
 
       // Every order the events below ask for is taken here, between the values SND.PTR,
@@ -782,7 +939,7 @@ module amb_oe_conn (
       poison_before_ptr[SRC_TX_NEXT] = poison_before_tx_next;
 
       pdesc_is_tx = 4'd0;
-      pdesc_is_tx[PD_START] = con_ptr_desc[c*DW+:DW] == sch_ev_desc;
+      pdesc_is_tx[PD_START] = con_ptr_desc[c*PW+:PW] == sch_ev_desc;
       pdesc_is_tx[PD_HEAD] = head == sch_ev_desc;
       pdesc_is_tx[PD_REWIND] = acc_rewind_desc == sch_ev_desc;
       tx_desc_next = ring_next(sch_ev_desc, ring_log2);
@@ -1036,7 +1193,7 @@ module amb_oe_conn (
           ) && !poison_before_una && poison_before_nxt && poison_before_ptr[ptr_src]) begin
         ptr = poison_seq;
         ptr_src = SRC_LATE;
-        pdesc = otx_end_desc;
+        pdesc = ring_place(otx_end_desc, head);
         pdesc_src = PD_LATE;
       end
 
@@ -1143,39 +1300,30 @@ module amb_oe_conn (
       end
 
       // Length of the message at SND.MAX. A look-up result and an admission at SND.MAX set
-      // it. Every move of SND.MAX, a rewind at or before it and a state that sends no data
-      // drop it and send the look pointer back to MAX.DESC. The look pointer also follows
-      // the walker's head off a freed descriptor, which an admission could reuse.
+      // it, and every move of SND.MAX, a rewind at or before it and a state that sends no
+      // data drop it. A frame event that moved SND.MAX asks for the next message at once.
       rest_known = cn_rest_known[c];
       rest_len = cn_rest_len[c*LW+:LW];
-      look = cn_look_ptr[c*DW+:DW];
-      look_void = 1'b0;
-      if (look_read_conn == c[CW-1:0]) begin
-        if (look_hit) begin
-          rest_known = 1'b1;
-          rest_len = look_rest;
-        end
-        if (look_on) begin
-          look = look_read_next;
-        end
-      end
-      if (look == cn_head[c*DW+:DW] && head_moved) begin
-        look = head;
-        look_void = 1'b1;
+      if (look_read_conn == c[CW-1:0] && look_hit) begin
+        rest_known = 1'b1;
+        rest_len = look_rest;
       end
       if (adm_at_max) begin
         rest_known = 1'b1;
         rest_len = acc_adm_len;
+        look_void = 1'b1;
       end
       if (max_src != SRC_START || (rewound && rewind_at_max) || !data_state(st)) begin
         rest_known = 1'b0;
-        look = mdesc;
         look_void = 1'b1;
+      end
+      if (sch_ev_conn == c[CW-1:0]) begin
+        look_prio_want = max_src == SRC_TX_END && data_state(st) && tx_end_before_nxt;
+        look_prio_desc = mdesc;
       end
       rest_known_d[c] = rest_known;
       rest_len_d[c*LW+:LW] = rest_len;
-      max_desc_d[c*DW+:DW] = mdesc;
-      look_ptr_d[c*DW+:DW] = look;
+      max_desc_d[c*PW+:PW] = mdesc;
       look_void_d[c] = look_void;
 
       // Timer, one cycle behind the state it follows
@@ -1211,7 +1359,7 @@ module amb_oe_conn (
       wnd_d[c*WW+:WW] = wnd;
       wl1_d[c*SW+:SW] = wl1;
       wl2_d[c*SW+:SW] = wl2;
-      pdesc_d[c*DW+:DW] = pdesc;
+      pdesc_d[c*PW+:PW] = pdesc;
       rnxt_d[c*SW+:SW] = rnxt;
       irs_d[c*SW+:SW] = irs;
       mss_d[c*MSS_W+:MSS_W] = mss;
@@ -1274,7 +1422,7 @@ module amb_oe_conn (
       con_snd_wnd <= {(CONNS * WW) {1'b0}};
       cn_wl1 <= {(CONNS * SW) {1'b0}};
       cn_wl2 <= {(CONNS * SW) {1'b0}};
-      con_ptr_desc <= {(CONNS * DW) {1'b0}};
+      con_ptr_desc <= {(CONNS * PW) {1'b0}};
       con_rcv_nxt <= {(CONNS * SW) {1'b0}};
       con_irs <= {(CONNS * SW) {1'b0}};
       con_peer_mss <= {CONNS{MSS_DEFAULT}};
@@ -1295,7 +1443,7 @@ module amb_oe_conn (
       con_timer <= {(CONNS * TW) {1'b0}};
       cn_tmr_expired <= {CONNS{1'b0}};
       cn_tmr_waited <= {CONNS{1'b0}};
-      cn_head <= {(CONNS * DW) {1'b0}};
+      cn_head <= {(CONNS * PW) {1'b0}};
       cn_rearm <= {CONNS{1'b0}};
       cn_abort_pend <= {CONNS{1'b0}};
       cn_scan <= {CW{1'b0}};
@@ -1303,8 +1451,7 @@ module amb_oe_conn (
       cn_wire_wupd <= {CONNS{1'b0}};
       cn_rest_len <= {(CONNS * LW) {1'b0}};
       cn_rest_known <= {CONNS{1'b0}};
-      cn_max_desc <= {(CONNS * DW) {1'b0}};
-      cn_look_ptr <= {(CONNS * DW) {1'b0}};
+      cn_max_desc <= {(CONNS * PW) {1'b0}};
       cn_look_void <= {CONNS{1'b0}};
     end else begin
       con_state <= state_d;
@@ -1344,7 +1491,6 @@ module amb_oe_conn (
       cn_rest_len <= rest_len_d;
       cn_rest_known <= rest_known_d;
       cn_max_desc <= max_desc_d;
-      cn_look_ptr <= look_ptr_d;
       cn_look_void <= look_void_d;
     end
   end

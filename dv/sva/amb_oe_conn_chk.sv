@@ -14,15 +14,17 @@ module amb_oe_conn_chk (
     input logic [3:0] sch_ev_conn,
     input logic sch_ev_skip,
     input logic [3:0] sch_ev_kind,
+    input logic [31:0] sch_ev_seq,
+    input logic [10:0] sch_ev_len,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
     input logic [511:0] acc_snd_nxt,
     input logic acc_adm_write,
     input logic [3:0] acc_adm_conn,
-    input logic [9:0] acc_adm_desc,
+    input logic [10:0] acc_adm_desc,
     input logic [31:0] acc_adm_seq,
     input logic [10:0] acc_adm_len,
-    input logic acc_look_live,
+    input logic acc_look_valid,
     input logic otx_end_valid,
     input logic [3:0] otx_end_conn,
     input logic [2:0] otx_end_poison,
@@ -54,9 +56,11 @@ module amb_oe_conn_chk (
     input logic [15:0] cn_wire_wupd,
     input logic [175:0] cn_rest_len,
     input logic [15:0] cn_rest_known,
+    input logic [2:0] look_tag_asked,
+    input logic look_rd,
+    input logic [9:0] look_rd_desc,
     input logic look_read_valid,
     input logic [3:0] look_read_conn,
-    input logic [9:0] look_read_desc,
     input logic look_back,
     input logic [20:0] look_dist
 );
@@ -82,6 +86,15 @@ module amb_oe_conn_chk (
     logic [31:0] diff;
     diff = b - a;
     return !diff[31];
+  endfunction
+
+  function automatic logic seq_lt(input logic [31:0] a, input logic [31:0] b);
+    return a != b && seq_le(a, b);
+  endfunction
+
+  function automatic logic sends_data(input logic [3:0] st);
+    return st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 || st == ST_CLOSING ||
+        st == ST_CLOSE_WAIT || st == ST_LAST_ACK;
   endfunction
 
   // A message of len bytes from seq ends at or before una + wnd
@@ -115,29 +128,33 @@ module amb_oe_conn_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |-> sch_ev_kind == 4'd0);
 
-  // The look pointer never passes the message that holds SND.MAX
-  a_look_not_ahead :
+  // The accept unit answers every look-up request three cycles later, and only those
+  a_look_answer_in_order :
   assert property (@(posedge clk) disable iff (checks_off)
-      look_back && acc_look_live |-> !look_dist[20]);
+      acc_look_valid == look_tag_asked[2]);
+
+  // The answer never lies past the message that holds SND.MAX
+  a_look_not_ahead :
+  assert property (@(posedge clk) disable iff (checks_off) look_back |-> !look_dist[20]);
 
   // Our own copy of every admission's first sequence number and length, by descriptor
   logic [31:0] shadow_seq[1024];
   logic [10:0] shadow_len[1024];
   always_ff @(posedge clk) begin
     if (acc_adm_write) begin
-      shadow_seq[acc_adm_desc] <= acc_adm_seq;
-      shadow_len[acc_adm_desc] <= acc_adm_len;
+      shadow_seq[acc_adm_desc[9:0]] <= acc_adm_seq;
+      shadow_len[acc_adm_desc[9:0]] <= acc_adm_len;
     end
   end
 
-  // An admission at SND.MAX, and the look-up read that came back, of the cycle before
+  // An admission at SND.MAX, and the look-up compare, of the cycle before
   logic [15:0] adm_at_max;
   logic [15:0] adm_at_max_q;
   logic [15:0] cn_rest_known_q;
+  logic [9:0] look_read_desc;
   logic look_read_valid_q;
   logic [3:0] look_read_conn_q;
   logic [9:0] look_read_desc_q;
-  logic acc_look_live_q;
   logic [31:0] look_max_q;
 
   always_comb begin
@@ -149,10 +166,10 @@ module amb_oe_conn_chk (
   always_ff @(posedge clk) begin
     adm_at_max_q <= adm_at_max;
     cn_rest_known_q <= cn_rest_known;
+    if (look_rd) look_read_desc <= look_rd_desc;
     look_read_valid_q <= look_read_valid;
     look_read_conn_q <= look_read_conn;
     look_read_desc_q <= look_read_desc;
-    acc_look_live_q <= acc_look_live;
     look_max_q <= con_snd_max[look_read_conn*32+:32];
   end
 
@@ -166,11 +183,60 @@ module amb_oe_conn_chk (
   logic [63:0] con_state_q;
   logic [15:0] cn_abort_pend_q;
   logic [15:0] cn_tmr_expired_q;
+  logic [255:0] con_rto_q;
+  logic [15:0] or_rto_init_q;
+  logic [15:0] or_rto_max_q;
+  logic [511:0] con_snd_max_q;
 
   always_ff @(posedge clk) begin
     con_state_q <= con_state;
     cn_abort_pend_q <= cn_abort_pend;
     cn_tmr_expired_q <= cn_tmr_expired;
+    con_rto_q <= con_rto;
+    or_rto_init_q <= or_rto_init;
+    or_rto_max_q <= or_rto_max;
+    con_snd_max_q <= con_snd_max;
+  end
+
+  // Persist length bound. A frame event that moved SND.MAX with SND.MAX before SND.NXT
+  // starts a count, which ends once the length is known, SND.MAX moves again, SND.NXT is no
+  // longer past SND.MAX (the next message removed or not yet admitted) or the connection
+  // leaves the states that send data.
+  logic tx_moves_q;
+  logic [3:0] tx_conn_q;
+  logic [31:0] tx_end_q;
+  logic [15:0] bound_on;
+  logic [4:0] bound_age[16];
+  logic [15:0] bound_start;
+  logic [15:0] bound_done;
+  logic [15:0] bound_moved;
+
+  always_comb begin
+    for (int c = 0; c < 16; c++) begin
+      bound_start[c] = tx_moves_q && tx_conn_q == c && con_snd_max[c*32+:32] == tx_end_q &&
+          con_snd_max_q[c*32+:32] != tx_end_q;
+      bound_done[c] = cn_rest_known[c] || !sends_data(con_state[c*4+:4]) ||
+          !seq_lt(con_snd_max[c*32+:32], acc_snd_nxt[c*32+:32]);
+      bound_moved[c] = con_snd_max[c*32+:32] != con_snd_max_q[c*32+:32];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tx_moves_q <= sch_ev_valid && !sch_ev_skip && (sch_ev_kind == 4'd1 || sch_ev_kind == 4'd2);
+    tx_conn_q <= sch_ev_conn;
+    tx_end_q <= sch_ev_seq + {21'd0, sch_ev_len};
+    for (int c = 0; c < 16; c++) begin
+      if (checks_off) begin
+        bound_on[c] <= 1'b0;
+      end else if (bound_start[c] && !bound_done[c]) begin
+        bound_on[c] <= 1'b1;
+        bound_age[c] <= 5'd2;
+      end else if (bound_done[c] || bound_moved[c]) begin
+        bound_on[c] <= 1'b0;
+      end else if (bound_on[c]) begin
+        bound_age[c] <= bound_age[c] + 5'd1;
+      end
+    end
   end
 
   genvar g;
@@ -248,9 +314,13 @@ module amb_oe_conn_chk (
       a_lookup_length :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_rest_known[g] && !cn_rest_known_q[g] && !adm_at_max_q[g] |->
-          look_read_valid_q && look_read_conn_q == g && acc_look_live_q &&
+          look_read_valid_q && look_read_conn_q == g &&
           look_shadow_into < {21'd0, look_shadow_len} &&
           cn_rest_len[g*11+:11] == look_shadow_len - look_shadow_into[10:0]);
+      // The length of the message after a frame event's is known 16 cycles after the event
+      a_persist_length_bound :
+      assert property (@(posedge clk) disable iff (checks_off)
+          bound_on[g] && bound_age[g] >= 5'd16 |-> bound_done[g] || bound_moved[g]);
       a_length_data_state :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_rest_known[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
@@ -278,10 +348,12 @@ module amb_oe_conn_chk (
       a_retries_bound :
       assert property (@(posedge clk) disable iff (checks_off)
           $stable(or_retry_limit) |-> con_retries[g*4+:4] <= or_retry_limit);
+      // A connection keeps its timeout across register writes, so the bound is checked
+      // when a timeout is set, against the registers that set it
       a_rto_bound :
       assert property (@(posedge clk) disable iff (checks_off)
-          ##1 $stable(or_rto_init) && $stable(or_rto_max) && st != ST_CLOSED |->
-          con_rto[g*16+:16] <= (or_rto_init > or_rto_max ? or_rto_init : or_rto_max));
+          ##1 con_rto[g*16+:16] != con_rto_q[g*16+:16] |->
+          con_rto[g*16+:16] <= (or_rto_init_q > or_rto_max_q ? or_rto_init_q : or_rto_max_q));
       a_send_limit :
       assert property (@(posedge clk) disable iff (checks_off) con_send_limit[g*11+:11] <= 11'd1460);
 
@@ -312,6 +384,8 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_conn(sch_ev_conn),
     .sch_ev_skip(sch_ev_skip),
     .sch_ev_kind(sch_ev_kind),
+    .sch_ev_seq(sch_ev_seq),
+    .sch_ev_len(sch_ev_len),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
     .acc_snd_nxt(acc_snd_nxt),
@@ -320,7 +394,7 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .acc_adm_desc(acc_adm_desc),
     .acc_adm_seq(acc_adm_seq),
     .acc_adm_len(acc_adm_len),
-    .acc_look_live(acc_look_live),
+    .acc_look_valid(acc_look_valid),
     .otx_end_valid(otx_end_valid),
     .otx_end_conn(otx_end_conn),
     .otx_end_poison(otx_end_poison),
@@ -352,9 +426,11 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .cn_wire_wupd(cn_wire_wupd),
     .cn_rest_len(cn_rest_len),
     .cn_rest_known(cn_rest_known),
+    .look_tag_asked(look_tag_asked),
+    .look_rd(look_rd),
+    .look_rd_desc(look_rd_desc),
     .look_read_valid(look_read_valid),
     .look_read_conn(look_read_conn),
-    .look_read_desc(look_read_desc),
     .look_back(look_back),
     .look_dist(look_dist)
 );
