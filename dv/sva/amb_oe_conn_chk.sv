@@ -16,6 +16,8 @@ module amb_oe_conn_chk (
     input logic [3:0] sch_ev_kind,
     input logic [31:0] sch_ev_seq,
     input logic [10:0] sch_ev_len,
+    input logic acc_rewind_valid,
+    input logic [3:0] acc_rewind_conn,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
     input logic [511:0] acc_snd_nxt,
@@ -201,7 +203,12 @@ module amb_oe_conn_chk (
   // Persist length bound. A frame event that moved SND.MAX with SND.MAX before SND.NXT
   // starts a count, which ends once the length is known, SND.MAX moves again, SND.NXT is no
   // longer past SND.MAX (the next message removed or not yet admitted) or the connection
-  // leaves the states that send data.
+  // leaves the states that send data. A rewind that has moved SND.NXT back and not yet
+  // reached the unit can leave SND.MAX past messages admitted again at the old sequence
+  // numbers, so no count runs from the move of SND.NXT until the rewind arrives.
+  logic [511:0] acc_snd_nxt_q;
+  logic [15:0] nxt_back;
+  logic [15:0] rewind_waits;
   logic tx_moves_q;
   logic [3:0] tx_conn_q;
   logic [31:0] tx_end_q;
@@ -218,6 +225,7 @@ module amb_oe_conn_chk (
       bound_done[c] = cn_rest_known[c] || !sends_data(con_state[c*4+:4]) ||
           !seq_lt(con_snd_max[c*32+:32], acc_snd_nxt[c*32+:32]);
       bound_moved[c] = con_snd_max[c*32+:32] != con_snd_max_q[c*32+:32];
+      nxt_back[c] = seq_lt(acc_snd_nxt[c*32+:32], acc_snd_nxt_q[c*32+:32]);
     end
   end
 
@@ -225,13 +233,21 @@ module amb_oe_conn_chk (
     tx_moves_q <= sch_ev_valid && !sch_ev_skip && (sch_ev_kind == 4'd1 || sch_ev_kind == 4'd2);
     tx_conn_q <= sch_ev_conn;
     tx_end_q <= sch_ev_seq + {21'd0, sch_ev_len};
+    acc_snd_nxt_q <= acc_snd_nxt;
     for (int c = 0; c < 16; c++) begin
+      if (checks_off || (con_open_valid && con_open_conn == c)) begin
+        rewind_waits[c] <= 1'b0;
+      end else if (nxt_back[c]) begin
+        rewind_waits[c] <= 1'b1;
+      end else if (acc_rewind_valid && acc_rewind_conn == c) begin
+        rewind_waits[c] <= 1'b0;
+      end
       if (checks_off) begin
         bound_on[c] <= 1'b0;
-      end else if (bound_start[c] && !bound_done[c]) begin
+      end else if (bound_start[c] && !bound_done[c] && !rewind_waits[c] && !nxt_back[c]) begin
         bound_on[c] <= 1'b1;
         bound_age[c] <= 5'd2;
-      end else if (bound_done[c] || bound_moved[c]) begin
+      end else if (bound_done[c] || bound_moved[c] || nxt_back[c]) begin
         bound_on[c] <= 1'b0;
       end else if (bound_on[c]) begin
         bound_age[c] <= bound_age[c] + 5'd1;
@@ -320,7 +336,7 @@ module amb_oe_conn_chk (
       // The length of the message after a frame event's is known 16 cycles after the event
       a_persist_length_bound :
       assert property (@(posedge clk) disable iff (checks_off)
-          bound_on[g] && bound_age[g] >= 5'd16 |-> bound_done[g] || bound_moved[g]);
+          bound_on[g] && bound_age[g] >= 5'd16 |-> bound_done[g] || bound_moved[g] || nxt_back[g]);
       a_length_data_state :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_rest_known[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
@@ -386,6 +402,8 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_kind(sch_ev_kind),
     .sch_ev_seq(sch_ev_seq),
     .sch_ev_len(sch_ev_len),
+    .acc_rewind_valid(acc_rewind_valid),
+    .acc_rewind_conn(acc_rewind_conn),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
     .acc_snd_nxt(acc_snd_nxt),

@@ -30,6 +30,14 @@ RESET_CYCLES = 3
 
 LOOK_MASK = (1 << 21) - 1
 
+# Descriptor positions: the index in bits 9:0 and the wrap bit in bit 10
+INDEX = 0x3FF
+POS_MASK = 0x7FF
+
+# Look-up answer latency and the places of the answer queue
+LOOK_LAT = 3
+LOOK_QUEUE = 4
+
 
 def lt(a, b):
     """a before b modulo 2^32."""
@@ -79,12 +87,11 @@ class Conn:
         self.due = {name: False for name in DUES}
         # What the data frame on the wire settled
         self.wire = set()
-        # Bytes from SND.MAX to the end of its message, MAX.DESC, the look pointer, and
-        # whether the look pointer was sent elsewhere in the cycle before
+        # Bytes from SND.MAX to the end of its message, MAX.DESC, and whether look-ups of the
+        # connection became void in the cycle before
         self.rest = 0
         self.known = False
         self.mdesc = 0
-        self.look = 0
         self.void = False
         self.tkind = T_NONE
         self.tcount = 0
@@ -106,16 +113,19 @@ class Model:
         self.head_prev = [0] * CONNS
         self.abort_pend = set()
         self.pulses = {}
-        # Length look-up: the registered pick, the read in flight and the lengths RAM
+        # Length look-up: the request, the requests on their way to the answer (oldest last),
+        # the held answer, the queue, the read in flight and the lengths RAM
         self.look_req = None
+        self.look_tags = [None] * LOOK_LAT
+        self.look_hold = None
+        self.look_queue = []
         self.look_read = None
         self.look_turn = 0
         self.lengths = {}
         self.look_word = None
         self.stats = {"reowed": 0, "reject_ack": 0, "length_admitted": 0, "length_read": 0,
-                      "look_walk": 0, "look_removed": 0, "look_void": 0, "look_head": 0,
-                      "persist_held": 0}
-        self.stale_writes = 0
+                      "look_prio": 0, "look_rr": 0, "look_none": 0, "look_miss": 0,
+                      "look_void": 0, "look_head": 0, "look_held": 0, "persist_held": 0}
 
     @staticmethod
     def timer_want(state, una, ptr, snd_max, nxt, fits):
@@ -129,9 +139,17 @@ class Model:
             return T_PERSIST
         return T_NONE
 
-    def ring_next(self, c, desc):
-        mask = (1 << self.cfg.log2[c]) - 1
-        return (desc & ~mask & 0x3FF) | ((desc + 1) & mask)
+    def ring_next(self, c, pos):
+        """The next position around the connection's ring, the wrap bit flipping as the
+        index wraps."""
+        mask = (1 << min(self.cfg.log2[c], 10)) - 1
+        wrap = (pos & mask) == mask
+        return (pos & 0x400) ^ (0x400 if wrap else 0) | (pos & ~mask & INDEX) | ((pos + 1) & mask)
+
+    @staticmethod
+    def ring_place(index, head):
+        """Position of an index at or after the head."""
+        return ((head & 0x400) ^ (0x400 if index < (head & INDEX) else 0)) | index
 
     @staticmethod
     def max_fits(s, adm_len):
@@ -143,53 +161,116 @@ class Model:
             return fits_window(s.max, adm_len, s.una, s.wnd)
         return True
 
-    def look_result(self, adm, live):
-        """The look-up read that returns in this cycle: (connection, length or None, next
-        look pointer or None), or None when no read returns, it is void or its word starts
-        after SND.MAX. live is the descriptor's live bit of the read cycle."""
-        read = self.look_read
-        if read is None:
-            return None
-        if self.conns[read["conn"]].void:
+    def look_begin(self, inp, voided):
+        """The look-up at the start of a cycle, from the registered state: the connections
+        with a request on its way, the room on both paths, the answer that arrives, the
+        read that can leave and the compare of the word read in the cycle before."""
+        adm = inp.get("adm")
+        st = {}
+        busy = set()
+        if self.look_req:
+            busy.add(self.look_req["conn"])
+        for t in self.look_tags:
+            if t and t["live"]:
+                busy.add(t["conn"])
+        for e in self.look_queue:
+            if e["live"]:
+                busy.add(e["conn"])
+        for x in (self.look_hold, self.look_read):
+            if x:
+                busy.add(x["conn"])
+        st["busy"] = busy
+        st["prio_busy"] = bool(self.look_hold or (self.look_req and self.look_req["prio"])
+                               or any(t and t["prio"] for t in self.look_tags))
+        st["rr_count"] = (int(bool(self.look_req and not self.look_req["prio"]))
+                          + sum(1 for t in self.look_tags if t and not t["prio"])
+                          + len(self.look_queue))
+        ans = inp.get("look_answer")
+        tag = self.look_tags[-1]
+        assert bool(ans) == bool(tag), f"look-up answer {ans} for request {tag}"
+        st["answer"] = None
+        if ans and ans["found"] and tag["live"] and not voided[tag["conn"]]:
+            st["answer"] = {"conn": tag["conn"], "desc": ans["desc"] & INDEX,
+                            "prio": tag["prio"]}
+        if ans and not ans["found"] and tag["live"] and not voided[tag["conn"]]:
+            self.stats["look_none"] += 1
+        if ans and (not tag["live"] or voided[tag["conn"]]):
             self.stats["look_void"] += 1
-            return None
-        if adm is not None and adm["desc"] == read["desc"]:
-            self.stale_writes += 1
-            return None
-        if not live:
-            self.stats["look_removed"] += 1
-            return read["conn"], None, read["next"]
-        word = self.look_word
-        assert word is not None, f"look-up read live descriptor {read['desc']:#x}, never written"
-        dist = (read["max"] - word[0]) & LOOK_MASK
-        assert dist < 1 << 20, f"look-up of {read['desc']:#x} passed SND.MAX"
-        if dist < word[1]:
-            return read["conn"], word[1] - dist, None
-        return read["conn"], None, read["next"]
+        hold_live = self.look_hold is not None and not voided[self.look_hold["conn"]]
+        head = self.look_queue[0] if self.look_queue else None
+        head_live = head is not None and head["live"] and not voided[head["conn"]]
+        st["read"] = None
+        if adm is None and (hold_live or head_live):
+            st["read"] = self.look_hold if hold_live else head
+            if hold_live and self.look_hold["prio_wait"]:
+                self.stats["look_held"] += 1
+        st["hold_pop"] = self.look_hold is not None and (not hold_live or adm is None)
+        st["queue_pop"] = head is not None and (not head_live or (adm is None and not hold_live))
+        if self.look_hold is not None and hold_live and adm is not None:
+            self.look_hold["prio_wait"] = True
+        # Compare
+        st["result"] = None
+        read = self.look_read
+        if read is not None:
+            if voided[read["conn"]]:
+                self.stats["look_void"] += 1
+            else:
+                word = self.look_word
+                assert word is not None, f"look-up read descriptor {read['desc']:#x}, never written"
+                dist = (read["max"] - word[0]) & LOOK_MASK
+                assert dist < 1 << 20, f"look-up of {read['desc']:#x} passed SND.MAX"
+                if dist < word[1]:
+                    st["result"] = (read["conn"], word[1] - dist)
+                else:
+                    self.stats["look_miss"] += 1
+        return st
 
-    def look_step(self, adm, wants, looks, maxes, voided):
-        """Pick, read and the lengths RAM at the end of the cycle, from the values at its
-        start."""
+    def look_end(self, st, adm, wants, maxes, voided, prio):
+        """Request, answers, queue, read and the lengths RAM at the end of the cycle."""
+        prio_go = prio is not None and not st["prio_busy"]
+        wanting = [c for c in range(CONNS) if wants[c]]
+        rr_go = bool(wanting) and not prio_go and st["rr_count"] < LOOK_QUEUE
         req = self.look_req
-        issue = req is not None and adm is None
-        void = req is not None and voided[req["conn"]]
-        self.stats["look_void"] += int(void)
-        if req is None or issue or void:
-            wanting = [c for c in range(CONNS) if wants[c]]
-            self.look_req = None
-            if wanting:
-                pick = ([c for c in wanting if c >= self.look_turn] or wanting)[0]
-                self.look_req = {"conn": pick, "desc": looks[pick]}
-                self.look_turn = (pick + 1) % CONNS
+        old_tags = self.look_tags
+        tags = [None] * LOOK_LAT
+        tags[0] = dict(req) if req else None
+        for i in range(1, LOOK_LAT):
+            t = old_tags[i - 1]
+            tags[i] = dict(t, live=t["live"] and not voided[t["conn"]]) if t else None
+        self.look_tags = tags
+        self.look_req = None
+        if prio_go:
+            self.look_req = {"conn": prio, "desc": self.conns[prio].mdesc, "prio": True,
+                             "live": True}
+            self.stats["look_prio"] += 1
+        elif rr_go:
+            pick = ([c for c in wanting if c >= self.look_turn] or wanting)[0]
+            self.look_req = {"conn": pick, "desc": self.conns[pick].mdesc, "prio": False,
+                             "live": True}
+            self.look_turn = (pick + 1) % CONNS
+            self.stats["look_rr"] += 1
+        ans = st["answer"]
+        if ans and ans["prio"]:
+            assert self.look_hold is None or st["hold_pop"]
+            self.look_hold = {"conn": ans["conn"], "desc": ans["desc"], "prio_wait": False}
+        elif st["hold_pop"]:
+            self.look_hold = None
+        queue = [dict(e, live=e["live"] and not voided[e["conn"]]) for e in self.look_queue]
+        if st["queue_pop"]:
+            queue.pop(0)
+        if ans and not ans["prio"]:
+            queue.append({"conn": ans["conn"], "desc": ans["desc"], "live": True})
+        assert len(queue) <= LOOK_QUEUE
+        self.look_queue = queue
+        rd = st["read"]
         self.look_read = None
-        if issue and not void:
-            c = req["conn"]
-            self.look_read = {"conn": c, "desc": req["desc"],
-                              "next": self.ring_next(c, req["desc"]), "max": maxes[c] & LOOK_MASK}
+        if rd is not None:
+            self.look_read = {"conn": rd["conn"], "desc": rd["desc"],
+                              "max": maxes[rd["conn"]] & LOOK_MASK}
         if adm is not None:
-            self.lengths[adm["desc"]] = (adm["seq"] & LOOK_MASK, adm["len"])
-        elif req is not None:
-            self.look_word = self.lengths.get(req["desc"])
+            self.lengths[adm["desc"] & INDEX] = (adm["seq"] & LOOK_MASK, adm["len"])
+        elif rd is not None:
+            self.look_word = self.lengths.get(rd["desc"])
 
     def go_back(self, s, head, sets):
         s.ptr = s.una
@@ -206,14 +287,15 @@ class Model:
         new_aborts = set()
         changed = False
         adm = inp.get("adm")
-        result = self.look_result(adm, inp["look_live"])
-        busy = {x["conn"] for x in (self.look_req, self.look_read) if x is not None}
-        wants = [s.state in DATA_STATES and lt(s.max, inp["nxt"][c]) and not s.known
-                 and not (adm and adm["conn"] == c and adm["seq"] == s.max) and c not in busy
-                 for c, s in enumerate(self.conns)]
-        looks = [s.look for s in self.conns]
-        maxes = [s.max for s in self.conns]
         voided = [s.void for s in self.conns]
+        look = self.look_begin(inp, voided)
+        result = look["result"]
+        wants = [s.state in DATA_STATES and lt(s.max, inp["nxt"][c]) and not s.known
+                 and not (adm and adm["conn"] == c and adm["seq"] == s.max)
+                 and c not in look["busy"]
+                 for c, s in enumerate(self.conns)]
+        maxes = [s.max for s in self.conns]
+        prio = None
         for c in range(CONNS):
             s = self.conns[c]
             before = s.state
@@ -226,15 +308,20 @@ class Model:
             send_rst = False
             adm_here = bool(adm and adm["conn"] == c and adm["seq"] == s.max)
             fits = self.max_fits(s, adm["len"] if adm_here else None)
-            # SND.MAX given a value by any step below
+            # SND.MAX given a value by any step below, and by a frame event
             max_set = False
+            tx_moved = False
             head_moved = head != self.head_prev[c]
 
-            # PTR.DESC and MAX.DESC behind the walker's head are taken as the head
+            # PTR.DESC and MAX.DESC behind the walker's head are taken as the head, and
+            # look-ups from the freed position are void
+            void = False
             if s.pdesc == self.head_prev[c] and head_moved:
                 s.pdesc = head
             if s.mdesc == self.head_prev[c] and head_moved:
                 s.mdesc = head
+                void = True
+                self.stats["look_head"] += 1
 
             # Rewind: SND.PTR and SND.MAX back to the new SND.NXT. One at or before SND.MAX
             # removes the message there.
@@ -369,6 +456,7 @@ class Model:
                             s.max = end
                             s.mdesc = self.ring_next(c, tx["desc"])
                             max_set = True
+                            tx_moved = True
                         s.wire = {name for name in ("ack", "wupd") if s.due[name]}
                         s.due["ack"] = s.due["wupd"] = False
                 elif tx["kind"] == K_SYN:
@@ -407,7 +495,7 @@ class Model:
                     and fe["poison"] in (P_UNDERRUN, P_SUM) and s.state in DATA_STATES
                     and not lt(fe["seq"], s.una) and lt(fe["seq"], nxt) and lt(fe["seq"], s.ptr)):
                 s.ptr = fe["seq"]
-                s.pdesc = fe["desc"]
+                s.pdesc = self.ring_place(fe["desc"] & INDEX, head)
 
             # Timer expiry, left for the next visit once when another event meets it
             touched = any(inp.get(k) and inp[k]["conn"] == c
@@ -483,27 +571,22 @@ class Model:
 
             # Length of the message at SND.MAX: a look-up result and an admission there set
             # it, and a move of SND.MAX, a rewind at or before it or a state that sends no data
-            # drops it and sends the look pointer back to MAX.DESC. The look pointer follows
-            # the walker's head off a freed descriptor.
+            # drops it. Both make look-ups of the connection void. A frame event that moved
+            # SND.MAX asks for the next message at once.
             if result is not None and result[0] == c:
-                if result[1] is not None:
-                    s.known, s.rest = True, result[1]
-                    self.stats["length_read"] += 1
-                else:
-                    s.look = result[2]
-                    self.stats["look_walk"] += 1
-            s.void = False
-            if s.look == self.head_prev[c] and head_moved:
-                s.look = head
-                s.void = True
-                self.stats["look_head"] += 1
+                s.known, s.rest = True, result[1]
+                self.stats["length_read"] += 1
             if adm_here:
                 s.known, s.rest = True, adm["len"]
+                void = True
                 self.stats["length_admitted"] += 1
             if max_set or rewound_max or s.state not in DATA_STATES:
                 s.known = False
-                s.look = s.mdesc
-                s.void = True
+                void = True
+            s.void = void
+            if (tx and tx["conn"] == c and tx_moved and s.state in DATA_STATES
+                    and lt((tx["seq"] + tx["len"]) & MASK, nxt)):
+                prio = c
 
             # Timer, following the state as it stood at the start of the cycle
             load = {T_RETX: start[4], T_PERSIST: cfg.persist,
@@ -522,7 +605,7 @@ class Model:
             changed |= s.state != before
 
         self.head_prev = list(inp["head"])
-        self.look_step(adm, wants, looks, maxes, voided)
+        self.look_end(look, adm, wants, maxes, voided, prio)
         pend = self.abort_pend | new_aborts
         abort = min(pend) if pend else None
         self.abort_pend = pend - {abort}
@@ -562,12 +645,14 @@ class Bench:
         self.rng = random.Random(seed)
         self.nxt = [0] * CONNS
         self.head = [0] * CONNS
-        # Where the accept unit admits next, the messages it holds by connection and by
-        # descriptor, and the live bit it registers for the look-up's descriptor
+        # Where the accept unit admits next (a position), the messages it holds by connection
+        # and by index, and look-up requests and answers by cycle
         self.tail = [0] * CONNS
         self.rings = [{} for _ in range(CONNS)]
         self.descs = {}
-        self.look_live = False
+        self.requests = {}
+        self.answers = {}
+        self.adm_run = 0
         self.cycle = 0
         self.last_seg = [-100] * CONNS
         self.counts = {}
@@ -595,7 +680,7 @@ class Bench:
         dut = self.dut
         dut.or_tick.value = inp.get("tick", 0)
         dut.acc_snd_nxt.value = pack(self.nxt, 32)
-        dut.acc_head.value = pack(self.head, 10)
+        dut.acc_head.value = pack(self.head, 11)
         cmd = inp.get("cmd")
         dut.or_cmd_valid.value = int(bool(cmd))
         dut.or_cmd.value = cmd["cmd"] if cmd else 0
@@ -642,13 +727,16 @@ class Bench:
         dut.acc_adm_desc.value = adm.get("desc", 0)
         dut.acc_adm_seq.value = adm.get("seq", 0)
         dut.acc_adm_len.value = adm.get("len", 0)
-        dut.acc_look_live.value = int(inp.get("look_live", False))
+        ans = inp.get("look_answer")
+        dut.acc_look_valid.value = int(bool(ans))
+        dut.acc_look_found.value = int(bool(ans and ans["found"]))
+        dut.acc_look_desc.value = ans["desc"] if ans else 0
         fe = inp.get("end")
         dut.otx_end_valid.value = int(bool(fe))
         fe = fe or {}
         dut.otx_end_conn.value = fe.get("conn", 0)
         dut.otx_end_kind.value = fe.get("kind", 0)
-        dut.otx_end_desc.value = fe.get("desc", 0)
+        dut.otx_end_desc.value = fe.get("desc", 0) & INDEX
         dut.otx_end_seq.value = fe.get("seq", 0)
         dut.otx_end_poison.value = fe.get("poison", 0)
 
@@ -667,18 +755,25 @@ class Bench:
         adm = inp.get("adm")
         if adm:
             self.admit(inp, adm)
+        self.adm_run = self.adm_run + 1 if adm else 0
         inp["nxt"] = list(self.nxt)
         inp["head"] = list(self.head)
-        inp["look_live"] = self.look_live
+        # The accept unit answers a request three cycles after it, from the descriptors as
+        # they stand after the events of the request's cycle, which is the state we drive now
+        req = self.requests.pop(self.cycle - 1, None)
+        if req is not None:
+            found = self.search(req["conn"], req["desc"])
+            self.answers[self.cycle - 1 + LOOK_LAT] = {"found": found is not None,
+                                                       "desc": found or 0}
+        inp["look_answer"] = self.answers.pop(self.cycle, None)
         if inp.get("seg"):
             self.last_seg[inp["seg"]["conn"]] = self.cycle
         self.drive(inp)
         await RisingEdge(self.dut.clk)
         self.history = (getattr(self, "history", []) + [inp])[-6:]
-        # The live bit of the descriptor at con_look_desc, registered at this edge
-        req = self.model.look_req
-        self.look_live = req is not None and self.live(req["desc"])
         self.model.step(inp)
+        if self.model.look_req is not None:
+            self.requests[self.cycle + 1] = dict(self.model.look_req)
         for c, s in enumerate(self.model.conns):
             if s.state != CLOSED and not le(s.una, s.ptr):
                 for h in self.history:
@@ -712,26 +807,43 @@ class Bench:
             self.nxt[c] = (adm["seq"] + adm["len"]) & MASK
             self.tail[c] = self.model.ring_next(c, adm["desc"])
         message = Message(adm["desc"], adm["seq"], adm["len"])
-        self.rings[c][adm["desc"]] = message
-        self.descs[adm["desc"]] = message
+        self.rings[c][adm["desc"] & INDEX] = message
+        self.descs[adm["desc"] & INDEX] = message
         inp["adm"] = adm
         self.last_adm = adm
 
-    def live(self, desc):
-        m = self.descs.get(desc)
-        return m is not None and m.live
-
     def free(self, c, desc):
         """The walker takes the report of a descriptor and frees it."""
-        m = self.rings[c].pop(desc)
-        if self.descs.get(desc) is m:
-            del self.descs[desc]
+        m = self.rings[c].pop(desc & INDEX)
+        if self.descs.get(desc & INDEX) is m:
+            del self.descs[desc & INDEX]
+
+    def size(self, c):
+        return 1 << min(self.cfg.log2[c], 10)
+
+    def dist(self, c, a, b):
+        """Steps from position a to position b around the connection's ring."""
+        size = self.size(c)
+        def offset(pos):
+            return ((pos >> 10) & 1) * size + (pos & (size - 1))
+        return (offset(b) - offset(a)) % (2 * size)
+
+    def search(self, c, start):
+        """The accept unit's look-up: the first live descriptor from start on and before the
+        ring tail, or None."""
+        pos = start
+        for _ in range(min(self.dist(c, start, self.tail[c]), self.size(c))):
+            m = self.rings[c].get(pos & INDEX)
+            if m is not None and m.live:
+                return pos
+            pos = self.model.ring_next(c, pos)
+        return None
 
     def compare(self):
         dut = self.dut
         vectors = {
             "con_state": (4, "state"), "con_snd_una": (32, "una"), "con_snd_ptr": (32, "ptr"),
-            "con_snd_max": (32, "max"), "con_snd_wnd": (16, "wnd"), "con_ptr_desc": (10, "pdesc"),
+            "con_snd_max": (32, "max"), "con_snd_wnd": (16, "wnd"), "con_ptr_desc": (11, "pdesc"),
             "con_rcv_nxt": (32, "rnxt"), "con_irs": (32, "irs"), "con_peer_mss": (16, "mss"),
             "con_fin_seq": (32, "fseq"), "con_rto": (16, "rto"), "con_retries": (4, "retries"),
             "con_timer": (16, "tcount"),
@@ -774,21 +886,23 @@ class Bench:
         known = int(dut.cn_rest_known.value)
         rests = int(dut.cn_rest_len.value)
         mdescs = int(dut.cn_max_desc.value)
-        looks = int(dut.cn_look_ptr.value)
         for c, s in enumerate(self.model.conns):
             got = (field(kinds, c, 2), (known >> c) & 1, field(rests, c, 11),
-                   field(mdescs, c, 10), field(looks, c, 10))
-            want = (s.tkind, int(s.known), s.rest if s.known else got[2], s.mdesc, s.look)
+                   field(mdescs, c, 11))
+            want = (s.tkind, int(s.known), s.rest if s.known else got[2], s.mdesc)
             assert got == want, (f"cycle {self.cycle}: connection {c} timer kind, length known, "
-                                 f"length, MAX.DESC, look pointer {got}, model {want}")
-        # The look-up's pick and read in flight
+                                 f"length, MAX.DESC {got}, model {want}")
+        # The look-up's request, held answer, queue and read in flight
         m = self.model
-        got = (int(dut.look_req_valid.value), int(dut.look_req_conn.value),
-               int(dut.con_look_desc.value), int(dut.look_read_valid.value),
-               int(dut.look_read_conn.value), int(dut.look_read_desc.value))
+        got = (int(dut.con_look_valid.value), int(dut.con_look_conn.value),
+               int(dut.con_look_desc.value), int(dut.look_hold_valid.value),
+               int(dut.look_queue_used.value), int(dut.look_read_valid.value),
+               int(dut.look_read_conn.value))
         want = ((1, m.look_req["conn"], m.look_req["desc"]) if m.look_req else (0,) + got[1:3]) + \
-            ((1, m.look_read["conn"], m.look_read["desc"]) if m.look_read else (0,) + got[4:6])
-        assert got == want, f"cycle {self.cycle}: look-up pick and read {got}, model {want}"
+            (int(m.look_hold is not None), (1 << len(m.look_queue)) - 1) + \
+            ((1, m.look_read["conn"]) if m.look_read else (0, got[6]))
+        assert got == want, f"cycle {self.cycle}: look-up request, hold, queue and read {got}, " \
+            f"model {want}"
 
     def conn(self, c):
         return self.model.conns[c]
@@ -1206,7 +1320,8 @@ async def persist_probe(dut):
 
 @cocotb.test()
 async def skips_and_ring_wrap(dut):
-    """Skips step PTR.DESC around its ring, and only when they name it."""
+    """Skips step PTR.DESC around its ring, flipping the wrap bit at the region's end, and
+    only when they name it."""
     cfg = Config()
     cfg.log2 = [2] * CONNS
     b = Bench(dut, cfg)
@@ -1215,13 +1330,15 @@ async def skips_and_ring_wrap(dut):
     await b.open(8)
     s = b.conn(8)
     assert s.pdesc == 0x20E
-    for want in (0x20F, 0x20C, 0x20D):
+    for want in (0x20F, 0x60C, 0x60D):
         await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc,
                              "skip": 1}})
         assert s.pdesc == want
-    await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x3FF,
-                         "skip": 1}})
-    assert s.pdesc == 0x20D
+    # The same index with the other wrap bit is another position
+    for other in (0x3FF, 0x20D):
+        await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": other,
+                             "skip": 1}})
+        assert s.pdesc == 0x60D
     await b.idle(5)
 
 
@@ -1432,8 +1549,8 @@ async def persist_after_lookup(dut):
     await b.step({"tx": {"conn": 6, "kind": K_DATA, "seq": first["seq"], "len": 600,
                          "desc": first["desc"], "skip": 0}})
     assert s.ptr == second["seq"] and s.pdesc == second["desc"] and not s.known
-    # Pick, read, compare: known from the third cycle on
-    for _ in range(3):
+    # Request, answer three cycles later, hold, read, compare: known from the sixth cycle on
+    for _ in range(6):
         assert not s.known and s.tkind != T_PERSIST
         await b.step()
     assert s.known and s.rest == 700 and b.model.stats["length_read"] == 1
@@ -1469,7 +1586,9 @@ async def until_probe(b, c, cycles=60):
 
 @cocotb.test()
 async def lookup_void_on_write(dut):
-    """A read whose descriptor is written in the cycle it returns is dropped and made again."""
+    """An admission at SND.MAX sets the length while a request is on its way, and the answer
+    is discarded. The rewind that removed the message there drops the length again, and a
+    round-robin request finds the new message."""
     b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
     await b.start()
     await b.open(3, wnd=1000)
@@ -1478,19 +1597,28 @@ async def lookup_void_on_write(dut):
     second = await b.admit_one(3, 200)
     await b.step({"tx": {"conn": 3, "kind": K_DATA, "seq": first["seq"], "len": 100,
                          "desc": first["desc"], "skip": 0}})
-    await b.step()
-    await b.step()
-    assert b.model.look_read is not None and b.model.look_read["desc"] == second["desc"]
-    # The descriptor is written again as the read returns, here with a message of 30 bytes
-    # whose eleventh byte is SND.MAX
-    await b.step({"adm": {"conn": 3, "len": 30, "desc": second["desc"],
-                          "seq": (s.max - 10) & MASK, "nxt_kept": True}})
-    assert not s.known and b.model.stale_writes == 1
-    await b.step()
-    await b.step()
-    await b.step()
-    assert s.known and s.rest == 20
-    # The acknowledgement leaves a window that the 20 bytes take and the backlog does not
+    assert b.model.look_req["prio"] and b.model.look_req["desc"] == second["desc"]
+    # A cancel removes the second message, and a new one takes its sequence numbers
+    b.rings[3][second["desc"] & INDEX].live = False
+    b.nxt[3] = second["seq"]
+    tail = b.tail[3]
+    voids = b.model.stats["look_void"]
+    again = await b.admit_one(3, 30)
+    assert again["seq"] == s.max and again["desc"] == tail and s.known and s.rest == 30
+    await b.idle(3)
+    assert b.model.stats["look_void"] == voids + 1 and b.model.look_hold is None
+    assert s.known and s.rest == 30
+    # The rewind reaches the unit, and MAX.DESC names the new message
+    rr = b.model.stats["look_rr"]
+    await b.step({"rewind": {"conn": 3, "seq": second["seq"], "desc": tail, "nxt_moved": True}})
+    assert not s.known and s.mdesc == tail
+    cycles = 0
+    while not s.known:
+        never_persist(b, 3)
+        await b.step()
+        cycles += 1
+    assert cycles == 7 and s.rest == 30 and b.model.stats["look_rr"] == rr + 1, cycles
+    # The acknowledgement leaves a window that the 30 bytes take
     await b.idle(3)
     await b.step({"seg": b.segment(3, ack=s.max, wnd=150)})
     for _ in range(60):
@@ -1501,8 +1629,9 @@ async def lookup_void_on_write(dut):
 
 @cocotb.test()
 async def lookup_held_by_admissions(dut):
-    """Admission writes hold a registered read on the single RAM port. The read leaves in the
-    first cycle without a write, with the live bit of that cycle."""
+    """Two frame events in a row: the first asks at once and the second round robin. Eight
+    admission writes hold both answers, the held one is read in the first cycle without a
+    write and the queued one in the next."""
     b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
     await b.start()
     for c, head in ((1, 0x100), (2, 0x200), (4, 0x300)):
@@ -1510,40 +1639,37 @@ async def lookup_held_by_admissions(dut):
         await b.open(c, wnd=1000)
     firsts = [await b.admit_one(c, 100) for c in (1, 2)]
     seconds = [await b.admit_one(c, 500) for c in (1, 2)]
-    removed = await b.admit_one(2, 50)
-    # Both first messages are sent in turn, so both connections want a length
     for c, first in zip((1, 2), firsts):
         await b.step({"tx": {"conn": c, "kind": K_DATA, "seq": first["seq"], "len": 100,
                              "desc": first["desc"], "skip": 0}})
-    assert b.model.look_req is not None and b.model.look_req["conn"] == 1
-    # Eight admissions on connection 4 hold the read of connection 1 in its register
-    held = dict(b.model.look_req)
+    assert b.model.look_req is None and b.model.look_tags[0]["prio"]
     for _ in range(8):
         await b.admit_one(4, 10)
-        assert b.model.look_req == held and b.model.look_read is None
-        assert int(dut.con_look_desc.value) == seconds[0]["desc"]
+        assert b.model.look_read is None
+    assert b.model.look_hold["conn"] == 1 and b.model.look_queue[0]["conn"] == 2
     assert not b.conn(1).known and not b.conn(2).known
-    # The port frees: connection 1 reads, then connection 2 is picked, read and compared
-    for _ in range(6):
-        await b.step()
-    assert b.conn(1).known and b.conn(1).rest == 500
+    await b.step()
+    assert b.model.look_read["conn"] == 1
+    await b.step()
+    assert b.conn(1).known and b.conn(1).rest == 500 and b.model.look_read["conn"] == 2
+    await b.step()
     assert b.conn(2).known and b.conn(2).rest == 500
-    # Connection 2 sends its second message. A cancel removes the message behind it while
-    # admissions hold the read, so the read leaves with the bit that says removed.
-    await b.step({"tx": {"conn": 2, "kind": K_DATA, "seq": seconds[1]["seq"], "len": 500,
-                         "desc": seconds[1]["desc"], "skip": 0}})
-    assert b.model.look_req is None
-    await b.admit_one(4, 10)
-    assert b.model.look_req["conn"] == 2 and b.model.look_req["desc"] == removed["desc"]
-    b.rings[2][removed["desc"]].live = False
-    b.nxt[2] = removed["seq"]
-    walked = b.model.stats["look_removed"]
-    for _ in range(3):
-        await b.admit_one(4, 10)
-    await b.step()
-    await b.step()
-    assert b.model.stats["look_removed"] == walked + 1 and not b.conn(2).known
-    assert b.conn(2).look == b.model.ring_next(2, removed["desc"])
+    # A request whose message is removed in its own cycle finds nothing. SND.NXT is then at
+    # SND.MAX, so nothing is asked again, and the next admission there gives the length.
+    removed = await b.admit_one(1, 50)
+    await b.step({"tx": {"conn": 1, "kind": K_DATA, "seq": seconds[0]["seq"], "len": 500,
+                         "desc": seconds[0]["desc"], "skip": 0}})
+    assert b.model.look_req["desc"] == removed["desc"]
+    b.rings[1][removed["desc"] & INDEX].live = False
+    b.nxt[1] = removed["seq"]
+    none = b.model.stats["look_none"]
+    await b.idle(4)
+    assert b.model.stats["look_none"] == none + 1 and b.model.look_req is None
+    assert not b.conn(1).known
+    await b.step({"rewind": {"conn": 1, "seq": removed["seq"], "desc": b.tail[1],
+                             "nxt_moved": True}})
+    await b.admit_one(1, 70)
+    assert b.conn(1).known and b.conn(1).rest == 70
     await b.idle(5)
 
 
@@ -1575,16 +1701,16 @@ async def removed_between(dut, removed_len, reused_len, wnd, probe):
     if s.due["probe"]:
         await b.step({"tx": {"conn": 0, "kind": K_PROBE, "seq": b.nxt[0] - 1, "len": 0,
                              "desc": 0, "skip": 0}})
+    requests = b.model.stats["look_prio"] + b.model.stats["look_rr"]
     await b.step({"tx": {"conn": 0, "kind": K_DATA, "seq": waiting["seq"], "len": 100,
                          "desc": waiting["desc"], "skip": 0}})
     assert s.mdesc == removed["desc"] and s.pdesc == removed["desc"] and not s.known
-    # Pick, read and compare for R and again for Z
-    removed_reads = b.model.stats["look_removed"]
+    # One request, made at once, finds Z past R
     for _ in range(6):
         assert not s.known
         await b.step()
-    assert s.known and s.rest == reused_len and s.look == reused["desc"]
-    assert b.model.stats["look_removed"] == removed_reads + 1
+    assert s.known and s.rest == reused_len
+    assert b.model.stats["look_prio"] + b.model.stats["look_rr"] == requests + 1
     await b.step({"seg": b.segment(0, ack=s.max, wnd=wnd)})
     if probe:
         await until_probe(b, 0)
@@ -1627,7 +1753,7 @@ async def go_back_onto_removed_head(dut):
         b.rings[7][desc].live = False
     b.nxt[7] = rejected
     await b.step({"rewind": {"conn": 7, "seq": rejected, "desc": 0x42, "nxt_moved": True}})
-    assert s.max == rejected and not s.known and s.mdesc == 0x42 and s.look == 0x42
+    assert s.max == rejected and not s.known and s.mdesc == 0x42
     # The walker frees the rejected message
     b.free(7, 0x40)
     b.head[7] = 0x41
@@ -1637,7 +1763,7 @@ async def go_back_onto_removed_head(dut):
     assert first["seq"] == rejected and first["desc"] == 0x42 and second["desc"] == 0x43
     await b.step({"tx": {"conn": 7, "kind": K_DATA, "seq": first["seq"], "len": 150,
                          "desc": 0x42, "skip": 0}})
-    for _ in range(4):
+    for _ in range(6):
         await b.step()
     assert s.known and s.rest == 300
     while not b.counts.get("rto"):
@@ -1684,7 +1810,7 @@ async def known_after_go_back(dut):
         await b.step({"tx": {"conn": 11, "kind": K_RESEND, "seq": seq, "len": 100,
                              "desc": 0x2C0 + k, "skip": 0}})
     assert s.ptr == sent[3] and s.known
-    reads = b.model.stats["length_read"] + b.model.stats["look_walk"]
+    reads = b.model.stats["look_prio"] + b.model.stats["look_rr"]
     # The acknowledgement reaches SND.MAX with a window that takes the waiting message only
     await b.step({"seg": b.segment(11, ack=waiting["seq"], wnd=1000)})
     assert s.ptr == s.una == s.max and s.known and s.rest == 300
@@ -1697,7 +1823,7 @@ async def known_after_go_back(dut):
     for _ in range(100):
         await b.step()
         never_persist(b, 11)
-    assert b.model.stats["length_read"] + b.model.stats["look_walk"] == reads
+    assert b.model.stats["look_prio"] + b.model.stats["look_rr"] == reads
     # The same with a window below the waiting message
     await b.step({"seg": b.segment(11, wnd=250)})
     await until_probe(b, 11)
@@ -1751,8 +1877,8 @@ async def rewind_at_max(dut):
     await b.idle(2)
     await b.step({"rewind": {"conn": 9, "seq": again["seq"], "desc": tail, "nxt_moved": True},
                   "adm": {"conn": 9, "len": 500}})
-    assert not s.known and s.mdesc == tail and s.look == tail
-    for _ in range(3):
+    assert not s.known and s.mdesc == tail
+    for _ in range(7):
         never_persist(b, 9)
         await b.step()
     assert s.known and s.rest == 500
@@ -1764,43 +1890,40 @@ async def rewind_at_max(dut):
 
 @cocotb.test()
 async def lookup_follows_head(dut):
-    """The walker frees the descriptor under the look pointer while admissions hold its read.
-    The look pointer follows the head, and the held read is dropped."""
+    """The walker frees the descriptor at MAX.DESC while the answer of a request from there is
+    on its way. MAX.DESC follows the head, the answer is discarded and a request from the new
+    MAX.DESC finds the message."""
     b = Bench(dut, Config(tick=1, persist=3, rto_init=300, rto_max=300))
     await b.start()
-    b.head[5] = 0x180
-    await b.open(5, wnd=1000)
     b.head[4] = 0x80
     await b.open(4, wnd=1000)
     s = b.conn(4)
     first = await b.admit_one(4, 100)
     removed = await b.admit_one(4, 200)
-    b.rings[4][removed["desc"]].live = False
+    b.rings[4][removed["desc"] & INDEX].live = False
     b.nxt[4] = removed["seq"]
     await b.step({"rewind": {"conn": 4, "seq": removed["seq"], "desc": b.tail[4],
                              "nxt_moved": True}})
     reused = await b.admit_one(4, 300)
     await b.step({"tx": {"conn": 4, "kind": K_DATA, "seq": first["seq"], "len": 100,
                          "desc": first["desc"], "skip": 0}})
-    assert s.mdesc == removed["desc"] and s.look == removed["desc"] and not s.known
-    # Admissions on another connection from here on, the first message acknowledged
-    await b.admit_one(5, 10)
-    assert b.model.look_req == {"conn": 4, "desc": removed["desc"]}
-    await b.step({"adm": {"conn": 5, "len": 10}, "seg": b.segment(4, ack=s.max)})
-    void = b.model.stats["look_void"]
+    assert s.mdesc == removed["desc"] and not s.known
+    assert b.model.look_req == {"conn": 4, "desc": removed["desc"], "prio": True, "live": True}
+    # The first message is acknowledged, and the walker frees both
+    await b.step({"seg": b.segment(4, ack=s.max)})
+    voids = b.model.stats["look_void"]
     for desc in (first["desc"], removed["desc"]):
         b.free(4, desc)
         b.head[4] = b.model.ring_next(4, desc)
-        await b.admit_one(5, 10)
-    assert s.look == reused["desc"] and s.mdesc == reused["desc"] and s.void
-    await b.admit_one(5, 10)
-    assert b.model.stats["look_void"] == void + 1 and b.model.look_req is None
-    for _ in range(4):
-        await b.admit_one(5, 10)
-    assert b.model.look_req == {"conn": 4, "desc": reused["desc"]} and not s.known
-    removed_reads = b.model.stats["look_removed"]
-    await b.idle(3)
-    assert s.known and s.rest == 300 and b.model.stats["look_removed"] == removed_reads
+        await b.step()
+    assert s.mdesc == reused["desc"] and s.void
+    await b.step()
+    assert b.model.stats["look_void"] == voids + 1 and b.model.look_hold is None
+    cycles = 0
+    while not s.known:
+        await b.step()
+        cycles += 1
+    assert s.rest == 300 and cycles == 7, cycles
     for _ in range(60):
         await b.step()
         never_persist(b, 4)
@@ -1810,8 +1933,8 @@ async def lookup_follows_head(dut):
 @cocotb.test()
 async def removed_messages_passed(dut):
     """Three messages behind the first are removed and a later one reuses their sequence
-    numbers. Once the first is sent, the look-up passes the three removed descriptors, three
-    cycles each, and finds the new message at SND.MAX."""
+    numbers. Once the first is sent, one request finds the new message at SND.MAX past the
+    three removed descriptors, in the same six cycles as with none between."""
     b = Bench(dut, Config(tick=1, persist=2, rto_init=300, rto_max=300))
     await b.start()
     await b.open(8, wnd=1000)
@@ -1820,7 +1943,7 @@ async def removed_messages_passed(dut):
     removed = [await b.admit_one(8, 100) for _ in range(3)]
     b.nxt[8] = removed[0]["seq"]
     for m in removed:
-        b.rings[8][m["desc"]].live = False
+        b.rings[8][m["desc"] & INDEX].live = False
     await b.idle(3)
     await b.step({"rewind": {"conn": 8, "seq": removed[0]["seq"], "desc": b.tail[8],
                              "nxt_moved": True}})
@@ -1832,7 +1955,7 @@ async def removed_messages_passed(dut):
         await b.step()
         cycles += 1
         assert cycles < 30
-    assert s.rest == 50 and s.look == reused["desc"] and cycles == 12, cycles
+    assert s.rest == 50 and cycles == 6, cycles
     # The scheduler's skips of the removed descriptors change nothing
     for m in removed:
         await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": m["desc"],
@@ -1862,12 +1985,12 @@ class Accept:
             b.head[c] = b.tail[c] = c * self.SIZE
 
     def used(self, c):
-        return (self.b.tail[c] - self.b.head[c]) % self.SIZE
+        return self.b.dist(c, self.b.head[c], self.b.tail[c])
 
     def message_at(self, c, desc):
-        if self.used(c) == 0 or (desc - self.b.head[c]) % self.SIZE >= self.used(c):
+        if self.b.dist(c, self.b.head[c], desc) >= self.used(c):
             return None
-        return self.b.rings[c].get(desc)
+        return self.b.rings[c].get(desc & INDEX)
 
     def walker(self, conns):
         """One report a cycle: the head message, once acknowledged or removed."""
@@ -1918,8 +2041,9 @@ def random_inputs(b, acc):
                 m.live = False
     acc.walker(conns)
 
-    # One admission a cycle at the ring tail
-    if rng.random() < 0.3:
+    # One admission a cycle at the ring tail, at most two cycles in a row as the message port
+    # and a host send can give them
+    if rng.random() < 0.3 and b.adm_run < 2:
         c = rng.randrange(CONNS)
         if conns[c].state in (ESTABLISHED, CLOSE_WAIT) and acc.used(c) < acc.SIZE - 8:
             inp["adm"] = {"conn": c, "len": rng.choice([rng.randint(1, 300),
@@ -2048,8 +2172,11 @@ def random_inputs(b, acc):
         seq, desc = acc.rewinds[c]
         acc.rewinds[c] = None
         inp["rewind"] = {"conn": c, "seq": seq, "desc": desc, "nxt_moved": True}
+        # The frame's message was live when the scheduler chose it: still live, or removed
+        # by this rewind
         m = acc.message_at(c, conns[c].pdesc)
-        if m is not None and conns[c].state in DATA_STATES and rng.random() < 0.5:
+        if (m is not None and (m.live or not lt(m.seq, seq)) and conns[c].state in DATA_STATES
+                and rng.random() < 0.5):
             inp["tx"] = {"conn": c, "kind": K_DATA, "seq": m.seq, "len": m.len,
                          "desc": m.desc, "skip": 0}
     return inp
@@ -2068,8 +2195,11 @@ async def random_mix(dut):
     for name in ("open", "abort", "rto", "fast", "rst_drop", "syn_drop", "ack_unsent",
                  "dup_acks"):
         assert b.counts.get(name, 0) > 0, f"random mix never produced {name}: {b.counts}"
+    # An answer that finds nothing or a message that ends before SND.MAX needs a rewind still
+    # on its way, which the directed tests set up
     for name, value in b.model.stats.items():
-        assert value > 0, f"random mix never produced {name}: {b.model.stats}"
+        if name not in ("look_none", "look_miss"):
+            assert value > 0, f"random mix never produced {name}: {b.model.stats}"
     states = {s.state for s in b.model.conns}
     dut._log.info("random mix counts %s %s, states at the end %s", b.counts, b.model.stats,
                   sorted(states))
