@@ -205,11 +205,16 @@ module amb_oe_conn_chk (
   // longer past SND.MAX (the next message removed or not yet admitted) or the connection
   // leaves the states that send data. A rewind that has moved SND.NXT back and not yet
   // reached the unit can leave SND.MAX past messages admitted again at the old sequence
-  // numbers, so no count runs from the move of SND.NXT until the rewind arrives.
+  // numbers, so no count runs from the move of SND.NXT until the rewind arrives. In the
+  // engine data frame events are a whole frame apart (21 cycles or more), and only a frame
+  // event 16 cycles or more after the one before starts a count, because the unit testbench
+  // also sends them closer.
   logic [511:0] acc_snd_nxt_q;
   logic [15:0] nxt_back;
   logic [15:0] rewind_waits;
   logic tx_moves_q;
+  logic [4:0] tx_gap;
+  logic tx_spaced_q;
   logic [3:0] tx_conn_q;
   logic [31:0] tx_end_q;
   logic [15:0] bound_on;
@@ -220,7 +225,8 @@ module amb_oe_conn_chk (
 
   always_comb begin
     for (int c = 0; c < 16; c++) begin
-      bound_start[c] = tx_moves_q && tx_conn_q == c && con_snd_max[c*32+:32] == tx_end_q &&
+      bound_start[c] = tx_moves_q && tx_spaced_q && tx_conn_q == c &&
+          con_snd_max[c*32+:32] == tx_end_q &&
           con_snd_max_q[c*32+:32] != tx_end_q;
       bound_done[c] = cn_rest_known[c] || !sends_data(con_state[c*4+:4]) ||
           !seq_lt(con_snd_max[c*32+:32], acc_snd_nxt[c*32+:32]);
@@ -231,6 +237,14 @@ module amb_oe_conn_chk (
 
   always_ff @(posedge clk) begin
     tx_moves_q <= sch_ev_valid && !sch_ev_skip && (sch_ev_kind == 4'd1 || sch_ev_kind == 4'd2);
+    tx_spaced_q <= tx_gap >= 5'd15;
+    if (checks_off) begin
+      tx_gap <= 5'd31;
+    end else if (tx_moves_q) begin
+      tx_gap <= 5'd1;
+    end else if (tx_gap != 5'd31) begin
+      tx_gap <= tx_gap + 5'd1;
+    end
     tx_conn_q <= sch_ev_conn;
     tx_end_q <= sch_ev_seq + {21'd0, sch_ev_len};
     acc_snd_nxt_q <= acc_snd_nxt;

@@ -907,6 +907,13 @@ class Bench:
     def conn(self, c):
         return self.model.conns[c]
 
+    def set_rto(self, rto_init, rto_max):
+        """Register writes of RTO_INIT and RTO_MAX."""
+        self.cfg.rto_init = rto_init
+        self.cfg.rto_max = rto_max
+        self.dut.or_rto_init.value = rto_init
+        self.dut.or_rto_max.value = rto_max
+
     # Stimulus helpers
 
     def syn_ack(self, c, irs=0x5000_0000, wnd=4000, mss=None, ack=None):
@@ -1966,6 +1973,191 @@ async def removed_messages_passed(dut):
     for _ in range(40):
         await b.step()
         never_persist(b, 8)
+    await b.idle(5)
+
+
+async def frame_to_known(b, c, frame, inputs=None):
+    """Send a frame and count the cycles until the length at SND.MAX is known. inputs gives
+    the other events of each cycle from the frame's on."""
+    s = b.conn(c)
+    inputs = inputs or (lambda k: {})
+    await b.step({**inputs(0), "tx": frame})
+    cycles = 0
+    while not s.known:
+        cycles += 1
+        await b.step(inputs(cycles))
+        assert cycles < 60, f"length on {c} not known"
+    return cycles
+
+
+@cocotb.test()
+async def sixty_removed_before_next(dut):
+    """F fills the window, M1 waits behind it, then 60 one-byte messages that a cancel
+    removes, then M2 of 200 bytes. When M1 is sent, M2's length is known as soon as with
+    nothing between, and M1's acknowledgement with a window of 60 arms the persist timer at
+    once."""
+    cfg = Config(tick=1, persist=1, rto_init=20000, rto_max=40000)
+    cfg.log2 = [7] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    await b.open(0, wnd=100)
+    s = b.conn(0)
+    sent = await b.send(0, 100)
+    m1 = await b.admit_one(0, 60)
+    removed = [await b.admit_one(0, 1) for _ in range(60)]
+    for m in removed:
+        b.rings[0][m["desc"] & INDEX].live = False
+    b.nxt[0] = removed[0]["seq"]
+    tail = b.tail[0]
+    await b.step({"rewind": {"conn": 0, "seq": removed[0]["seq"], "desc": tail,
+                             "nxt_moved": True}})
+    m2 = await b.admit_one(0, 200)
+    assert m2["seq"] == removed[0]["seq"] and m2["desc"] == tail
+    await b.idle(3)
+    await b.step({"seg": b.segment(0, ack=(sent + 100) & MASK, wnd=60)})
+    await b.step()
+    frame = {"conn": 0, "kind": K_DATA, "seq": m1["seq"], "len": 60, "desc": m1["desc"],
+             "skip": 0}
+    cycles = await frame_to_known(b, 0, frame)
+    assert cycles == 6 and s.rest == 200, cycles
+    await b.idle(20)
+    await b.step({"seg": b.segment(0, ack=s.max, wnd=60)})
+    await until_probe(b, 0)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def lookups_under_admissions(dut):
+    """Frame events of six connections in six cycles, with admission writes in two cycles of
+    every three: the first asks at once, the rest round robin as the queue has room, and all
+    lengths are found. Then frame events a frame apart, each known within 16 cycles."""
+    b = Bench(dut, Config(tick=1, persist=2, rto_init=3000, rto_max=3000))
+    await b.start()
+    conns = list(range(6))
+    for c in conns + [9]:
+        b.head[c] = c * 64
+        await b.open(c, wnd=4000)
+    firsts = {c: await b.admit_one(c, 100) for c in conns}
+    seconds = {c: await b.admit_one(c, 300 + c) for c in conns}
+
+    def admissions(k):
+        return {"adm": {"conn": 9, "len": 10}} if k % 3 != 2 else {}
+
+    start = b.cycle
+    longest_queue = 0
+    for k, c in enumerate(conns):
+        await b.step({**admissions(k), "tx": {"conn": c, "kind": K_DATA, "seq": firsts[c]["seq"],
+                                             "len": 100, "desc": firsts[c]["desc"], "skip": 0}})
+    known_at = {}
+    while len(known_at) < len(conns):
+        await b.step(admissions(b.cycle - start))
+        longest_queue = max(longest_queue, len(b.model.look_queue))
+        for c in conns:
+            if c not in known_at and b.conn(c).known:
+                known_at[c] = b.cycle - start
+                assert b.conn(c).rest == 300 + c
+        assert b.cycle - start < 80, known_at
+    assert known_at[0] <= 16 and longest_queue >= 2, (known_at, longest_queue)
+    assert b.model.stats["look_rr"] >= len(conns) - 1
+    # Frame events a frame apart, under the same admissions
+    thirds = {c: await b.admit_one(c, 500 + c) for c in conns}
+    for c in conns:
+        frame = {"conn": c, "kind": K_DATA, "seq": seconds[c]["seq"], "len": 300 + c,
+                 "desc": seconds[c]["desc"], "skip": 0}
+        cycles = await frame_to_known(b, c, frame, admissions)
+        assert cycles <= 16 and b.conn(c).rest == 500 + c, (c, cycles)
+        await b.idle(21 - cycles)
+    assert all(thirds[c]["desc"] == b.conn(c).mdesc for c in conns)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def full_ring_of_two(dut):
+    """A ring of two descriptors holds A and B, both sent, so PTR.DESC is the tail, at the
+    head's index with the other wrap bit. Taking A's report moves the head and leaves
+    PTR.DESC and MAX.DESC in place, and C, admitted at the tail, is the next frame."""
+    cfg = Config(tick=100, rto_init=100, rto_max=100)
+    cfg.log2 = [1] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[1] = 0x40
+    await b.open(1, wnd=4000)
+    s = b.conn(1)
+    first = await b.send(1, 100)
+    second = await b.send(1, 100)
+    assert s.pdesc == 0x440 and s.mdesc == 0x440 and b.tail[1] == 0x440
+    await b.idle(3)
+    await b.step({"seg": b.segment(1, ack=(first + 100) & MASK)})
+    b.free(1, 0x40)
+    b.head[1] = 0x41
+    await b.step()
+    assert s.pdesc == 0x440 and s.mdesc == 0x440 and s.ptr == (second + 100) & MASK
+    await b.idle(3)
+    third = await b.send(1, 100)
+    assert third == (second + 100) & MASK and s.pdesc == 0x441
+    # B is acknowledged and freed too, and the head passes nothing of ours
+    await b.idle(3)
+    await b.step({"seg": b.segment(1, ack=s.max)})
+    b.free(1, 0x41)
+    b.head[1] = 0x440
+    await b.step()
+    assert s.pdesc == 0x441 and s.mdesc == 0x441
+    await b.idle(5)
+
+
+@cocotb.test()
+async def ring_of_one(dut):
+    """In a ring of one descriptor every step flips the wrap bit, so PTR.DESC after a frame is
+    the tail, never the head, and each message in turn is sent once."""
+    cfg = Config(tick=100, rto_init=100, rto_max=100)
+    cfg.log2 = [0] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[0] = 0x000
+    await b.open(0, wnd=4000)
+    s = b.conn(0)
+    for k in range(3):
+        index_pos = 0x400 * (k % 2)
+        assert s.pdesc == index_pos and b.tail[0] == index_pos
+        seq = await b.send(0, 8)
+        assert s.pdesc == index_pos ^ 0x400 and s.mdesc == s.pdesc
+        await b.idle(3)
+        await b.step({"seg": b.segment(0, ack=(seq + 8) & MASK)})
+        b.free(0, index_pos)
+        b.head[0] = index_pos ^ 0x400
+        await b.step()
+        assert s.pdesc == index_pos ^ 0x400 and s.ptr == s.max == s.una
+    await b.idle(5)
+
+
+@cocotb.test()
+async def rto_registers_lowered(dut):
+    """RTO_INIT and RTO_MAX are lowered from 200 and 6,400 to 20 and 40 while a connection
+    holds a timeout of 200. The connection keeps it until its next acknowledgement, which
+    sets 20, and a timeout then doubles it to 40."""
+    b = Bench(dut, Config(tick=10, rto_init=200, rto_max=6400, retry_limit=5))
+    await b.start()
+    await b.open(2)
+    s = b.conn(2)
+    sent = await b.send(2, 100)
+    await b.idle(3)
+    await b.step({"seg": b.segment(2, ack=(sent + 100) & MASK)})
+    assert s.rto == 200
+    b.set_rto(20, 40)
+    await b.idle(30)
+    assert s.rto == 200
+    base = s.max
+    await b.send(2, 100)
+    await b.send(2, 100)
+    await b.idle(3)
+    await b.step({"seg": b.segment(2, ack=(base + 100) & MASK)})
+    assert s.rto == 20
+    cycles = 0
+    while not b.counts.get("rto"):
+        await b.step()
+        cycles += 1
+        assert cycles < 20 * 10 + 60
+    assert s.rto == 40 and cycles >= 20 * 10
     await b.idle(5)
 
 
