@@ -2161,6 +2161,29 @@ async def rto_registers_lowered(dut):
     await b.idle(5)
 
 
+@cocotb.test()
+async def poisoned_end_across_ring_end(dut):
+    """An underrun end names a message by index alone. In a ring of four whose head is at its
+    last descriptor, the third message sits past the region's end, and PTR.DESC goes back
+    to its position with the wrap bit flipped."""
+    cfg = Config(tick=100, rto_init=100, rto_max=100)
+    cfg.log2 = [2] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[8] = 0x20F
+    await b.open(8, wnd=4000)
+    s = b.conn(8)
+    seqs = [await b.send(8, 40) for _ in range(3)]
+    assert s.pdesc == 0x60E
+    await b.step({"end": {"conn": 8, "kind": K_DATA, "desc": 0x20D, "seq": seqs[2],
+                          "poison": P_UNDERRUN}})
+    assert s.ptr == seqs[2] and s.pdesc == 0x60D
+    await b.step({"end": {"conn": 8, "kind": K_DATA, "desc": 0x20F, "seq": seqs[0],
+                          "poison": P_SUM}})
+    assert s.ptr == seqs[0] and s.pdesc == 0x20F
+    await b.idle(5)
+
+
 # Random mix
 
 class Accept:

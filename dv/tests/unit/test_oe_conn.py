@@ -27,7 +27,7 @@ CASES = [
     ("go_back_onto_removed_head", 1), ("known_after_go_back", 1), ("rewind_at_max", 1),
     ("lookup_follows_head", 1), ("removed_messages_passed", 1),
     ("sixty_removed_before_next", 1), ("lookups_under_admissions", 1), ("full_ring_of_two", 1),
-    ("ring_of_one", 1), ("rto_registers_lowered", 1),
+    ("ring_of_one", 1), ("rto_registers_lowered", 1), ("poisoned_end_across_ring_end", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]
 
