@@ -69,14 +69,16 @@ module amb_oe_accept (
     input wire [3:0] con_open_conn,
     input wire con_abort_valid,
     input wire [3:0] con_abort_conn,
-    input wire [9:0] con_look_desc,
+    input wire con_look_valid,
+    input wire [3:0] con_look_conn,
+    input wire [10:0] con_look_desc,
     output wire [511:0] acc_snd_nxt,
-    output wire [159:0] acc_head,
+    output wire [175:0] acc_head,
     output wire [15:0] acc_conn_idle,
     output reg acc_adm_write,
     output reg acc_adm_valid,
     output reg [3:0] acc_adm_conn,
-    output reg [9:0] acc_adm_desc,
+    output reg [10:0] acc_adm_desc,
     output reg [31:0] acc_adm_seq,
     output reg [10:0] acc_adm_len,
     output reg [15:0] acc_adm_sum,
@@ -87,11 +89,13 @@ module amb_oe_accept (
     output reg acc_rewind_valid,
     output reg [3:0] acc_rewind_conn,
     output reg [31:0] acc_rewind_seq,
-    output reg [9:0] acc_rewind_desc,
+    output reg [10:0] acc_rewind_desc,
     output wire [15:0] acc_rewind_wait,
     output reg acc_reject_valid,
     output reg [3:0] acc_reject_conn,
-    output reg acc_look_live,
+    output wire acc_look_valid,
+    output wire acc_look_found,
+    output wire [10:0] acc_look_desc,
     output wire [15:0] acc_gate_hold,
     output wire [511:0] acc_gate_seq,
     output wire [15:0] acc_group_open,
@@ -145,11 +149,22 @@ module amb_oe_accept (
   `include "amb_oe_seq.vh"
 
   localparam integer C = AMB_OE_CONNS;
+  localparam integer P = AMB_OE_DPOS_W;
 
   function [9:0] desc_mask;
     input [3:0] log2;
     begin
       desc_mask = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
+    end
+  endfunction
+
+  // The wrap bit flips where the index leaves the region's last descriptor
+  function [P-1:0] next_pos;
+    input [P-1:0] pos;
+    input [9:0] mask;
+    begin
+      next_pos = {pos[P-1] ^ ((pos[9:0] & mask) == mask),
+                  (pos[9:0] & ~mask) | ((pos[9:0] + 10'd1) & mask)};
     end
   endfunction
 
@@ -226,7 +241,7 @@ module amb_oe_accept (
 
   // Per-connection state
   reg [31:0] nxt_q[0:C-1];
-  reg [9:0] tail_q[0:C-1];
+  reg [P-1:0] tail_q[0:C-1];
   reg [10:0] count_q[0:C-1];
   reg [12:0] rtail_q[0:C-1];
   reg [13:0] rows_q[0:C-1];
@@ -235,10 +250,10 @@ module amb_oe_accept (
   reg [31:0] oseq_q[0:C-1];
   reg rwn_q[0:C-1];
   reg [31:0] rwn_seq_q[0:C-1];
-  reg [9:0] rwn_desc_q[0:C-1];
+  reg [P-1:0] rwn_desc_q[0:C-1];
   reg rwp_q[0:C-1];
   reg [31:0] rwp_seq_q[0:C-1];
-  reg [9:0] rwp_desc_q[0:C-1];
+  reg [P-1:0] rwp_desc_q[0:C-1];
   reg [3:0] rw_rr_q;
 
   // Host message state
@@ -277,7 +292,7 @@ module amb_oe_accept (
       bad_length ? AMB_OE_RSN_DROP_LENGTH : spec_busy ? AMB_OE_RSN_DROP_SPEC_BUSY :
       no_desc ? AMB_OE_RSN_DROP_DESC : AMB_OE_RSN_DROP_BUFFER;
 
-  wire [9:0] a_desc = tail_q[a_conn];
+  wire [P-1:0] a_desc = tail_q[a_conn];
   wire [12:0] a_row = rtail_q[a_conn];
   wire [31:0] a_seq = nxt_q[a_conn];
   wire [12:0] a_rmask = row_mask(a_rlog2);
@@ -307,7 +322,7 @@ module amb_oe_accept (
   wire [C-1:0] rw_now;
   wire [C-1:0] wk_dirty;
   wire [31:0] nxt_d[0:C-1];
-  wire [9:0] tail_a[0:C-1];
+  wire [P-1:0] tail_a[0:C-1];
   wire open_d[0:C-1];
   wire [3:0] ogroup_a[0:C-1];
   wire [31:0] oseq_a[0:C-1];
@@ -330,8 +345,7 @@ module amb_oe_accept (
       assign open_a = open_q[g] || (adm_on[g] && a_spec);
       assign ogroup_a[g] = opens ? a_group : ogroup_q[g];
       assign oseq_a[g] = opens ? a_seq : oseq_q[g];
-      assign tail_a[g] = adm_on[g] ?
-          ((tail_q[g] & ~dmask) | ((tail_q[g] + 10'd1) & dmask)) : tail_q[g];
+      assign tail_a[g] = adm_on[g] ? next_pos(tail_q[g], dmask) : tail_q[g];
       assign nxt_a = adm_on[g] ? nxt_q[g] + {21'd0, a_len} : nxt_q[g];
 
       // Resolve
@@ -406,7 +420,7 @@ module amb_oe_accept (
     if (!rst_n) begin
       for (c = 0; c < C; c = c + 1) begin
         nxt_q[c] <= 32'd0;
-        tail_q[c] <= 10'd0;
+        tail_q[c] <= {P{1'b0}};
         count_q[c] <= 11'd0;
         rtail_q[c] <= 13'd0;
         rows_q[c] <= 14'd0;
@@ -415,16 +429,16 @@ module amb_oe_accept (
         oseq_q[c] <= 32'd0;
         rwn_q[c] <= 1'b0;
         rwn_seq_q[c] <= 32'd0;
-        rwn_desc_q[c] <= 10'd0;
+        rwn_desc_q[c] <= {P{1'b0}};
         rwp_q[c] <= 1'b0;
         rwp_seq_q[c] <= 32'd0;
-        rwp_desc_q[c] <= 10'd0;
+        rwp_desc_q[c] <= {P{1'b0}};
       end
       rw_rr_q <= 4'd0;
       acc_rewind_valid <= 1'b0;
       acc_rewind_conn <= 4'd0;
       acc_rewind_seq <= 32'd0;
-      acc_rewind_desc <= 10'd0;
+      acc_rewind_desc <= {P{1'b0}};
     end else begin
       for (c = 0; c < C; c = c + 1) begin
         nxt_q[c] <= nxt_d[c];
@@ -442,10 +456,10 @@ module amb_oe_accept (
         end
 
         // A region written while idle moves the tails to its base
-        if (((tail_q[c] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(
+        if (((tail_q[c][9:0] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(
                 or_mdesc_log2[c*4+:4]
             )) != 10'd0) begin
-          tail_q[c] <= or_mdesc_base[c*10+:10];
+          tail_q[c] <= {1'b0, or_mdesc_base[c*10+:10]};
         end
         if (((rtail_q[c] ^ or_txb_base[c*13+:13]) & ~row_mask(or_txb_log2[c*4+:4])) != 13'd0) begin
           rtail_q[c] <= or_txb_base[c*13+:13];
@@ -488,7 +502,6 @@ module amb_oe_accept (
   wire [9:0] ddn_desc;
   wire lk_ready_live;
   wire lk_ready_cut;
-  wire lk_look_live;
   wire end_data = otx_end_valid &&
       (otx_end_kind == AMB_OE_KIND_DATA || otx_end_kind == AMB_OE_KIND_RESEND);
 
@@ -497,7 +510,7 @@ module amb_oe_accept (
       acc_adm_valid <= 1'b0;
       acc_adm_write <= 1'b0;
       acc_adm_conn <= 4'd0;
-      acc_adm_desc <= 10'd0;
+      acc_adm_desc <= {P{1'b0}};
       acc_adm_seq <= 32'd0;
       acc_adm_len <= 11'd0;
       acc_adm_sum <= 16'd0;
@@ -516,7 +529,6 @@ module amb_oe_accept (
       acc_ev_gate_ignored <= 1'b0;
       acc_reject_valid <= 1'b0;
       acc_reject_conn <= 4'd0;
-      acc_look_live <= 1'b0;
       acc_ev_underrun <= 1'b0;
       acc_ev_sum_mismatch <= 1'b0;
     end else begin
@@ -557,8 +569,6 @@ module amb_oe_accept (
       acc_reject_valid <= rj_valid_q && gq_hit;
       acc_reject_conn <= gq_hit_conn;
 
-      // Live after this cycle's events, beside the connection unit's length word read now
-      acc_look_live <= lk_look_live;
       acc_ev_underrun <= end_data && otx_end_poison == AMB_OE_POISON_UNDERRUN;
       acc_ev_sum_mismatch <= end_data && otx_end_poison == AMB_OE_POISON_SUM;
     end
@@ -572,7 +582,7 @@ module amb_oe_accept (
   wire sw_valid;
   wire [9:0] sw_desc;
   wire [15:0] sw_sum;
-  // Queue levels and overflow flags are for the checker
+  // Queue levels, overflow flags and the live flops are for the checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2:0] pq_count;
   wire [2:0] pad_count;
@@ -583,6 +593,7 @@ module amb_oe_accept (
   wire store_overflow;
   wire [4:0] gq_count;
   wire gq_overflow;
+  wire [AMB_OE_MDESC-1:0] desc_live;
   wire [2:0] dq_count;
   wire unused_first = otx_end_first;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -594,14 +605,14 @@ module amb_oe_accept (
       .pw_data(pw_data_q),
       .fs_first(fb_valid_q),
       .fs_start(a_ok && !a_host),
-      .fs_desc(a_desc),
+      .fs_desc(a_desc[9:0]),
       .fs_row(a_row),
       .fs_mask(a_rmask),
       .fs_len(a_len),
       .fs_cut(a_cut),
       .fs_sum(a_sum),
       .fh_start(a_ok && a_host),
-      .fh_desc(a_desc),
+      .fh_desc(a_desc[9:0]),
       .fh_row(a_row),
       .fh_mask(a_rmask),
       .fh_len(a_len),
@@ -629,6 +640,22 @@ module amb_oe_accept (
       .pad_overflow(pad_overflow)
   );
 
+  // Persist look-up requests, searched against the state after their own cycle
+  reg look_valid_q;
+  reg [3:0] look_conn_q;
+  reg [P-1:0] look_from_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid_q <= 1'b0;
+      look_conn_q  <= 4'd0;
+      look_from_q  <= {P{1'b0}};
+    end else begin
+      look_valid_q <= con_look_valid;
+      look_conn_q  <= con_look_conn;
+      look_from_q  <= con_look_desc;
+    end
+  end
+
   // Descriptor state
   wire [9:0] lk_walk_desc;
   wire lk_walk_live;
@@ -645,7 +672,7 @@ module amb_oe_accept (
       .clk(clk),
       .rst_n(rst_n),
       .dadm_valid(a_ok),
-      .dadm_desc(a_desc),
+      .dadm_desc(a_desc[9:0]),
       .dadm_spec(a_spec),
       .dadm_group(a_group),
       .dadm_cut(a_cut),
@@ -658,7 +685,7 @@ module amb_oe_accept (
       .dto_group(dto_group),
       .dgr_valid(gr_go),
       .dgr_desc(gq_hit_desc),
-      .dgr_tail(tail_a[gr_conn]),
+      .dgr_tail(tail_a[gr_conn][9:0]),
       .dgr_base(or_mdesc_base[gr_conn*10+:10]),
       .dgr_mask(desc_mask(or_mdesc_log2[gr_conn*4+:4])),
       .dab_valid(con_abort_valid),
@@ -697,8 +724,15 @@ module amb_oe_accept (
       .lk_ready_desc(ddn_desc),
       .lk_ready_live(lk_ready_live),
       .lk_ready_cut(lk_ready_cut),
-      .lk_look_desc(con_look_desc),
-      .lk_look_live(lk_look_live)
+      .dlk_valid(look_valid_q),
+      .dlk_from(look_from_q),
+      .dlk_tail(tail_q[look_conn_q]),
+      .dlk_base(or_mdesc_base[look_conn_q*10+:10]),
+      .dlk_mask(desc_mask(or_mdesc_log2[look_conn_q*4+:4])),
+      .acc_look_valid(acc_look_valid),
+      .acc_look_found(acc_look_found),
+      .acc_look_desc(acc_look_desc),
+      .dlive(desc_live)
   );
 
   // Descriptor RAMs, written in the cycle after admission
@@ -706,7 +740,7 @@ module amb_oe_accept (
       .clk(clk),
       .rst_n(rst_n),
       .dw_valid(acc_adm_write),
-      .dw_desc(acc_adm_desc),
+      .dw_desc(acc_adm_desc[9:0]),
       .dw_seq(acc_adm_seq),
       .dw_len(acc_adm_len),
       .dw_row(acc_adm_row),
@@ -766,7 +800,7 @@ module amb_oe_accept (
   );
 
   // Report walker
-  wire [159:0] tail_vec;
+  wire [C*P-1:0] tail_vec;
   wire [7:0] hw_rows = acc_adm_len[10:3] + {7'd0, acc_adm_len[2:0] != 3'd0};
   reg adm_host_q;
   reg [15:0] adm_tag_q;
@@ -781,7 +815,7 @@ module amb_oe_accept (
   end
   generate
     for (g = 0; g < C; g = g + 1) begin : g_tail
-      assign tail_vec[g*10+:10] = tail_q[g];
+      assign tail_vec[g*P+:P] = tail_q[g];
     end
   endgenerate
 
@@ -796,7 +830,7 @@ module amb_oe_accept (
       .con_abort_conn(con_abort_conn),
       .wk_dirty(wk_dirty),
       .ww_valid(acc_adm_write),
-      .ww_desc(acc_adm_desc),
+      .ww_desc(acc_adm_desc[9:0]),
       .ww_tag(adm_tag_q),
       .ww_host(adm_host_q),
       .ww_end(acc_adm_seq + {21'd0, acc_adm_len}),

@@ -2,8 +2,9 @@
 // Every event that ends or changes many messages at once (resolve, resolve timeout, gate
 // rewind, abort) is applied to all 1,024 descriptors in one cycle, in the order admission,
 // resolve, gate rewind, timeout, abort, so that the first event to end a message fixes its
-// reason. The lookups are plain multiplexers on the flops, and the wire status for the
-// transmitter is registered here.
+// reason. The lookups are plain multiplexers on the flops. The wire status for the
+// transmitter and the two-stage persist look-up search over the live flops are registered
+// here.
 module amb_oe_accept_desc (
     input wire clk,
     input wire rst_n,
@@ -78,8 +79,19 @@ module amb_oe_accept_desc (
     input wire [9:0] lk_ready_desc,
     output wire lk_ready_live,
     output wire lk_ready_cut,
-    input wire [9:0] lk_look_desc,
-    output wire lk_look_live
+
+    // Persist look-up, the request registered in the cycle before
+    input wire dlk_valid,
+    input wire [10:0] dlk_from,
+    input wire [10:0] dlk_tail,
+    input wire [9:0] dlk_base,
+    input wire [9:0] dlk_mask,
+    output reg acc_look_valid,
+    output reg acc_look_found,
+    output reg [10:0] acc_look_desc,
+
+    // Live flops, for the checker
+    output wire [1023:0] dlive
 );
 
   `include "amb_oe_defs.vh"
@@ -130,6 +142,7 @@ module amb_oe_accept_desc (
   reg [N-1:0] group_q[0:3];
 
   wire [N-1:0] live = occ_q & ~(reason_q[0] | reason_q[1] | reason_q[2]);
+  assign dlive = live;
   wire [N-1:0] occ = occ_q;
   wire [N-1:0] spec = spec_q;
   wire [N-1:0] good = good_q;
@@ -189,7 +202,9 @@ module amb_oe_accept_desc (
   wire [N-1:0] live_r = live_a & ~rs_cancel;
   wire [N-1:0] spec_r = spec_a & ~rs_hit;
 
-  // Gate rewind of the ring from the rejected descriptor to the tail
+  // Gate rewind of the ring from the rejected descriptor to the tail. The rejected
+  // descriptor is live, so when it has the tail's index the region is full and the whole
+  // region is in the range.
   wire [N-1:0] ge_desc = ONES << dgr_desc;
   wire [N-1:0] lt_tail = ~(ONES << dgr_tail);
   wire gr_wrap = dgr_desc >= dgr_tail;
@@ -210,6 +225,11 @@ module amb_oe_accept_desc (
 
   // Live after this cycle's events, for reads and gate queue entries registered now
   wire [N-1:0] live_d = live_t & ~ab_hit & ~freed;
+
+  // A frame starts where otx_wire_valid rises or names another descriptor
+  reg wire_valid_q;
+  reg [9:0] wire_desc_q;
+  wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
 
   // Every hit needs the descriptor live after the events before it, so at most one is set
   always @(posedge clk or negedge rst_n) begin
@@ -243,7 +263,7 @@ module amb_oe_accept_desc (
       late_q <= (late_q | decode(dlt_desc, dlt_valid)) & ~adm;
       sumbad_q <= (sumbad_q | decode(dsb_desc, dsb_valid)) & ~adm;
       done_q <= (done_q | decode(ddn_desc, ddn_valid)) & ~adm;
-      sent_q <= (sent_q | decode(otx_wire_desc, otx_wire_valid)) & ~adm;
+      sent_q <= (sent_q | decode(otx_wire_desc, wire_new)) & ~adm;
       cut_q <= (cut_q & ~adm) | (adm & {N{dadm_cut}});
     end
   end
@@ -275,24 +295,28 @@ module amb_oe_accept_desc (
   assign lk_sched_done = done[lk_sched_desc];
   assign lk_ready_live = live[lk_ready_desc];
   assign lk_ready_cut = cut[lk_ready_desc];
-  assign lk_look_live = live_d[lk_look_desc];
 
   // Wire status. Only a frame that started before its message was whole is poisoned for a
   // late word, because a frame started later reads whole rows. A wrong supplied sum also
   // poisons the message's first frame, which carries the supplied sum wherever it starts.
-  reg wire_valid_q;
-  reg [9:0] wire_desc_q;
   reg wire_early_q;
   reg wire_first_q;
-  wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
+  reg wire_gone_q;
   wire wire_early = wire_new ? !done[otx_wire_desc] : wire_early_q;
   wire wire_first = wire_new ? !sent[otx_wire_desc] : wire_first_q;
   wire [2:0] wire_reason = reason_at(otx_wire_desc);
 
+  // A free of the frame's descriptor is kept for the rest of the frame, because an
+  // admission can take the descriptor again before the FCS decision and its flags then
+  // describe the new message.
+  wire wire_freed = (dfr_valid && dfr_desc == otx_wire_desc) ||
+      (dhf_valid && dhf_desc == otx_wire_desc);
+  wire wire_gone = wire_new ? !occ[otx_wire_desc] : wire_gone_q;
+
   reg [2:0] wire_poison_d;
   always @(*) begin
     wire_poison_d = AMB_OE_POISON_NONE;
-    if (!occ[otx_wire_desc]) begin
+    if (wire_gone) begin
       wire_poison_d = AMB_OE_POISON_REMOVED;
     end else begin
       case (wire_reason)
@@ -317,6 +341,7 @@ module amb_oe_accept_desc (
       wire_desc_q <= 10'd0;
       wire_early_q <= 1'b0;
       wire_first_q <= 1'b0;
+      wire_gone_q <= 1'b0;
       acc_wire_hold <= 1'b0;
       acc_wire_poison <= AMB_OE_POISON_NONE;
     end else begin
@@ -324,8 +349,136 @@ module amb_oe_accept_desc (
       wire_desc_q <= otx_wire_desc;
       wire_early_q <= wire_early;
       wire_first_q <= wire_first;
-      acc_wire_hold <= otx_wire_valid && live[otx_wire_desc] && spec[otx_wire_desc];
+      wire_gone_q <= otx_wire_valid && (wire_gone || wire_freed);
+      acc_wire_hold <= otx_wire_valid && !wire_gone && live[otx_wire_desc] &&
+          spec[otx_wire_desc];
       acc_wire_poison <= otx_wire_valid ? wire_poison_d : AMB_OE_POISON_NONE;
+    end
+  end
+
+  // Persist look-up. The first live descriptor of the range [from, tail) in ring order is
+  // the first live one at or after from in the region, else the first live one in the
+  // region below the tail when the range wraps. Stage 1 registers per group of 32 the
+  // lowest live index at or after from and the lowest live index overall, stage 2 picks
+  // the group and compares with the tail.
+  localparam integer GROUPS = N / 32;
+
+  // Lowest set bit as a tree of halves, {any, index}
+  function [5:0] first_set;
+    input [31:0] bits;
+    reg [15:0] any2;
+    reg [15:0] idx2;
+    reg [7:0] any4;
+    reg [15:0] idx4;
+    reg [3:0] any8;
+    reg [11:0] idx8;
+    reg [1:0] any16;
+    reg [7:0] idx16;
+    integer i;
+    begin
+      for (i = 0; i < 16; i = i + 1) begin
+        any2[i] = bits[2*i] | bits[2*i+1];
+        idx2[i] = !bits[2*i];
+      end
+      for (i = 0; i < 8; i = i + 1) begin
+        any4[i] = any2[2*i] | any2[2*i+1];
+        idx4[2*i+:2] = any2[2*i] ? {1'b0, idx2[2*i]} : {1'b1, idx2[2*i+1]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        any8[i] = any4[2*i] | any4[2*i+1];
+        idx8[3*i+:3] = any4[2*i] ? {1'b0, idx4[4*i+:2]} : {1'b1, idx4[4*i+2+:2]};
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        any16[i] = any8[2*i] | any8[2*i+1];
+        idx16[4*i+:4] = any8[2*i] ? {1'b0, idx8[6*i+:3]} : {1'b1, idx8[6*i+3+:3]};
+      end
+      first_set = {any16[0] | any16[1], any16[0] ? {1'b0, idx16[3:0]} : {1'b1, idx16[7:4]}};
+    end
+  endfunction
+
+  // Region and start masks, by group and by bit within a group
+  wire [9:0] look_rbase = dlk_base & ~dlk_mask;
+  wire [4:0] look_fgroup = dlk_from[9:5];
+  wire [4:0] look_fbit = dlk_from[4:0];
+  wire [31:0] look_bit_in;
+  wire [31:0] look_bit_from = {32{1'b1}} << look_fbit;
+  wire [GROUPS-1:0] look_grp_in;
+  wire [GROUPS-1:0] look_grp_at = {{(GROUPS - 1) {1'b0}}, 1'b1} << look_fgroup;
+  wire [GROUPS-1:0] look_grp_after = {GROUPS{1'b1}} << look_fgroup << 1;
+  wire [GROUPS-1:0] look_any_from;
+  wire [GROUPS-1:0] look_any_all;
+  wire [GROUPS*5-1:0] look_idx_from;
+  wire [GROUPS*5-1:0] look_idx_all;
+
+  genvar g;
+  generate
+    for (g = 0; g < 32; g = g + 1) begin : g_look_bit
+      wire [4:0] bit_index = g[4:0];
+      assign look_bit_in[g] = ((bit_index ^ look_rbase[4:0]) & ~dlk_mask[4:0]) == 5'd0;
+    end
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_look_group
+      wire [4:0] group_index = g[4:0];
+      wire [31:0] in_region;
+      wire [31:0] from_on;
+      wire [5:0] first_from;
+      wire [5:0] first_all;
+      assign look_grp_in[g] = ((group_index ^ look_rbase[9:5]) & ~dlk_mask[9:5]) == 5'd0;
+      assign in_region = live[g*32+:32] & look_bit_in & {32{look_grp_in[g]}};
+      assign from_on = in_region &
+          ({32{look_grp_after[g]}} | ({32{look_grp_at[g]}} & look_bit_from));
+      assign first_from = first_set(from_on);
+      assign first_all = first_set(in_region);
+      assign look_any_from[g] = first_from[5];
+      assign look_any_all[g] = first_all[5];
+      assign look_idx_from[g*5+:5] = first_from[4:0];
+      assign look_idx_all[g*5+:5] = first_all[4:0];
+    end
+  endgenerate
+
+  reg s1_valid_q;
+  reg [10:0] s1_from_q;
+  reg [10:0] s1_tail_q;
+  reg [GROUPS-1:0] s1_any_from_q;
+  reg [GROUPS-1:0] s1_any_all_q;
+  reg [GROUPS*5-1:0] s1_idx_from_q;
+  reg [GROUPS*5-1:0] s1_idx_all_q;
+
+  // Stage 2: the group, then the range check against the tail
+  wire [5:0] s2_group_from = first_set(s1_any_from_q);
+  wire [5:0] s2_group_all = first_set(s1_any_all_q);
+  wire [9:0] s2_from_desc = {s2_group_from[4:0], s1_idx_from_q[s2_group_from[4:0]*5+:5]};
+  wire [9:0] s2_all_desc = {s2_group_all[4:0], s1_idx_all_q[s2_group_all[4:0]*5+:5]};
+  wire s2_empty = s1_from_q == s1_tail_q;
+  wire s2_wraps = s1_from_q[9:0] >= s1_tail_q[9:0];
+  wire s2_from_ok = s2_group_from[5] && (s2_wraps || s2_from_desc < s1_tail_q[9:0]);
+  wire s2_all_ok = s2_wraps && s2_group_all[5] && s2_all_desc < s1_tail_q[9:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_from_q <= 11'd0;
+      s1_tail_q <= 11'd0;
+      s1_any_from_q <= {GROUPS{1'b0}};
+      s1_any_all_q <= {GROUPS{1'b0}};
+      s1_idx_from_q <= {GROUPS * 5{1'b0}};
+      s1_idx_all_q <= {GROUPS * 5{1'b0}};
+      acc_look_valid <= 1'b0;
+      acc_look_found <= 1'b0;
+      acc_look_desc <= 11'd0;
+    end else begin
+      s1_valid_q <= dlk_valid;
+      s1_from_q <= dlk_from;
+      s1_tail_q <= dlk_tail;
+      s1_any_from_q <= look_any_from;
+      s1_any_all_q <= look_any_all;
+      s1_idx_from_q <= look_idx_from;
+      s1_idx_all_q <= look_idx_all;
+
+      // A descriptor below from lies past the region's end, so it takes the other wrap bit
+      acc_look_valid <= s1_valid_q;
+      acc_look_found <= !s2_empty && (s2_from_ok || s2_all_ok);
+      acc_look_desc <= s2_from_ok ? {s1_from_q[10], s2_from_desc} :
+          {!s1_from_q[10], s2_all_desc};
     end
   end
 

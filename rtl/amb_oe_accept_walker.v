@@ -10,7 +10,7 @@ module amb_oe_accept_walker (
 
     input wire [159:0] or_mdesc_base,
     input wire [63:0] or_mdesc_log2,
-    input wire [159:0] wk_tail,
+    input wire [175:0] wk_tail,
     input wire [511:0] con_snd_una,
     input wire con_abort_valid,
     input wire [3:0] con_abort_conn,
@@ -52,7 +52,7 @@ module amb_oe_accept_walker (
     output reg acc_ev_resolve_timeout,
 
     // Heads and frees
-    output wire [159:0] acc_head,
+    output wire [175:0] acc_head,
     output wire fr_valid,
     output wire [3:0] fr_conn,
     output wire [9:0] fr_desc,
@@ -70,17 +70,21 @@ module amb_oe_accept_walker (
   localparam integer WW = 16 + 1 + 32 + 8;
   localparam integer DQ_W = 4 + 16 + 4 + 1;
 
-  function [9:0] next_desc;
-    input [9:0] desc;
+  localparam integer P = AMB_OE_DPOS_W;
+
+  // The wrap bit flips where the index leaves the region's last descriptor
+  function [P-1:0] next_pos;
+    input [P-1:0] pos;
     input [9:0] mask;
     begin
-      next_desc = (desc & ~mask) | ((desc + 10'd1) & mask);
+      next_pos = {pos[P-1] ^ ((pos[9:0] & mask) == mask),
+                  (pos[9:0] & ~mask) | ((pos[9:0] + 10'd1) & mask)};
     end
   endfunction
 
   // Per-connection walk state
-  reg [9:0] head_q[0:C-1];
-  reg [9:0] wk_q[0:C-1];
+  reg [P-1:0] head_q[0:C-1];
+  reg [P-1:0] wk_q[0:C-1];
   reg cv_q[0:C-1];
   reg dirty_q[0:C-1];
   reg [15:0] ctag_q[0:C-1];
@@ -110,8 +114,8 @@ module amb_oe_accept_walker (
       // A source report may follow its connection's report that is taken in this cycle
       assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
           !(rep_valid && rep_conn == g[3:0] && !(rep_ready && !chost_q[g]));
-      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*10+:10] && !(ld_q && ld_conn_q == g[3:0]);
-      assign acc_head[g*10+:10] = head_q[g];
+      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*P+:P] && !(ld_q && ld_conn_q == g[3:0]);
+      assign acc_head[g*P+:P] = head_q[g];
     end
   endgenerate
 
@@ -148,11 +152,11 @@ module amb_oe_accept_walker (
   wire [4:0] wk_pick = pick(elig, rr_q);
   wire wk_any = dq_empty && rep_free && wk_pick[4];
   wire [3:0] wk_c = wk_pick[3:0];
-  wire [9:0] wk_next = next_desc(wk_q[wk_c], mask[wk_c]);
+  wire [P-1:0] wk_next = next_pos(wk_q[wk_c], mask[wk_c]);
 
   // Walker RAM: tag, host flag, end and rows of every descriptor. The next descriptor of
   // the connection being looked at is read at once, and kept only if a report was issued.
-  wire pf_go = wk_any && !ww_valid && wk_next != wk_tail[wk_c*10+:10];
+  wire pf_go = wk_any && !ww_valid && wk_next != wk_tail[wk_c*P+:P];
   wire [4:0] ld_pick = pick(need, ld_rr_q);
   wire ld_go = !ww_valid && !pf_go && ld_pick[4];
   wire [3:0] ld_c = ld_pick[3:0];
@@ -166,7 +170,7 @@ module amb_oe_accept_walker (
       .clk(clk),
       .ram_en(ww_valid || pf_go || ld_go),
       .ram_we(ww_valid),
-      .ram_addr(ww_valid ? ww_desc : pf_go ? wk_next : wk_q[ld_c]),
+      .ram_addr(ww_valid ? ww_desc : pf_go ? wk_next[9:0] : wk_q[ld_c][9:0]),
       .ram_wdata({ww_tag, ww_host, ww_end, ww_rows}),
       .ram_rdata(wram_rdata)
   );
@@ -188,7 +192,7 @@ module amb_oe_accept_walker (
   );
 
   // Decision
-  assign lk_walk_desc = wk_q[wk_c];
+  assign lk_walk_desc = wk_q[wk_c][9:0];
   wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED && seq_le(
       cend_q[wk_c], abort_una_q[wk_c]
   );
@@ -205,15 +209,15 @@ module amb_oe_accept_walker (
   assign fr_rows  = rep_rows_q;
   assign hf_valid = wk_report && wk_host;
   assign hf_conn  = wk_c;
-  assign hf_desc  = wk_q[wk_c];
+  assign hf_desc  = wk_q[wk_c][9:0];
   assign hf_rows  = crows_q[wk_c];
 
   integer c;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (c = 0; c < C; c = c + 1) begin
-        head_q[c] <= 10'd0;
-        wk_q[c] <= 10'd0;
+        head_q[c] <= {P{1'b0}};
+        wk_q[c] <= {P{1'b0}};
         cv_q[c] <= 1'b0;
         dirty_q[c] <= 1'b0;
         ctag_q[c] <= 16'd0;
@@ -248,9 +252,9 @@ module amb_oe_accept_walker (
         if (con_abort_valid && con_abort_conn == c[3:0]) begin
           abort_una_q[c] <= con_snd_una[c*32+:32];
         end
-        if (((head_q[c] ^ or_mdesc_base[c*10+:10]) & ~mask[c]) != 10'd0) begin
-          head_q[c] <= or_mdesc_base[c*10+:10];
-          wk_q[c]   <= or_mdesc_base[c*10+:10];
+        if (((head_q[c][9:0] ^ or_mdesc_base[c*10+:10]) & ~mask[c]) != 10'd0) begin
+          head_q[c] <= {1'b0, or_mdesc_base[c*10+:10]};
+          wk_q[c]   <= {1'b0, or_mdesc_base[c*10+:10]};
         end
       end
 
@@ -271,10 +275,10 @@ module amb_oe_accept_walker (
 
       // Frees
       if (fr_valid) begin
-        head_q[rep_conn] <= next_desc(head_q[rep_conn], mask[rep_conn]);
+        head_q[rep_conn] <= next_pos(head_q[rep_conn], mask[rep_conn]);
       end
       if (hf_valid) begin
-        head_q[wk_c] <= next_desc(head_q[wk_c], mask[wk_c]);
+        head_q[wk_c] <= next_pos(head_q[wk_c], mask[wk_c]);
       end
 
       // Reports
@@ -298,7 +302,7 @@ module amb_oe_accept_walker (
         dirty_q[wk_c] <= wk_dirty[wk_c];
         if (wk_report) begin
           cv_q[wk_c] <= 1'b0;
-          wk_q[wk_c] <= next_desc(wk_q[wk_c], mask[wk_c]);
+          wk_q[wk_c] <= wk_next;
           acc_ev_cancelled <= wk_reason == AMB_OE_RSN_CANCELLED;
           acc_ev_resolve_timeout <= wk_reason == AMB_OE_RSN_RESOLVE_TIMEOUT;
           if (wk_host) begin
@@ -312,7 +316,7 @@ module amb_oe_accept_walker (
             rep_conn <= wk_c;
             rep_tag <= ctag_q[wk_c];
             rep_reason <= wk_reason;
-            rep_desc_q <= wk_q[wk_c];
+            rep_desc_q <= wk_q[wk_c][9:0];
             rep_rows_q <= crows_q[wk_c];
           end
         end

@@ -32,7 +32,7 @@ module amb_oe_accept_chk (
     input wire [3:0] acc_hrep_reason,
     input wire acc_adm_valid,
     input wire [3:0] acc_adm_conn,
-    input wire [9:0] acc_adm_desc,
+    input wire [10:0] acc_adm_desc,
     input wire [12:0] acc_adm_row,
     input wire [159:0] or_mdesc_base,
     input wire [207:0] or_txb_base,
@@ -55,7 +55,23 @@ module amb_oe_accept_chk (
     input wire acc_ev_gate_reject,
     input wire acc_ev_gate_ignored,
     input wire acc_ev_cancelled,
-    input wire acc_ev_resolve_timeout
+    input wire acc_ev_resolve_timeout,
+    input wire [10:0] tail_q[16],
+    input wire [175:0] acc_head,
+    input wire [1023:0] desc_live,
+    input wire con_look_valid,
+    input wire [3:0] con_look_conn,
+    input wire [10:0] con_look_desc,
+    input wire acc_look_valid,
+    input wire acc_look_found,
+    input wire [10:0] acc_look_desc,
+    input wire otx_wire_valid,
+    input wire [9:0] otx_wire_desc,
+    input wire [2:0] acc_wire_poison,
+    input wire fr_valid,
+    input wire [9:0] fr_desc,
+    input wire hf_valid,
+    input wire [9:0] hf_desc
 );
 
   // Index inside the region of base and log2 size
@@ -95,10 +111,29 @@ module amb_oe_accept_chk (
   ap_gate_rewind_matched :
   assert property (@(posedge clk) disable iff (!rst_n) gr_go |-> rj_valid_q && gq_hit);
 
+  // Distance from position p to position q in a region of 2^log2 descriptors
+  function automatic int unsigned pos_distance(input logic [10:0] p, input logic [10:0] q,
+                                               input logic [3:0] log2);
+    int unsigned size;
+    int unsigned vp;
+    int unsigned vq;
+    size = (log2 >= 4'd10) ? 1024 : (1 << log2);
+    vp = (p[10] ? size : 0) + (int'(p[9:0]) & (size - 1));
+    vq = (q[10] ? size : 0) + (int'(q[9:0]) & (size - 1));
+    return (vq + 2 * size - vp) % (2 * size);
+  endfunction
+
   // Regions never hold more than their size
   for (genvar c = 0; c < 16; c++) begin : g_conn
     wire [3:0] dlog2 = or_mdesc_log2[c*4+:4];
     wire [3:0] rlog2 = or_txb_log2[c*4+:4];
+    wire [10:0] head = acc_head[c*11+:11];
+    ap_head_tail_distance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_distance(head, tail_q[c], dlog2) <= (dlog2 >= 4'd10 ? 1024 : 1 << dlog2));
+    ap_count_is_distance :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pos_distance(head, tail_q[c], dlog2) == int'(count_q[c]));
     ap_desc_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         count_q[c] <= (dlog2 >= 4'd10 ? 11'd1024 : 11'd1 << dlog2));
@@ -133,7 +168,10 @@ module amb_oe_accept_chk (
       acc_adm_valid |-> acc_adm_len != 11'd0 && acc_adm_len <= 11'd1460);
   ap_adm_in_region :
   assert property (@(posedge clk) disable iff (!rst_n) acc_adm_valid |-> (acc_adm_log2_ok(
-      acc_adm_desc, or_mdesc_base[acc_adm_conn*10+:10], or_mdesc_log2[acc_adm_conn*4+:4], 10
+      {6'd0, acc_adm_desc[9:0]},
+      {6'd0, or_mdesc_base[acc_adm_conn*10+:10]},
+      or_mdesc_log2[acc_adm_conn*4+:4],
+      10
   ) && acc_adm_log2_ok(
       {3'd0, acc_adm_row},
       {3'd0, or_txb_base[acc_adm_conn*13+:13]},
@@ -174,6 +212,79 @@ module amb_oe_accept_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hs_busy_q && !acc_hmsg_taken && !$past(
       acc_hmsg_taken
   ) |-> or_hmsg_valid);
+
+  // Persist look-up against a walk of the ring over the live flops and the tail as they
+  // stand after the request cycle
+  function automatic logic [11:0] look_reference(input logic [1023:0] live,
+                                                 input logic [10:0] from,
+                                                 input logic [10:0] tail,
+                                                 input logic [3:0] log2);
+    logic [9:0] mask;
+    logic [10:0] pos;
+    mask = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
+    pos  = from;
+    for (int k = 0; k <= 1024; k++) begin
+      if (pos == tail) return {1'b0, 11'd0};
+      if (live[pos[9:0]]) return {1'b1, pos};
+      pos = {pos[10] ^ ((pos[9:0] & mask) == mask), (pos[9:0] & ~mask) | ((pos[9:0] + 10'd1) & mask)};
+    end
+    return {1'b0, 11'd0};
+  endfunction
+
+  logic look_req_q;
+  logic [3:0] look_conn_req_q;
+  logic [10:0] look_from_req_q;
+  logic [11:0] look_expect_q[2];
+  logic [1:0] look_expect_valid_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_req_q <= 1'b0;
+      look_expect_valid_q <= 2'b00;
+    end else begin
+      look_req_q <= con_look_valid;
+      look_conn_req_q <= con_look_conn;
+      look_from_req_q <= con_look_desc;
+      look_expect_valid_q <= {look_expect_valid_q[0], look_req_q};
+      if (look_req_q) begin
+        look_expect_q[0] <= look_reference(
+            desc_live, look_from_req_q, tail_q[look_conn_req_q],
+            or_mdesc_log2[look_conn_req_q*4+:4]
+        );
+      end
+      look_expect_q[1] <= look_expect_q[0];
+    end
+  end
+
+  ap_look_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_look_valid == look_expect_valid_q[1]);
+  ap_look_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_look_valid |-> acc_look_found == look_expect_q[1][11] &&
+      (!acc_look_found || acc_look_desc == look_expect_q[1][10:0]));
+
+  // A frame on the wire whose descriptor is freed leaves poisoned, whatever takes the
+  // descriptor afterwards
+  logic wire_on_q;
+  logic [9:0] wire_desc_q;
+  logic wire_freed_q;
+  wire wire_same = otx_wire_valid && wire_on_q && otx_wire_desc == wire_desc_q;
+  wire wire_free_now = (fr_valid && fr_desc == otx_wire_desc) ||
+      (hf_valid && hf_desc == otx_wire_desc);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_on_q <= 1'b0;
+      wire_desc_q <= 10'd0;
+      wire_freed_q <= 1'b0;
+    end else begin
+      wire_on_q <= otx_wire_valid;
+      wire_desc_q <= otx_wire_desc;
+      wire_freed_q <= otx_wire_valid && ((wire_same && wire_freed_q) || wire_free_now);
+    end
+  end
+
+  ap_wire_freed_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wire_same && wire_freed_q |=> acc_wire_poison == 3'd5);
 
   // Counter pulses
   ap_one_drop :

@@ -50,7 +50,7 @@ class Msg:
         self.spec, self.group, self.cut, self.host = spec, group, cut, host
         self.payload = payload if payload is not None else bytes(length)
         self.sum = ones_sum(self.payload)
-        self.seq = self.desc = self.row = None
+        self.seq = self.desc = self.pos = self.row = None
         self.live = True
         self.unresolved = bool(spec)
         self.reason = None
@@ -79,6 +79,7 @@ class Conn:
         self.dbase, self.dlog2 = c * 64, 6
         self.rbase, self.rlog2 = c * 512, 9
         self.tail, self.rtail = self.dbase, self.rbase
+        self.wrap = 0
         self.count = self.rows = 0
         self.open = None
         self.ring = []
@@ -86,6 +87,15 @@ class Conn:
         self.abort_una = None
         self.session = (c * 7 + 3) % 32
         self.iss = 0x1000_0000 * (c % 8) + 0x55 * c
+
+
+    @property
+    def tail_pos(self):
+        return (self.wrap << 10) | self.tail
+
+    def head_pos(self):
+        """Position of the oldest message not yet reported, the tail when there is none."""
+        return self.ring[0].pos if self.ring else self.tail_pos
 
 
 class Model:
@@ -131,10 +141,12 @@ class Model:
             m.reason = reason
             m.live = False
             return False
-        m.seq, m.desc, m.row = con.nxt, con.tail, con.rtail
+        m.seq, m.desc, m.pos, m.row = con.nxt, con.tail, con.tail_pos, con.rtail
         m.drops_before = len(self.drops)
         con.nxt = (con.nxt + m.len) & MASK32
-        con.tail = con.dbase + ((con.tail - con.dbase + 1) % dsize)
+        step = (con.tail - con.dbase + 1) % dsize
+        con.wrap ^= int(step == 0)
+        con.tail = con.dbase + step
         con.rtail = con.rbase + ((con.rtail - con.rbase + m.rows) % rsize)
         con.count += 1
         con.rows += m.rows
@@ -148,7 +160,7 @@ class Model:
     def rewind(self, c, seq):
         con = self.conns[c]
         con.nxt = seq
-        self.rewinds[c].append((seq, con.tail))
+        self.rewinds[c].append((seq, con.tail_pos))
 
     def resolve(self, group, commit):
         for c, con in enumerate(self.conns):
@@ -283,7 +295,7 @@ class Env:
                      "gate_rej_tcp", "gate_rej_seq", "or_init_done", "or_hmsg_valid",
                      "or_hmsg_conn", "or_hmsg_len", "or_hmsg_tag", "or_hmsg_rdata",
                      "con_open_valid", "con_open_conn", "con_abort_valid", "con_abort_conn",
-                     "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
+                     "con_look_valid", "con_look_conn", "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
                      "otx_wire_valid", "otx_wire_desc", "otx_end_valid", "otx_end_conn",
                      "otx_end_kind", "otx_end_desc", "otx_end_seq", "otx_end_poison",
                      "otx_end_first", "otx_timeout_valid", "otx_timeout_desc"]:
@@ -475,8 +487,8 @@ class Env:
                 got = (int(dut.acc_adm_conn.value), int(dut.acc_adm_desc.value),
                        int(dut.acc_adm_seq.value), int(dut.acc_adm_len.value),
                        int(dut.acc_adm_row.value))
-                self.check(got == (m.conn, m.desc, m.seq, m.len, m.row),
-                           f"admission {got} expected {(m.conn, m.desc, m.seq, m.len, m.row)}")
+                self.check(got == (m.conn, m.pos, m.seq, m.len, m.row),
+                           f"admission {got} expected {(m.conn, m.pos, m.seq, m.len, m.row)}")
                 if m.cut and int(dut.acc_adm_ready.value):
                     self.check(int(dut.acc_adm_sum.value) == m.supplied_sum,
                                "admission sum is not the supplied sum")
