@@ -28,6 +28,14 @@ def seq_le(a, b):
     return ((b - a) & MASK32) < (1 << 31)
 
 
+def step_pos(pos, dbase, dlog2):
+    """The next descriptor position in a region, flipping the wrap bit at its end."""
+    size = 1 << dlog2
+    index = pos & 0x3FF
+    step = (index - dbase + 1) % size
+    return (pos & 0x400) ^ (0x400 if step == 0 else 0) | (dbase + step)
+
+
 def ones_sum(data):
     """16-bit ones'-complement sum of big-endian words, odd byte padded with zero."""
     total = 0
@@ -283,6 +291,10 @@ class Env:
         self.nxt_expect = []
         self.host_next = None
         self.report_edges = []
+        self.look_expect = {}
+        self.looks_seen = 0
+        self.wire_desc = None
+        self.wire_seen = []
 
     # Setup
 
@@ -415,8 +427,11 @@ class Env:
         direct = self.direct
         self.direct = {}
         for name in ["con_abort_valid", "con_open_valid", "otx_timeout_valid", "otx_end_valid",
-                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd"]:
+                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd", "con_look_valid"]:
             getattr(dut, name).value = 0
+        if self.wire_desc is not None:
+            dut.otx_wire_valid.value = 1
+            dut.otx_wire_desc.value = self.wire_desc
         for name, value in direct.items():
             if not name.startswith("_"):
                 getattr(dut, name).value = value
@@ -468,11 +483,49 @@ class Env:
         self.adm_expect = [m for m in self.adm_expect if m.live and m.reason is None]
         self.nxt_expect.append([c.nxt for c in model.conns])
 
+        # A look-up sees the state after its own cycle, where the model still holds the
+        # descriptor of a report taken in that cycle
+        if direct.get("con_look_valid"):
+            conn, start = direct["con_look_conn"], direct["con_look_desc"]
+            taken = None
+            if rep_taken is not None and rep_taken[2] < 8:
+                ring = model.conns[rep_taken[0]].ring
+                if ring and ring[0].tag == rep_taken[1]:
+                    taken = ring[0]
+            self.look_expect[self.edge + 2] = (conn, start,
+                                               self.look_reference(conn, start, taken))
+
         await FallingEdge(dut.clk)
         self.sample()
 
+    def look_reference(self, conn, start, gone=None):
+        """The first live descriptor from start up to the tail, as (found, position)."""
+        con = self.model.conns[conn]
+        live = {m.desc for m in con.ring if m.live and m is not gone}
+        pos = start
+        for _ in range((1 << con.dlog2) + 1):
+            if pos == con.tail_pos:
+                break
+            if pos & 0x3FF in live:
+                return (1, pos)
+            pos = step_pos(pos, con.dbase, con.dlog2)
+        return (0, None)
+
     def sample(self):
         dut = self.dut
+        if self.wire_desc is not None:
+            self.wire_seen.append((int(dut.acc_wire_hold.value), int(dut.acc_wire_poison.value)))
+        expect = self.look_expect.pop(self.edge, None)
+        valid = int(dut.acc_look_valid.value)
+        self.check(valid == int(expect is not None), f"look-up answer valid {valid}, "
+                   f"expected for {expect}")
+        if valid and expect is not None:
+            conn, start, (found, pos) = expect
+            got = (int(dut.acc_look_found.value), int(dut.acc_look_desc.value))
+            self.check(got[0] == found and (not found or got[1] == pos),
+                       f"look-up of {conn} from {start:#x}: {got[0]}, {got[1]:#x}, "
+                       f"expected {found}, {pos}")
+            self.looks_seen += 1
         for name in EVENTS:
             self.events[name] += int(getattr(dut, f"acc_ev_{name}").value)
         if self.staging is not None and int(dut.acc_hmsg_rd_en.value):
@@ -629,6 +682,14 @@ class Env:
             self.check(data is not None, "no TX buffer read data")
             out += (data or 0).to_bytes(8, "little")
         return bytes(out[:m.len]), bytes(out[m.len:])
+
+    def look(self, conn, start):
+        """Ask for a persist look-up in the next cycle."""
+        self.at_next(con_look_valid=1, con_look_conn=conn, con_look_desc=start)
+
+    def heads(self):
+        value = int(self.dut.acc_head.value)
+        return [(value >> (11 * c)) & 0x7FF for c in range(CONNS)]
 
     async def wire(self, m, cycles):
         """Hold the descriptor on the wire and return the registered status seen."""
@@ -1126,16 +1187,27 @@ async def random_small_regions(dut):
     await random_run(dut, seed=121, dlog2=2, rlog2=4, ready=0.3, steps=2500)
 
 
-async def random_run(dut, seed, dlog2, rlog2, ready, steps):
+@cocotb.test()
+async def random_tiny_regions(dut):
+    """Regions of one, two and four descriptors, with look-ups asked in most cycles."""
+    await random_run(dut, seed=181, dlog2=[0, 1, 0, 2, 1, 0], rlog2=4, ready=0.5, steps=4000,
+                     look_rate=0.6)
+
+
+async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0):
     seed = int(os.environ.get("OE_ACCEPT_SEED", seed))
     env = await setup(dut, seed=seed, window=60, rep_ready_rate=ready)
     rng = env.rng
     model = env.model
     for c in range(6):
-        model.conns[c].dlog2 = dlog2
+        model.conns[c].dlog2 = dlog2[c] if isinstance(dlog2, list) else dlog2
         model.conns[c].rlog2 = rlog2
     env.drive_config()
     for step in range(steps):
+        if rng.random() < look_rate:
+            c = rng.randrange(6)
+            con = model.conns[c]
+            env.look(c, rng.choice([m.pos for m in con.ring] + [con.tail_pos]))
         if rng.random() < 0.5 and len(env.beats) < 40:
             c = rng.randrange(6)
             con = model.conns[c]
@@ -1208,6 +1280,8 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps):
     env.rep_ready_rate = 1.0
     await env.drain()
     reasons = [m.reason for m in model.admitted]
+    if look_rate:
+        env.check(env.looks_seen > steps * look_rate / 2, f"{env.looks_seen} look-up answers")
     dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
                   f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
     env.check(len(model.admitted) > 60 and len(set(reasons)) >= 4, "too little variety")
@@ -1237,4 +1311,226 @@ async def report_rate(dut):
         limit = 2 * 24 + 2 if len(conns) == 1 else 24 * len(conns) + 4
         env.check(span <= limit, f"{len(edges)} reports over {len(conns)} connections took "
                   f"{span} cycles")
+    env.finish()
+
+
+@cocotb.test()
+async def one_descriptor_region(dut):
+    """A region of one descriptor reports and frees its message and admits the next."""
+    env = await setup(dut, seed=141)
+    con = env.model.conns[0]
+    con.dlog2 = 0
+    env.drive_config()
+    for n in range(3):
+        m = env.send(0, 8)
+        full = env.send(0, 8)
+        await env.run()
+        await env.run(4)
+        env.check(m.pos == (n % 2) << 10 and full.reason == DROP_DESC,
+                  f"message {n} at {m.pos}, second one {full.reason}")
+        env.check(env.heads()[0] == m.pos, f"head {env.heads()[0]:#x} with message {n} out")
+        env.ack_all(0)
+        await env.drain()
+        env.check(m.reported, f"message {n} not reported")
+        env.check(env.heads()[0] == con.tail_pos == ((n + 1) % 2) << 10,
+                  f"head {env.heads()[0]:#x} after message {n}")
+    env.finish()
+
+
+@cocotb.test()
+async def full_region_of_two(dut):
+    """A region of two filled, its head freed and refilled while the other message waits."""
+    env = await setup(dut, seed=151, rep_ready_rate=0.0)
+    con = env.model.conns[1]
+    con.dlog2 = 1
+    env.drive_config()
+    other = env.send(2, 8)
+    a, b = env.send(1, 100), env.send(1, 100)
+    extra = env.send(1, 8)
+    await env.run()
+    await env.run(4)
+    env.check((a.pos, b.pos, con.tail_pos) == (64, 65, 0x400 | 64),
+              f"positions {a.pos:#x} {b.pos:#x}, tail {con.tail_pos:#x}")
+    env.check(extra.reason == DROP_DESC, "a full region of two must drop")
+    env.check(env.heads()[1] == a.pos, "head of the full region")
+
+    # A is reported in a cycle with an admission write of another connection, so the
+    # walker cannot read B ahead and loads it on its own
+    env.ack_all(2)
+    env.set_una(1, a.end)
+    await env.run(20)
+    env.send(3, 4)
+    await env.cycle()
+    await env.cycle()
+    env.rep_ready_rate = 1.0
+    await env.cycle()
+    while not a.reported:
+        await env.cycle()
+    c = env.send(1, 100)
+    await env.run()
+    await env.run(4)
+    env.check(c.pos == 0x400 | 64 and con.tail_pos == 0x400 | 65,
+              f"C at {c.pos:#x}, tail {con.tail_pos:#x}")
+    env.check(env.heads()[1] == b.pos, f"head {env.heads()[1]:#x}, expected B at {b.pos:#x}")
+    env.check(not b.reported, "B reported before its acknowledgement")
+    env.ack_all(1)
+    env.ack_all(3)
+    await env.drain()
+    env.check(b.reported and c.reported and other.reported, "reports after the refill")
+    env.check(env.heads()[1] == con.tail_pos, "the region is empty again")
+    env.finish()
+
+
+async def looks(env, requests):
+    """Ask for look-ups in consecutive cycles and wait for the last answer."""
+    for conn, start in requests:
+        env.look(conn, start)
+        await env.cycle()
+    await env.run(4)
+
+
+@cocotb.test()
+async def persist_lookup(dut):
+    """Look-ups over removed runs, a wrapped ring, a full region and an empty range."""
+    env = await setup(dut, seed=161, rep_ready_rate=0.0)
+    model = env.model
+    c = 5
+    con = model.conns[c]
+    con.dlog2 = 3
+    env.drive_config()
+    base = con.dbase
+
+    # A live message, a cancelled run of three, then a live one
+    first = env.send(c, 8)
+    run = [env.send(c, 8, spec=1, group=2) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(2, 0))
+    await env.run(3)
+    last = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    env.check(all(m.reason == CANCELLED for m in run) and last.pos == base + 4,
+              "model: cancelled run")
+    tail = con.tail_pos
+    await looks(env, [(c, first.pos)] + [(c, m.pos) for m in run] +
+                [(c, last.pos), (c, tail), (c, tail ^ 0x400)])
+
+    # A look-up in the cycle a cancel is applied sees the cancel
+    spec = [env.send(c, 8, spec=1, group=4) for _ in range(2)]
+    await env.run()
+    await env.run(3)
+    await env.cycle(res=(4, 0))
+    for _ in range(3):
+        env.look(c, run[0].pos)
+        await env.cycle()
+    await env.run(4)
+    env.check(all(m.reason == CANCELLED for m in spec), "model: second cancel")
+
+    # Free everything, then a cancelled run across the region's end: the answer past the
+    # end has the other wrap bit
+    env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.rep_ready_rate = 0.0
+    wrapped = [env.send(c, 8, spec=1, group=6) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(6, 0))
+    await env.run(3)
+    after = [env.send(c, 8) for _ in range(2)]
+    await env.run()
+    await env.run(3)
+    env.check(wrapped[0].pos >> 10 != after[0].pos >> 10,
+              f"model: run did not wrap ({wrapped[0].pos:#x} to {after[0].pos:#x})")
+    await looks(env, [(c, m.pos) for m in wrapped + after] + [(c, con.tail_pos)])
+
+    # A full region of eight: every request of one cycle after another
+    env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.rep_ready_rate = 0.0
+    spec_run = [env.send(c, 8, spec=1, group=7) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(7, 0))
+    await env.run(3)
+    full = [env.send(c, 8) for _ in range(5)]
+    await env.run()
+    await env.run(3)
+    env.check(con.count == 8 and con.tail_pos & 0x3FF == spec_run[0].pos & 0x3FF,
+              f"model: region not full ({con.count})")
+    starts = [m.pos for m in spec_run + full]
+    await looks(env, [(c, p) for p in starts] + [(c, con.tail_pos)])
+
+    # Two connections asked in turn, with reports taken meanwhile
+    env.send(6, 8)
+    env.send(6, 8)
+    await env.run()
+    await env.run(3)
+    env.ack_all(6)
+    env.rep_ready_rate = 1.0
+    other = model.conns[6]
+    for n in range(30):
+        conn = (c, 6)[n % 2]
+        ring = model.conns[conn].ring
+        start = ring[0].pos if ring else model.conns[conn].tail_pos
+        env.look(conn, start)
+        await env.cycle()
+    await env.run(4)
+    env.check(not other.ring, "connection 6 not drained")
+    env.check(env.looks_seen == 7 + 3 + 6 + 9 + 30, f"{env.looks_seen} look-up answers")
+    env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def freed_while_on_wire(dut):
+    """A frame whose descriptor is freed and taken again stays poisoned, and the new message
+    in the descriptor is not marked as sent."""
+    env = await setup(dut, seed=171)
+    c = 4
+    con = env.model.conns[c]
+    con.dlog2 = 1
+    env.drive_config()
+    for reuse in (False, True):
+        a, b = env.send(c, 100), env.send(c, 8)
+        await env.run()
+        await env.run(4)
+        await env.frame_end(a)
+        await env.frame_end(b)
+
+        # A resend of A is on the wire when the peer acknowledges both
+        env.wire_desc = a.desc
+        env.wire_seen = []
+        await env.run(4)
+        env.check(env.wire_seen[-1] == (0, POISON_NONE), f"resend of A: {env.wire_seen}")
+        env.ack_all(c)
+        while not a.reported:
+            await env.cycle()
+        freed_at = len(env.wire_seen) - 1
+        new = None
+        if reuse:
+            new = env.send(c, 100, spec=1, group=3)
+            while new.desc is None:
+                await env.cycle()
+            env.check(new.desc == a.desc, f"C took {new.desc}, A had {a.desc}")
+        await env.run(6)
+        seen = env.wire_seen[freed_at:]
+        env.wire_desc = None
+        await env.cycle()
+        env.check(all(s == (0, POISON_REMOVED) for s in seen),
+                  f"frame of a freed descriptor (reuse {reuse}): {seen}")
+        if reuse:
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 0 and d["live"] == 1, f"C before its first frame: {d}")
+            status = await env.wire(new, 3)
+            env.check(status[-1] == (1, POISON_NONE), f"C's own frame: {status}")
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 1, f"C after its first frame: {d}")
+            await env.cycle(res=(3, 1))
+            await env.frame_end(new)
+            env.ack_all(c)
+        await env.drain()
     env.finish()
