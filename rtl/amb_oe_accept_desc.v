@@ -358,9 +358,10 @@ module amb_oe_accept_desc (
 
   // Persist look-up. The first live descriptor of the range [from, tail) in ring order is
   // the first live one at or after from in the region, else the first live one in the
-  // region below the tail when the range wraps. Stage 1 registers per group of 32 the
-  // lowest live index at or after from and the lowest live index overall, stage 2 picks
-  // the group and compares with the tail.
+  // region below the tail when the range wraps. Stage 1 registers the lowest live index of
+  // every group of 32 and of the start group's part at or after from, and stage 2 picks
+  // the group and compares with the tail. Only the start group needs its own search,
+  // because every later group is searched whole.
   localparam integer GROUPS = N / 32;
 
   // Lowest set bit as a tree of halves, {any, index}
@@ -396,18 +397,13 @@ module amb_oe_accept_desc (
     end
   endfunction
 
-  // Region and start masks, by group and by bit within a group
+  // Live descriptors of the region, by group and by bit within a group
   wire [9:0] look_rbase = dlk_base & ~dlk_mask;
   wire [4:0] look_fgroup = dlk_from[9:5];
-  wire [4:0] look_fbit = dlk_from[4:0];
   wire [31:0] look_bit_in;
-  wire [31:0] look_bit_from = {32{1'b1}} << look_fbit;
   wire [GROUPS-1:0] look_grp_in;
-  wire [GROUPS-1:0] look_grp_at = {{(GROUPS - 1) {1'b0}}, 1'b1} << look_fgroup;
-  wire [GROUPS-1:0] look_grp_after = {GROUPS{1'b1}} << look_fgroup << 1;
-  wire [GROUPS-1:0] look_any_from;
+  wire [N-1:0] look_in_region;
   wire [GROUPS-1:0] look_any_all;
-  wire [GROUPS*5-1:0] look_idx_from;
   wire [GROUPS*5-1:0] look_idx_all;
 
   genvar g;
@@ -418,39 +414,39 @@ module amb_oe_accept_desc (
     end
     for (g = 0; g < GROUPS; g = g + 1) begin : g_look_group
       wire [4:0] group_index = g[4:0];
-      wire [31:0] in_region;
-      wire [31:0] from_on;
-      wire [5:0] first_from;
       wire [5:0] first_all;
       assign look_grp_in[g] = ((group_index ^ look_rbase[9:5]) & ~dlk_mask[9:5]) == 5'd0;
-      assign in_region = live[g*32+:32] & look_bit_in & {32{look_grp_in[g]}};
-      assign from_on = in_region &
-          ({32{look_grp_after[g]}} | ({32{look_grp_at[g]}} & look_bit_from));
-      assign first_from = first_set(from_on);
-      assign first_all = first_set(in_region);
-      assign look_any_from[g] = first_from[5];
+      assign look_in_region[g*32+:32] = live[g*32+:32] & look_bit_in & {32{look_grp_in[g]}};
+      assign first_all = first_set(look_in_region[g*32+:32]);
       assign look_any_all[g] = first_all[5];
-      assign look_idx_from[g*5+:5] = first_from[4:0];
       assign look_idx_all[g*5+:5] = first_all[4:0];
     end
   endgenerate
 
+  // Start group from its first descriptor at or after from
+  wire [31:0] look_start_bits = look_in_region[look_fgroup*32+:32] &
+      ({32{1'b1}} << dlk_from[4:0]);
+  wire [5:0] look_first_start = first_set(look_start_bits);
+
   reg s1_valid_q;
   reg [10:0] s1_from_q;
   reg [10:0] s1_tail_q;
-  reg [GROUPS-1:0] s1_any_from_q;
   reg [GROUPS-1:0] s1_any_all_q;
-  reg [GROUPS*5-1:0] s1_idx_from_q;
   reg [GROUPS*5-1:0] s1_idx_all_q;
+  reg s1_any_start_q;
+  reg [4:0] s1_idx_start_q;
 
   // Stage 2: the group, then the range check against the tail
-  wire [5:0] s2_group_from = first_set(s1_any_from_q);
+  wire [GROUPS-1:0] s2_after = {GROUPS{1'b1}} << s1_from_q[9:5] << 1;
+  wire [5:0] s2_group_after = first_set(s1_any_all_q & s2_after);
   wire [5:0] s2_group_all = first_set(s1_any_all_q);
-  wire [9:0] s2_from_desc = {s2_group_from[4:0], s1_idx_from_q[s2_group_from[4:0]*5+:5]};
+  wire [9:0] s2_from_desc = s1_any_start_q ? {s1_from_q[9:5], s1_idx_start_q} :
+      {s2_group_after[4:0], s1_idx_all_q[s2_group_after[4:0]*5+:5]};
   wire [9:0] s2_all_desc = {s2_group_all[4:0], s1_idx_all_q[s2_group_all[4:0]*5+:5]};
   wire s2_empty = s1_from_q == s1_tail_q;
   wire s2_wraps = s1_from_q[9:0] >= s1_tail_q[9:0];
-  wire s2_from_ok = s2_group_from[5] && (s2_wraps || s2_from_desc < s1_tail_q[9:0]);
+  wire s2_from_ok = (s1_any_start_q || s2_group_after[5]) &&
+      (s2_wraps || s2_from_desc < s1_tail_q[9:0]);
   wire s2_all_ok = s2_wraps && s2_group_all[5] && s2_all_desc < s1_tail_q[9:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -458,10 +454,10 @@ module amb_oe_accept_desc (
       s1_valid_q <= 1'b0;
       s1_from_q <= 11'd0;
       s1_tail_q <= 11'd0;
-      s1_any_from_q <= {GROUPS{1'b0}};
       s1_any_all_q <= {GROUPS{1'b0}};
-      s1_idx_from_q <= {GROUPS * 5{1'b0}};
       s1_idx_all_q <= {GROUPS * 5{1'b0}};
+      s1_any_start_q <= 1'b0;
+      s1_idx_start_q <= 5'd0;
       acc_look_valid <= 1'b0;
       acc_look_found <= 1'b0;
       acc_look_desc <= 11'd0;
@@ -469,10 +465,10 @@ module amb_oe_accept_desc (
       s1_valid_q <= dlk_valid;
       s1_from_q <= dlk_from;
       s1_tail_q <= dlk_tail;
-      s1_any_from_q <= look_any_from;
       s1_any_all_q <= look_any_all;
-      s1_idx_from_q <= look_idx_from;
       s1_idx_all_q <= look_idx_all;
+      s1_any_start_q <= look_first_start[5];
+      s1_idx_start_q <= look_first_start[4:0];
 
       // A descriptor below from lies past the region's end, so it takes the other wrap bit
       acc_look_valid <= s1_valid_q;
