@@ -308,9 +308,11 @@ module amb_oe_accept_desc (
 
   // A free of the frame's descriptor is kept for the rest of the frame, because an
   // admission can take the descriptor again before the FCS decision and its flags then
-  // describe the new message.
-  wire wire_freed = (dfr_valid && dfr_desc == otx_wire_desc) ||
-      (dhf_valid && dhf_desc == otx_wire_desc);
+  // describe the new message. A host free counts one cycle late, because its report is
+  // queued at the edge after the free and the poison follows that edge as it follows the
+  // edge a source report is taken.
+  reg wire_hfree_q;
+  wire wire_freed = (dfr_valid && dfr_desc == otx_wire_desc) || (wire_hfree_q && !wire_new);
   wire wire_gone = wire_new ? !occ[otx_wire_desc] : wire_gone_q;
 
   reg [2:0] wire_poison_d;
@@ -342,6 +344,7 @@ module amb_oe_accept_desc (
       wire_early_q <= 1'b0;
       wire_first_q <= 1'b0;
       wire_gone_q <= 1'b0;
+      wire_hfree_q <= 1'b0;
       acc_wire_hold <= 1'b0;
       acc_wire_poison <= AMB_OE_POISON_NONE;
     end else begin
@@ -350,6 +353,7 @@ module amb_oe_accept_desc (
       wire_early_q <= wire_early;
       wire_first_q <= wire_first;
       wire_gone_q <= otx_wire_valid && (wire_gone || wire_freed);
+      wire_hfree_q <= otx_wire_valid && dhf_valid && dhf_desc == otx_wire_desc;
       acc_wire_hold <= otx_wire_valid && !wire_gone && live[otx_wire_desc] &&
           spec[otx_wire_desc];
       acc_wire_poison <= otx_wire_valid ? wire_poison_d : AMB_OE_POISON_NONE;

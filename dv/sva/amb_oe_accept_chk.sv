@@ -263,28 +263,45 @@ module amb_oe_accept_chk (
       (!acc_look_found || acc_look_desc == look_expect_q[1][10:0]));
 
   // A frame on the wire whose descriptor is freed leaves poisoned, whatever takes the
-  // descriptor afterwards
+  // descriptor afterwards. The poison shows from the edge after a source report is taken
+  // and from the second edge after a host free, because the host report is queued one
+  // edge after its free.
   logic wire_on_q;
   logic [9:0] wire_desc_q;
   logic wire_freed_q;
+  logic wire_dead_q;
+  logic host_free_q;
+  logic host_clean_q;
   wire wire_same = otx_wire_valid && wire_on_q && otx_wire_desc == wire_desc_q;
-  wire wire_free_now = (fr_valid && fr_desc == otx_wire_desc) ||
-      (hf_valid && hf_desc == otx_wire_desc);
+  wire src_free_now = otx_wire_valid && fr_valid && fr_desc == otx_wire_desc;
+  wire host_free_now = otx_wire_valid && hf_valid && hf_desc == otx_wire_desc;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_on_q <= 1'b0;
       wire_desc_q <= 10'd0;
       wire_freed_q <= 1'b0;
+      wire_dead_q <= 1'b0;
+      host_free_q <= 1'b0;
+      host_clean_q <= 1'b0;
     end else begin
       wire_on_q <= otx_wire_valid;
       wire_desc_q <= otx_wire_desc;
-      wire_freed_q <= otx_wire_valid && ((wire_same && wire_freed_q) || wire_free_now);
+      wire_freed_q <= otx_wire_valid && ((wire_same && (wire_freed_q || host_free_q)) ||
+          src_free_now);
+      wire_dead_q <= otx_wire_valid && (wire_same ? wire_dead_q : !desc_live[otx_wire_desc]);
+      host_free_q <= host_free_now;
+      // A live message whose frame has no other cause for POISON_REMOVED
+      host_clean_q <= host_free_now && desc_live[otx_wire_desc] && !gr_go &&
+          !(wire_same && (wire_freed_q || wire_dead_q));
     end
   end
 
   ap_wire_freed_poisoned :
   assert property (@(posedge clk) disable iff (!rst_n)
       wire_same && wire_freed_q |=> acc_wire_poison == 3'd5);
+  ap_wire_host_free_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wire_same && host_clean_q |=> acc_wire_poison != 3'd5);
 
   // Counter pulses
   ap_one_drop :
