@@ -295,6 +295,9 @@ class Env:
         self.looks_seen = 0
         self.wire_desc = None
         self.wire_seen = []
+        self.wire_at = {}
+        self.taken_at = {}
+        self.queued_at = {}
 
     # Setup
 
@@ -445,6 +448,8 @@ class Env:
 
         await RisingEdge(dut.clk)
         self.edge += 1
+        if rep_taken is not None:
+            self.taken_at[rep_taken[1]] = self.edge
 
         # Model: frees of the previous edge, registered events of the previous edge, then
         # the direct inputs of this edge
@@ -514,7 +519,9 @@ class Env:
     def sample(self):
         dut = self.dut
         if self.wire_desc is not None:
-            self.wire_seen.append((int(dut.acc_wire_hold.value), int(dut.acc_wire_poison.value)))
+            status = (int(dut.acc_wire_hold.value), int(dut.acc_wire_poison.value))
+            self.wire_seen.append(status)
+            self.wire_at[self.edge] = status
         expect = self.look_expect.pop(self.edge, None)
         valid = int(dut.acc_look_valid.value)
         self.check(valid == int(expect is not None), f"look-up answer valid {valid}, "
@@ -558,6 +565,7 @@ class Env:
         self.rejects_seen += int(got is not None)
         self.reject_expect = None
         if int(dut.acc_hrep_valid.value):
+            self.queued_at[int(dut.acc_hrep_tag.value)] = self.edge + 1
             self.on_report((int(dut.acc_hrep_conn.value), int(dut.acc_hrep_tag.value),
                             int(dut.acc_hrep_reason.value)), port="hrep")
         # SND.NXT after the edge the model step stands for
@@ -690,6 +698,30 @@ class Env:
     def heads(self):
         value = int(self.dut.acc_head.value)
         return [(value >> (11 * c)) & 0x7FF for c in range(CONNS)]
+
+    def fcs_poison(self, edge):
+        """The poison of an FCS that starts after the edge: the transmitter decides it one
+        edge earlier on acc_wire_poison as registered one edge before that."""
+        return self.wire_at[edge - 2][1]
+
+    async def host_send(self, conn, length):
+        """Offer a host message from the staging buffer and wait until it is taken."""
+        dut = self.dut
+        payload = bytes(self.rng.randrange(256) for _ in range(length))
+        self.staging = dict(enumerate(words(payload)))
+        m = Msg(conn, length, self.tag(), host=True, payload=payload)
+        dut.or_hmsg_valid.value = 1
+        dut.or_hmsg_conn.value = conn
+        dut.or_hmsg_len.value = length
+        dut.or_hmsg_tag.value = m.tag
+        self.host_next = m
+        for _ in range(3000):
+            await self.cycle()
+            if int(dut.acc_hmsg_taken.value):
+                dut.or_hmsg_valid.value = 0
+                await self.cycle()
+                return m
+        raise AssertionError("host message never taken")
 
     async def wire(self, m, cycles):
         """Hold the descriptor on the wire and return the registered status seen."""
@@ -1533,4 +1565,162 @@ async def freed_while_on_wire(dut):
             await env.frame_end(new)
             env.ack_all(c)
         await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def report_poison_edge(dut):
+    """A report taken (source) or queued (host) at edge n poisons a frame on the wire whose
+    FCS starts after edge n + 3, and one whose FCS starts after edge n + 2 stays good, also
+    when the next admission takes the descriptor."""
+    env = await setup(dut, seed=191)
+    cons = env.model.conns
+    cons[8].dlog2 = 0
+    cons[9].dlog2 = 0
+    env.drive_config()
+
+    async def check_edge(m, conn, edges, reuse):
+        env.wire_desc = m.desc
+        await env.run(4)
+        env.ack_all(conn)
+        while m.tag not in edges:
+            await env.cycle()
+        n = edges[m.tag]
+        new = None
+        if reuse:
+            new = env.send(conn, 40)
+            ask = env.edge
+        await env.run(6)
+        if reuse:
+            env.check(new.first_edge == ask + 1 and new.desc == m.desc,
+                      f"next message first beat at {new.first_edge}, desc {new.desc}, "
+                      f"report at {n}")
+        env.wire_desc = None
+        await env.cycle()
+        label = f"{'host' if m.host else 'source'} report at edge {n}, reuse {reuse}"
+        for k in (1, 2):
+            env.check(env.fcs_poison(n + k) == POISON_NONE,
+                      f"{label}: FCS after edge n + {k} is {env.fcs_poison(n + k)}")
+        for k in (3, 4, 5, 6):
+            env.check(env.fcs_poison(n + k) == POISON_REMOVED,
+                      f"{label}: FCS after edge n + {k} is {env.fcs_poison(n + k)}")
+        if new is not None:
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 0 and d["live"] == 1, f"{label}: next message {d}")
+            env.ack_all(conn)
+        await env.drain()
+
+    # Source reports, the second in a region of one that the next message takes at once
+    for conn, reuse in ((2, False), (8, True)):
+        m = env.send(conn, 100)
+        await env.run()
+        await env.run(4)
+        await env.frame_end(m)
+        await check_edge(m, conn, env.taken_at, reuse)
+
+    # Host reports, queued one edge after they leave on acc_hrep_*
+    for conn, reuse in ((3, False), (9, True)):
+        m = await env.host_send(conn, 100)
+        await env.run(4)
+        await env.frame_end(m)
+        await check_edge(m, conn, env.queued_at, reuse)
+    env.finish()
+
+
+@cocotb.test()
+async def rewind_merge_equal(dut):
+    """Two rewinds of one connection to the same sequence number leave as one with the newer
+    ring tail, because the older tail's descriptor may be freed and taken again."""
+    env = await setup(dut, seed=201, rep_ready_rate=0.0)
+    c = 6
+    con = env.model.conns[c]
+    first = env.send(c, 8, spec=1, group=1)
+    await env.run()
+    await env.run(3)
+
+    # Cancel group 1, then admit a message of group 2 at the same sequence number and
+    # cancel it at the same edge
+    env.idle()
+    second = env.send(c, 8, spec=1, group=2)
+    await env.cycle(res=(1, 0))
+    await env.cycle(res=(2, 0))
+    env.check(second.first_edge == env.edge, "first beat and second cancel in one cycle")
+    await env.run()
+    await env.run(20)
+    model_rw = env.model.rewinds[c]
+    env.check(len(model_rw) == 2 and model_rw[0][0] == model_rw[1][0] == first.seq and
+              model_rw[0][1] != model_rw[1][1], f"model rewinds {model_rw}")
+    dut_rw = [(s, d) for cc, s, d in env.dut_rewinds if cc == c]
+    env.check(dut_rw == model_rw[1:], f"rewinds {dut_rw}, expected {model_rw[1:]}")
+    env.check(second.pos == step_pos(first.pos, con.dbase, con.dlog2) and
+              con.tail_pos == step_pos(second.pos, con.dbase, con.dlog2),
+              f"positions {first.pos:#x} {second.pos:#x}, tail {con.tail_pos:#x}")
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def gate_reject_full_two(dut):
+    """Gate rejects in full regions of two: a reject of the older message removes both, also
+    when the newer one is admitted in the reject's cycle, and one of the newer message
+    removes it alone."""
+    env = await setup(dut, seed=211, window=40, rep_ready_rate=0.0)
+    cons = env.model.conns
+    for c in (10, 11, 12):
+        cons[c].dlog2 = 1
+    env.drive_config()
+
+    # Older message rejected with the region already full
+    c = 10
+    a, b = env.send(c, 8), env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    env.check(cons[c].tail_pos == a.pos ^ 0x400, f"region of {c} not full")
+    await env.frame_end(a)
+    await env.frame_end(b)
+    await env.run(3)
+    await env.cycle(rej=(cons[c].session, a.seq))
+    await env.run(4)
+    env.check((a.reason, b.reason) == (GATE_REJECTED, BEHIND_REJECT),
+              f"model reasons {a.reason} {b.reason}")
+    expect = [(a.seq, a.pos ^ 0x400)]
+    got = [(s, d) for cc, s, d in env.dut_rewinds if cc == c]
+    env.check(got == expect, f"rewinds of {c}: {got}, expected {expect}")
+
+    # The newer message fills the region in the cycle the reject is applied
+    c = 11
+    a = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await env.frame_end(a)
+    await env.run(2)
+    b = env.send(c, 8)
+    await env.cycle(rej=(cons[c].session, a.seq))
+    env.check(b.first_edge == env.edge, "first beat and reject in one cycle")
+    await env.run()
+    await env.run(4)
+    env.check((a.reason, b.reason) == (GATE_REJECTED, BEHIND_REJECT),
+              f"model reasons {a.reason} {b.reason}")
+
+    # A reject of the newer message leaves the older one live
+    c = 12
+    a, b = env.send(c, 8), env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await env.frame_end(a)
+    await env.frame_end(b)
+    await env.run(3)
+    await env.cycle(rej=(cons[c].session, b.seq))
+    await env.run(4)
+    env.check((a.reason, b.reason) == (None, GATE_REJECTED),
+              f"model reasons {a.reason} {b.reason}")
+    env.ack_all(c)
+
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    got = sorted((r[1], r[3]) for r in env.reports)
+    expect = sorted([(10, GATE_REJECTED), (10, BEHIND_REJECT), (11, GATE_REJECTED),
+                     (11, BEHIND_REJECT), (12, ACKED), (12, GATE_REJECTED)])
+    env.check(got == expect, f"reports {got}, expected {expect}")
     env.finish()
