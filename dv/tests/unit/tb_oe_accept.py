@@ -28,6 +28,14 @@ def seq_le(a, b):
     return ((b - a) & MASK32) < (1 << 31)
 
 
+def step_pos(pos, dbase, dlog2):
+    """The next descriptor position in a region, flipping the wrap bit at its end."""
+    size = 1 << dlog2
+    index = pos & 0x3FF
+    step = (index - dbase + 1) % size
+    return (pos & 0x400) ^ (0x400 if step == 0 else 0) | (dbase + step)
+
+
 def ones_sum(data):
     """16-bit ones'-complement sum of big-endian words, odd byte padded with zero."""
     total = 0
@@ -50,7 +58,7 @@ class Msg:
         self.spec, self.group, self.cut, self.host = spec, group, cut, host
         self.payload = payload if payload is not None else bytes(length)
         self.sum = ones_sum(self.payload)
-        self.seq = self.desc = self.row = None
+        self.seq = self.desc = self.pos = self.row = None
         self.live = True
         self.unresolved = bool(spec)
         self.reason = None
@@ -79,6 +87,7 @@ class Conn:
         self.dbase, self.dlog2 = c * 64, 6
         self.rbase, self.rlog2 = c * 512, 9
         self.tail, self.rtail = self.dbase, self.rbase
+        self.wrap = 0
         self.count = self.rows = 0
         self.open = None
         self.ring = []
@@ -86,6 +95,15 @@ class Conn:
         self.abort_una = None
         self.session = (c * 7 + 3) % 32
         self.iss = 0x1000_0000 * (c % 8) + 0x55 * c
+
+
+    @property
+    def tail_pos(self):
+        return (self.wrap << 10) | self.tail
+
+    def head_pos(self):
+        """Position of the oldest message not yet reported, the tail when there is none."""
+        return self.ring[0].pos if self.ring else self.tail_pos
 
 
 class Model:
@@ -131,10 +149,12 @@ class Model:
             m.reason = reason
             m.live = False
             return False
-        m.seq, m.desc, m.row = con.nxt, con.tail, con.rtail
+        m.seq, m.desc, m.pos, m.row = con.nxt, con.tail, con.tail_pos, con.rtail
         m.drops_before = len(self.drops)
         con.nxt = (con.nxt + m.len) & MASK32
-        con.tail = con.dbase + ((con.tail - con.dbase + 1) % dsize)
+        step = (con.tail - con.dbase + 1) % dsize
+        con.wrap ^= int(step == 0)
+        con.tail = con.dbase + step
         con.rtail = con.rbase + ((con.rtail - con.rbase + m.rows) % rsize)
         con.count += 1
         con.rows += m.rows
@@ -148,7 +168,7 @@ class Model:
     def rewind(self, c, seq):
         con = self.conns[c]
         con.nxt = seq
-        self.rewinds[c].append((seq, con.tail))
+        self.rewinds[c].append((seq, con.tail_pos))
 
     def resolve(self, group, commit):
         for c, con in enumerate(self.conns):
@@ -271,6 +291,13 @@ class Env:
         self.nxt_expect = []
         self.host_next = None
         self.report_edges = []
+        self.look_expect = {}
+        self.looks_seen = 0
+        self.wire_desc = None
+        self.wire_seen = []
+        self.wire_at = {}
+        self.taken_at = {}
+        self.queued_at = {}
 
     # Setup
 
@@ -283,7 +310,7 @@ class Env:
                      "gate_rej_tcp", "gate_rej_seq", "or_init_done", "or_hmsg_valid",
                      "or_hmsg_conn", "or_hmsg_len", "or_hmsg_tag", "or_hmsg_rdata",
                      "con_open_valid", "con_open_conn", "con_abort_valid", "con_abort_conn",
-                     "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
+                     "con_look_valid", "con_look_conn", "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
                      "otx_wire_valid", "otx_wire_desc", "otx_end_valid", "otx_end_conn",
                      "otx_end_kind", "otx_end_desc", "otx_end_seq", "otx_end_poison",
                      "otx_end_first", "otx_timeout_valid", "otx_timeout_desc"]:
@@ -403,8 +430,11 @@ class Env:
         direct = self.direct
         self.direct = {}
         for name in ["con_abort_valid", "con_open_valid", "otx_timeout_valid", "otx_end_valid",
-                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd"]:
+                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd", "con_look_valid"]:
             getattr(dut, name).value = 0
+        if self.wire_desc is not None:
+            dut.otx_wire_valid.value = 1
+            dut.otx_wire_desc.value = self.wire_desc
         for name, value in direct.items():
             if not name.startswith("_"):
                 getattr(dut, name).value = value
@@ -418,6 +448,8 @@ class Env:
 
         await RisingEdge(dut.clk)
         self.edge += 1
+        if rep_taken is not None:
+            self.taken_at[rep_taken[1]] = self.edge
 
         # Model: frees of the previous edge, registered events of the previous edge, then
         # the direct inputs of this edge
@@ -456,11 +488,51 @@ class Env:
         self.adm_expect = [m for m in self.adm_expect if m.live and m.reason is None]
         self.nxt_expect.append([c.nxt for c in model.conns])
 
+        # A look-up sees the state after its own cycle, where the model still holds the
+        # descriptor of a report taken in that cycle
+        if direct.get("con_look_valid"):
+            conn, start = direct["con_look_conn"], direct["con_look_desc"]
+            taken = None
+            if rep_taken is not None and rep_taken[2] < 8:
+                ring = model.conns[rep_taken[0]].ring
+                if ring and ring[0].tag == rep_taken[1]:
+                    taken = ring[0]
+            self.look_expect[self.edge + 2] = (conn, start,
+                                               self.look_reference(conn, start, taken))
+
         await FallingEdge(dut.clk)
         self.sample()
 
+    def look_reference(self, conn, start, gone=None):
+        """The first live descriptor from start up to the tail, as (found, position)."""
+        con = self.model.conns[conn]
+        live = {m.desc for m in con.ring if m.live and m is not gone}
+        pos = start
+        for _ in range((1 << con.dlog2) + 1):
+            if pos == con.tail_pos:
+                break
+            if pos & 0x3FF in live:
+                return (1, pos)
+            pos = step_pos(pos, con.dbase, con.dlog2)
+        return (0, None)
+
     def sample(self):
         dut = self.dut
+        if self.wire_desc is not None:
+            status = (int(dut.acc_wire_hold.value), int(dut.acc_wire_poison.value))
+            self.wire_seen.append(status)
+            self.wire_at[self.edge] = status
+        expect = self.look_expect.pop(self.edge, None)
+        valid = int(dut.acc_look_valid.value)
+        self.check(valid == int(expect is not None), f"look-up answer valid {valid}, "
+                   f"expected for {expect}")
+        if valid and expect is not None:
+            conn, start, (found, pos) = expect
+            got = (int(dut.acc_look_found.value), int(dut.acc_look_desc.value))
+            self.check(got[0] == found and (not found or got[1] == pos),
+                       f"look-up of {conn} from {start:#x}: {got[0]}, {got[1]:#x}, "
+                       f"expected {found}, {pos}")
+            self.looks_seen += 1
         for name in EVENTS:
             self.events[name] += int(getattr(dut, f"acc_ev_{name}").value)
         if self.staging is not None and int(dut.acc_hmsg_rd_en.value):
@@ -475,8 +547,8 @@ class Env:
                 got = (int(dut.acc_adm_conn.value), int(dut.acc_adm_desc.value),
                        int(dut.acc_adm_seq.value), int(dut.acc_adm_len.value),
                        int(dut.acc_adm_row.value))
-                self.check(got == (m.conn, m.desc, m.seq, m.len, m.row),
-                           f"admission {got} expected {(m.conn, m.desc, m.seq, m.len, m.row)}")
+                self.check(got == (m.conn, m.pos, m.seq, m.len, m.row),
+                           f"admission {got} expected {(m.conn, m.pos, m.seq, m.len, m.row)}")
                 if m.cut and int(dut.acc_adm_ready.value):
                     self.check(int(dut.acc_adm_sum.value) == m.supplied_sum,
                                "admission sum is not the supplied sum")
@@ -493,6 +565,7 @@ class Env:
         self.rejects_seen += int(got is not None)
         self.reject_expect = None
         if int(dut.acc_hrep_valid.value):
+            self.queued_at[int(dut.acc_hrep_tag.value)] = self.edge + 1
             self.on_report((int(dut.acc_hrep_conn.value), int(dut.acc_hrep_tag.value),
                             int(dut.acc_hrep_reason.value)), port="hrep")
         # SND.NXT after the edge the model step stands for
@@ -617,6 +690,38 @@ class Env:
             self.check(data is not None, "no TX buffer read data")
             out += (data or 0).to_bytes(8, "little")
         return bytes(out[:m.len]), bytes(out[m.len:])
+
+    def look(self, conn, start):
+        """Ask for a persist look-up in the next cycle."""
+        self.at_next(con_look_valid=1, con_look_conn=conn, con_look_desc=start)
+
+    def heads(self):
+        value = int(self.dut.acc_head.value)
+        return [(value >> (11 * c)) & 0x7FF for c in range(CONNS)]
+
+    def fcs_poison(self, edge):
+        """The poison of an FCS that starts after the edge: the transmitter decides it one
+        edge earlier on acc_wire_poison as registered one edge before that."""
+        return self.wire_at[edge - 2][1]
+
+    async def host_send(self, conn, length):
+        """Offer a host message from the staging buffer and wait until it is taken."""
+        dut = self.dut
+        payload = bytes(self.rng.randrange(256) for _ in range(length))
+        self.staging = dict(enumerate(words(payload)))
+        m = Msg(conn, length, self.tag(), host=True, payload=payload)
+        dut.or_hmsg_valid.value = 1
+        dut.or_hmsg_conn.value = conn
+        dut.or_hmsg_len.value = length
+        dut.or_hmsg_tag.value = m.tag
+        self.host_next = m
+        for _ in range(3000):
+            await self.cycle()
+            if int(dut.acc_hmsg_taken.value):
+                dut.or_hmsg_valid.value = 0
+                await self.cycle()
+                return m
+        raise AssertionError("host message never taken")
 
     async def wire(self, m, cycles):
         """Hold the descriptor on the wire and return the registered status seen."""
@@ -1114,16 +1219,27 @@ async def random_small_regions(dut):
     await random_run(dut, seed=121, dlog2=2, rlog2=4, ready=0.3, steps=2500)
 
 
-async def random_run(dut, seed, dlog2, rlog2, ready, steps):
+@cocotb.test()
+async def random_tiny_regions(dut):
+    """Regions of one, two and four descriptors, with look-ups asked in most cycles."""
+    await random_run(dut, seed=181, dlog2=[0, 1, 0, 2, 1, 0], rlog2=4, ready=0.5, steps=4000,
+                     look_rate=0.6)
+
+
+async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0):
     seed = int(os.environ.get("OE_ACCEPT_SEED", seed))
     env = await setup(dut, seed=seed, window=60, rep_ready_rate=ready)
     rng = env.rng
     model = env.model
     for c in range(6):
-        model.conns[c].dlog2 = dlog2
+        model.conns[c].dlog2 = dlog2[c] if isinstance(dlog2, list) else dlog2
         model.conns[c].rlog2 = rlog2
     env.drive_config()
     for step in range(steps):
+        if rng.random() < look_rate:
+            c = rng.randrange(6)
+            con = model.conns[c]
+            env.look(c, rng.choice([m.pos for m in con.ring] + [con.tail_pos]))
         if rng.random() < 0.5 and len(env.beats) < 40:
             c = rng.randrange(6)
             con = model.conns[c]
@@ -1196,6 +1312,8 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps):
     env.rep_ready_rate = 1.0
     await env.drain()
     reasons = [m.reason for m in model.admitted]
+    if look_rate:
+        env.check(env.looks_seen > steps * look_rate / 2, f"{env.looks_seen} look-up answers")
     dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
                   f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
     env.check(len(model.admitted) > 60 and len(set(reasons)) >= 4, "too little variety")
@@ -1225,4 +1343,384 @@ async def report_rate(dut):
         limit = 2 * 24 + 2 if len(conns) == 1 else 24 * len(conns) + 4
         env.check(span <= limit, f"{len(edges)} reports over {len(conns)} connections took "
                   f"{span} cycles")
+    env.finish()
+
+
+@cocotb.test()
+async def one_descriptor_region(dut):
+    """A region of one descriptor reports and frees its message and admits the next."""
+    env = await setup(dut, seed=141)
+    con = env.model.conns[0]
+    con.dlog2 = 0
+    env.drive_config()
+    for n in range(3):
+        m = env.send(0, 8)
+        full = env.send(0, 8)
+        await env.run()
+        await env.run(4)
+        env.check(m.pos == (n % 2) << 10 and full.reason == DROP_DESC,
+                  f"message {n} at {m.pos}, second one {full.reason}")
+        env.check(env.heads()[0] == m.pos, f"head {env.heads()[0]:#x} with message {n} out")
+        env.ack_all(0)
+        await env.drain()
+        env.check(m.reported, f"message {n} not reported")
+        env.check(env.heads()[0] == con.tail_pos == ((n + 1) % 2) << 10,
+                  f"head {env.heads()[0]:#x} after message {n}")
+    env.finish()
+
+
+@cocotb.test()
+async def full_region_of_two(dut):
+    """A region of two filled, its head freed and refilled while the other message waits."""
+    env = await setup(dut, seed=151, rep_ready_rate=0.0)
+    con = env.model.conns[1]
+    con.dlog2 = 1
+    env.drive_config()
+    other = env.send(2, 8)
+    a, b = env.send(1, 100), env.send(1, 100)
+    extra = env.send(1, 8)
+    await env.run()
+    await env.run(4)
+    env.check((a.pos, b.pos, con.tail_pos) == (64, 65, 0x400 | 64),
+              f"positions {a.pos:#x} {b.pos:#x}, tail {con.tail_pos:#x}")
+    env.check(extra.reason == DROP_DESC, "a full region of two must drop")
+    env.check(env.heads()[1] == a.pos, "head of the full region")
+
+    # A is reported in a cycle with an admission write of another connection, so the
+    # walker cannot read B ahead and loads it on its own
+    env.ack_all(2)
+    env.set_una(1, a.end)
+    await env.run(20)
+    env.send(3, 4)
+    await env.cycle()
+    await env.cycle()
+    env.rep_ready_rate = 1.0
+    await env.cycle()
+    while not a.reported:
+        await env.cycle()
+    c = env.send(1, 100)
+    await env.run()
+    await env.run(4)
+    env.check(c.pos == 0x400 | 64 and con.tail_pos == 0x400 | 65,
+              f"C at {c.pos:#x}, tail {con.tail_pos:#x}")
+    env.check(env.heads()[1] == b.pos, f"head {env.heads()[1]:#x}, expected B at {b.pos:#x}")
+    env.check(not b.reported, "B reported before its acknowledgement")
+    env.ack_all(1)
+    env.ack_all(3)
+    await env.drain()
+    env.check(b.reported and c.reported and other.reported, "reports after the refill")
+    env.check(env.heads()[1] == con.tail_pos, "the region is empty again")
+    env.finish()
+
+
+async def looks(env, requests):
+    """Ask for look-ups in consecutive cycles and wait for the last answer."""
+    for conn, start in requests:
+        env.look(conn, start)
+        await env.cycle()
+    await env.run(4)
+
+
+@cocotb.test()
+async def persist_lookup(dut):
+    """Look-ups over removed runs, a wrapped ring, a full region and an empty range."""
+    env = await setup(dut, seed=161, rep_ready_rate=0.0)
+    model = env.model
+    c = 5
+    con = model.conns[c]
+    con.dlog2 = 3
+    env.drive_config()
+    base = con.dbase
+
+    # A live message, a cancelled run of three, then a live one
+    first = env.send(c, 8)
+    run = [env.send(c, 8, spec=1, group=2) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(2, 0))
+    await env.run(3)
+    last = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    env.check(all(m.reason == CANCELLED for m in run) and last.pos == base + 4,
+              "model: cancelled run")
+    tail = con.tail_pos
+    await looks(env, [(c, first.pos)] + [(c, m.pos) for m in run] +
+                [(c, last.pos), (c, tail), (c, tail ^ 0x400)])
+
+    # A look-up in the cycle a cancel is applied sees the cancel
+    spec = [env.send(c, 8, spec=1, group=4) for _ in range(2)]
+    await env.run()
+    await env.run(3)
+    await env.cycle(res=(4, 0))
+    for _ in range(3):
+        env.look(c, run[0].pos)
+        await env.cycle()
+    await env.run(4)
+    env.check(all(m.reason == CANCELLED for m in spec), "model: second cancel")
+
+    # Free everything, then a cancelled run across the region's end: the answer past the
+    # end has the other wrap bit
+    env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.rep_ready_rate = 0.0
+    wrapped = [env.send(c, 8, spec=1, group=6) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(6, 0))
+    await env.run(3)
+    after = [env.send(c, 8) for _ in range(2)]
+    await env.run()
+    await env.run(3)
+    env.check(wrapped[0].pos >> 10 != after[0].pos >> 10,
+              f"model: run did not wrap ({wrapped[0].pos:#x} to {after[0].pos:#x})")
+    await looks(env, [(c, m.pos) for m in wrapped + after] + [(c, con.tail_pos)])
+
+    # A full region of eight: every request of one cycle after another
+    env.ack_all(c)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.rep_ready_rate = 0.0
+    spec_run = [env.send(c, 8, spec=1, group=7) for _ in range(3)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(7, 0))
+    await env.run(3)
+    full = [env.send(c, 8) for _ in range(5)]
+    await env.run()
+    await env.run(3)
+    env.check(con.count == 8 and con.tail_pos & 0x3FF == spec_run[0].pos & 0x3FF,
+              f"model: region not full ({con.count})")
+    starts = [m.pos for m in spec_run + full]
+    await looks(env, [(c, p) for p in starts] + [(c, con.tail_pos)])
+
+    # Two connections asked in turn, with reports taken meanwhile
+    env.send(6, 8)
+    env.send(6, 8)
+    await env.run()
+    await env.run(3)
+    env.ack_all(6)
+    env.rep_ready_rate = 1.0
+    other = model.conns[6]
+    for n in range(30):
+        conn = (c, 6)[n % 2]
+        ring = model.conns[conn].ring
+        start = ring[0].pos if ring else model.conns[conn].tail_pos
+        env.look(conn, start)
+        await env.cycle()
+    await env.run(4)
+    env.check(not other.ring, "connection 6 not drained")
+    env.check(env.looks_seen == 7 + 3 + 6 + 9 + 30, f"{env.looks_seen} look-up answers")
+    env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def freed_while_on_wire(dut):
+    """A frame whose descriptor is freed and taken again stays poisoned, and the new message
+    in the descriptor is not marked as sent."""
+    env = await setup(dut, seed=171)
+    c = 4
+    con = env.model.conns[c]
+    con.dlog2 = 1
+    env.drive_config()
+    for reuse in (False, True):
+        a, b = env.send(c, 100), env.send(c, 8)
+        await env.run()
+        await env.run(4)
+        await env.frame_end(a)
+        await env.frame_end(b)
+
+        # A resend of A is on the wire when the peer acknowledges both
+        env.wire_desc = a.desc
+        env.wire_seen = []
+        await env.run(4)
+        env.check(env.wire_seen[-1] == (0, POISON_NONE), f"resend of A: {env.wire_seen}")
+        env.ack_all(c)
+        while not a.reported:
+            await env.cycle()
+        freed_at = len(env.wire_seen) - 1
+        new = None
+        if reuse:
+            new = env.send(c, 100, spec=1, group=3)
+            while new.desc is None:
+                await env.cycle()
+            env.check(new.desc == a.desc, f"C took {new.desc}, A had {a.desc}")
+        await env.run(6)
+        seen = env.wire_seen[freed_at:]
+        env.wire_desc = None
+        await env.cycle()
+        env.check(all(s == (0, POISON_REMOVED) for s in seen),
+                  f"frame of a freed descriptor (reuse {reuse}): {seen}")
+        if reuse:
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 0 and d["live"] == 1, f"C before its first frame: {d}")
+            status = await env.wire(new, 3)
+            env.check(status[-1] == (1, POISON_NONE), f"C's own frame: {status}")
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 1, f"C after its first frame: {d}")
+            await env.cycle(res=(3, 1))
+            await env.frame_end(new)
+            env.ack_all(c)
+        await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def report_poison_edge(dut):
+    """A report taken (source) or queued (host) at edge n poisons a frame on the wire whose
+    FCS starts after edge n + 3, and one whose FCS starts after edge n + 2 stays good, also
+    when the next admission takes the descriptor."""
+    env = await setup(dut, seed=191)
+    cons = env.model.conns
+    cons[8].dlog2 = 0
+    cons[9].dlog2 = 0
+    env.drive_config()
+
+    async def check_edge(m, conn, edges, reuse):
+        env.wire_desc = m.desc
+        await env.run(4)
+        env.ack_all(conn)
+        while m.tag not in edges:
+            await env.cycle()
+        n = edges[m.tag]
+        new = None
+        if reuse:
+            new = env.send(conn, 40)
+            ask = env.edge
+        await env.run(6)
+        if reuse:
+            env.check(new.first_edge == ask + 1 and new.desc == m.desc,
+                      f"next message first beat at {new.first_edge}, desc {new.desc}, "
+                      f"report at {n}")
+        env.wire_desc = None
+        await env.cycle()
+        label = f"{'host' if m.host else 'source'} report at edge {n}, reuse {reuse}"
+        for k in (1, 2):
+            env.check(env.fcs_poison(n + k) == POISON_NONE,
+                      f"{label}: FCS after edge n + {k} is {env.fcs_poison(n + k)}")
+        for k in (3, 4, 5, 6):
+            env.check(env.fcs_poison(n + k) == POISON_REMOVED,
+                      f"{label}: FCS after edge n + {k} is {env.fcs_poison(n + k)}")
+        if new is not None:
+            d = await env.read_desc(new)
+            env.check(d["sent"] == 0 and d["live"] == 1, f"{label}: next message {d}")
+            env.ack_all(conn)
+        await env.drain()
+
+    # Source reports, the second in a region of one that the next message takes at once
+    for conn, reuse in ((2, False), (8, True)):
+        m = env.send(conn, 100)
+        await env.run()
+        await env.run(4)
+        await env.frame_end(m)
+        await check_edge(m, conn, env.taken_at, reuse)
+
+    # Host reports, queued one edge after they leave on acc_hrep_*
+    for conn, reuse in ((3, False), (9, True)):
+        m = await env.host_send(conn, 100)
+        await env.run(4)
+        await env.frame_end(m)
+        await check_edge(m, conn, env.queued_at, reuse)
+    env.finish()
+
+
+@cocotb.test()
+async def rewind_merge_equal(dut):
+    """Two rewinds of one connection to the same sequence number leave as one with the newer
+    ring tail, because the older tail's descriptor may be freed and taken again."""
+    env = await setup(dut, seed=201, rep_ready_rate=0.0)
+    c = 6
+    con = env.model.conns[c]
+    first = env.send(c, 8, spec=1, group=1)
+    await env.run()
+    await env.run(3)
+
+    # Cancel group 1, then admit a message of group 2 at the same sequence number and
+    # cancel it at the same edge
+    env.idle()
+    second = env.send(c, 8, spec=1, group=2)
+    await env.cycle(res=(1, 0))
+    await env.cycle(res=(2, 0))
+    env.check(second.first_edge == env.edge, "first beat and second cancel in one cycle")
+    await env.run()
+    await env.run(20)
+    model_rw = env.model.rewinds[c]
+    env.check(len(model_rw) == 2 and model_rw[0][0] == model_rw[1][0] == first.seq and
+              model_rw[0][1] != model_rw[1][1], f"model rewinds {model_rw}")
+    dut_rw = [(s, d) for cc, s, d in env.dut_rewinds if cc == c]
+    env.check(dut_rw == model_rw[1:], f"rewinds {dut_rw}, expected {model_rw[1:]}")
+    env.check(second.pos == step_pos(first.pos, con.dbase, con.dlog2) and
+              con.tail_pos == step_pos(second.pos, con.dbase, con.dlog2),
+              f"positions {first.pos:#x} {second.pos:#x}, tail {con.tail_pos:#x}")
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.finish()
+
+
+@cocotb.test()
+async def gate_reject_full_two(dut):
+    """Gate rejects in full regions of two: a reject of the older message removes both, also
+    when the newer one is admitted in the reject's cycle, and one of the newer message
+    removes it alone."""
+    env = await setup(dut, seed=211, window=40, rep_ready_rate=0.0)
+    cons = env.model.conns
+    for c in (10, 11, 12):
+        cons[c].dlog2 = 1
+    env.drive_config()
+
+    # Older message rejected with the region already full
+    c = 10
+    a, b = env.send(c, 8), env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    env.check(cons[c].tail_pos == a.pos ^ 0x400, f"region of {c} not full")
+    await env.frame_end(a)
+    await env.frame_end(b)
+    await env.run(3)
+    await env.cycle(rej=(cons[c].session, a.seq))
+    await env.run(4)
+    env.check((a.reason, b.reason) == (GATE_REJECTED, BEHIND_REJECT),
+              f"model reasons {a.reason} {b.reason}")
+    expect = [(a.seq, a.pos ^ 0x400)]
+    got = [(s, d) for cc, s, d in env.dut_rewinds if cc == c]
+    env.check(got == expect, f"rewinds of {c}: {got}, expected {expect}")
+
+    # The newer message fills the region in the cycle the reject is applied
+    c = 11
+    a = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await env.frame_end(a)
+    await env.run(2)
+    b = env.send(c, 8)
+    await env.cycle(rej=(cons[c].session, a.seq))
+    env.check(b.first_edge == env.edge, "first beat and reject in one cycle")
+    await env.run()
+    await env.run(4)
+    env.check((a.reason, b.reason) == (GATE_REJECTED, BEHIND_REJECT),
+              f"model reasons {a.reason} {b.reason}")
+
+    # A reject of the newer message leaves the older one live
+    c = 12
+    a, b = env.send(c, 8), env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await env.frame_end(a)
+    await env.frame_end(b)
+    await env.run(3)
+    await env.cycle(rej=(cons[c].session, b.seq))
+    await env.run(4)
+    env.check((a.reason, b.reason) == (None, GATE_REJECTED),
+              f"model reasons {a.reason} {b.reason}")
+    env.ack_all(c)
+
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    got = sorted((r[1], r[3]) for r in env.reports)
+    expect = sorted([(10, GATE_REJECTED), (10, BEHIND_REJECT), (11, GATE_REJECTED),
+                     (11, BEHIND_REJECT), (12, ACKED), (12, GATE_REJECTED)])
+    env.check(got == expect, f"reports {got}, expected {expect}")
     env.finish()
