@@ -17,14 +17,21 @@ def _read_params(name):
     params = {}
     pattern = re.compile(r"localparam\s+(?:integer\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
     for match in pattern.finditer((INCLUDE / name).read_text()):
-        text = match.group(2).strip().replace("_", "")
-        based = re.fullmatch(r"(?:\d+)?'([hdb])([0-9a-fA-F]+)", text)
-        if based:
-            value = int(based.group(2), {"h": 16, "d": 10, "b": 2}[based.group(1)])
-        else:
-            value = int(text)
-        params[match.group(1)] = value
+        params[match.group(1)] = _param_value(match.group(2).strip(), params)
     return params
+
+
+def _param_value(text, params):
+    """A sized or plain number, or a sum or product of numbers and earlier names."""
+    based = re.fullmatch(r"(?:\d+)?'([hdb])([0-9a-fA-F_]+)", text)
+    if based:
+        return int(based.group(2).replace("_", ""), {"h": 16, "d": 10, "b": 2}[based.group(1)])
+    if re.fullmatch(r"[\d_]+", text):
+        return int(text.replace("_", ""))
+    expression = re.sub(r"[A-Za-z]\w*", lambda name: str(params[name.group(0)]), text)
+    if not re.fullmatch(r"[\d_\s()+*-]+", expression):
+        raise ValueError("localparam value %r is not understood" % text)
+    return int(eval(expression.replace("_", ""), {"__builtins__": {}}))
 
 
 DEFS = _read_params("amb_oe_defs.vh")
