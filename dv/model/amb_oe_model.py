@@ -753,17 +753,48 @@ class OeModel:
         self._persist_update(edge)
         return covered
 
+    @staticmethod
+    def timed_out(c, edge, group):
+        """Messages of group on c that a resolve timeout at edge covers: those admitted by
+        then and not resolved by then, also when a later resolve has been applied."""
+        return [m for m in c.messages if m.admitted and m.spec and m.group == group
+                and m.edge <= edge
+                and ((m.reason is None and (not m.resolved or m.resolve_edge > edge))
+                     or (m.reason == CANCELLED and m.end_edge > edge))]
+
     def resolve_timeout(self, edge, group):
+        """A frame of group reached MAX_FRAME at edge. The model applies it once the frame
+        has ended, so a resolve of the group after edge and admissions after edge may
+        already be applied. The resolve came too late and changes nothing, and the later
+        admissions are not covered and take their sequence numbers after the rewind."""
         covered = []
         for c in self.conns:
-            if c.group != group:
+            msgs = self.timed_out(c, edge, group)
+            if not msgs:
                 continue
-            group_msgs = [m for m in c.messages if m.live and m.spec and m.group == group
-                          and not m.resolved]
-            c.group = None
-            self._remove(c, group_msgs, RESOLVE_TIMEOUT, edge)
-            self.count("RESOLVE_TIMEOUT", len(group_msgs))
-            covered += group_msgs
+            cancelled = [m for m in msgs if m.reason == CANCELLED]
+            for m in cancelled:
+                m.reason = RESOLVE_TIMEOUT
+                m.end_edge = edge
+            self.count("CANCELLED", -len(cancelled))
+            later = [m for m in c.messages if m.live and m.edge > edge]
+            first = msgs[0].seq
+            for m in msgs:
+                m.resolved = False
+            self._remove(c, [m for m in msgs if m.reason is None], RESOLVE_TIMEOUT, edge)
+            c.snd_nxt = first
+            for m in later:
+                m.seq = c.snd_nxt
+                c.snd_nxt = seq_add(c.snd_nxt, m.length)
+            c.snd_ptr = seq_min(c.snd_ptr, first)
+            c.snd_max = seq_min(c.snd_max, first)
+            reopened = [m for m in later if m.spec and m.group == group and not m.resolved]
+            if reopened:
+                c.group = group
+            elif c.group == group:
+                c.group = None
+            self.count("RESOLVE_TIMEOUT", len(msgs))
+            covered += msgs
         self._persist_update(edge)
         return covered
 
@@ -1009,12 +1040,13 @@ class OeModel:
             spec_held = any(m.spec and m.seq == seq for m in c.messages)
             if frame_len != max(64, l3 + total + 4) and not spec_held:
                 problems.append("%s: %d bytes for a %d byte packet" % (where, frame_len, total))
-            held = [m for m in c.messages if m.spec and m.seq == seq and m.live
-                    and (m.resolve_edge is None or m.resolve_edge >= fcs_edge - 1)]
-            # The frame reaches MAX_FRAME with its last FCS byte, in the FCS's first or
-            # second word
+            # A frame that reaches MAX_FRAME times its group out at the edge before its FCS
+            # starts, and the model learns of it only now
+            timeout_edge = fcs_edge - 1
+            held = [m for m in c.messages if m.spec and m.seq == seq
+                    and m in self.timed_out(c, timeout_edge, m.group)]
             if held and frame_len == self.regs["MAX_FRAME"] and not good:
-                self.resolve_timeout(fcs_edge + 1, held[-1].group)
+                self.resolve_timeout(timeout_edge, held[-1].group)
             right = self.right_edge(c, start)
             end_seq = seq_add(seq, len(payload))
             if right is not None and seq_lt(right, end_seq):
@@ -1104,7 +1136,10 @@ class OeModel:
             if m is None:
                 m = next((x for x in reversed(removed) if x.payload == payload), None)
         if m is None:
-            m = (live or removed or cands)[-1]
+            # A poisoned frame may belong to a removed message whose sequence numbers a
+            # new one has already taken, so its length decides
+            sized = [x for x in live + removed if x.length == len(payload)]
+            m = (sized or live or removed or cands)[-1]
         if len(payload) != m.length:
             problems.append("data frame of %r has %d bytes" % (m, len(payload)))
         first = not m.frames
