@@ -50,6 +50,8 @@ def test_oe_basic(testcase, seed):
 @pytest.mark.parametrize("testcase,seed", [
     ("random_traffic", 31),
     ("small_regions_and_backpressure", 2),
+    ("small_rings_and_removals", 41),
+    ("persist_behind_cancelled_groups", 42),
 ])
 def test_oe_random(testcase, seed):
     run_oe_top("tb_oe_random", testcase, seed)
