@@ -99,8 +99,9 @@ position q is a number from 0 to the region's size. The RAMs and the per-descrip
 are indexed with bits 9:0. The scheduler's frame command and the transmitter's
 descriptors (``sch_frm_desc``, ``sch_desc_idx``, ``otx_wire_desc``, ``otx_end_desc``,
 ``otx_timeout_desc``) and ``acc_ready_desc`` carry the index alone. A region written while
-its connection is idle puts every position of the connection at the new base with the
-wrap bit clear.
+its connection is idle moves the positions of the connection to the new base with the
+wrap bit clear when the ring tail's index lies outside the new region. Otherwise they
+keep their values, which are all equal because the ring is empty.
 
 Cut-through budget
 ------------------
@@ -437,7 +438,10 @@ and its report taken) leaves poisoned with ``POISON_REMOVED``, also when an admi
 taken the descriptor again before the frame's FCS decision, because the unit keeps a
 flag for the frame on the wire that the free sets, rather than reading the descriptor's
 flags, which by then describe the new message. For the same reason a frame still on the
-wire never marks a new message in its descriptor as sent.
+wire never marks a new message in its descriptor as sent. A host report is queued one
+edge after its descriptor is freed, so the free of a host descriptor reaches the wire
+status one cycle later than that of a source descriptor, and a frame leaves poisoned
+from the same edge after either report.
 
 A wrong supplied sum poisons (``SUM_MISMATCH``) every frame that started before the message
 was whole and the message's first frame wherever it starts, because the first frame of a
@@ -613,7 +617,8 @@ directly.
 
 The walker frees a descriptor once its message is acknowledged or removed and its report
 taken. ``MAX.DESC`` follows the head off a freed descriptor as ``PTR.DESC`` does, so a
-look-up never starts behind the head. Bits 20:0 are enough to place a message against
+look-up never starts behind the head, and an answer to a request from the freed position
+is discarded. Bits 20:0 are enough to place a message against
 SND.MAX, because the answer lies at or after the message at SND.MAX and everything between
 is still in the TX buffer, at most 2^16 bytes. A difference SND.MAX - SEQ taken mod 2^21 at
 or above 2^20 would mean a live message that starts after SND.MAX, and one that ends at or
