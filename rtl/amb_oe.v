@@ -709,6 +709,7 @@ module amb_oe (
       .acc_rewind_conn(acc_rewind_conn),
       .acc_rewind_seq(acc_rewind_seq),
       .acc_rewind_desc(acc_rewind_desc),
+      .acc_rewind_wait(acc_rewind_wait),
       .acc_reject_valid(acc_reject_valid),
       .acc_reject_conn(acc_reject_conn),
       .acc_adm_write(acc_adm_write),

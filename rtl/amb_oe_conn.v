@@ -28,6 +28,7 @@ module amb_oe_conn (
     acc_rewind_conn,
     acc_rewind_seq,
     acc_rewind_desc,
+    acc_rewind_wait,
     acc_reject_valid,
     acc_reject_conn,
     acc_adm_write,
@@ -180,6 +181,7 @@ module amb_oe_conn (
   input wire [CW-1:0] acc_rewind_conn;
   input wire [SW-1:0] acc_rewind_seq;
   input wire [PW-1:0] acc_rewind_desc;
+  input wire [CONNS-1:0] acc_rewind_wait;
   input wire acc_reject_valid;
   input wire [CW-1:0] acc_reject_conn;
   input wire acc_adm_write;
@@ -563,6 +565,18 @@ module amb_oe_conn (
   integer w;
   integer q;
 
+  // While a rewind waits in the accept unit, SND.MAX and MAX.DESC can still name messages its
+  // cancel removed, and new admissions can reuse their sequence numbers. A connection whose
+  // rewind waits or is on acc_rewind_* therefore neither asks nor takes an answer.
+  reg [CONNS-1:0] look_rewind_hold;
+
+  always @* begin
+    look_rewind_hold = acc_rewind_wait;
+    if (acc_rewind_valid) begin
+      look_rewind_hold[acc_rewind_conn] = 1'b1;
+    end
+  end
+
   // Void entries and connections with a request on its way
   always @* begin
     look_busy = {CONNS{1'b0}};
@@ -625,9 +639,9 @@ module amb_oe_conn (
   wire look_rr_go = look_pick && !look_prio_go && look_rr_count < QUEUE_FULL;
 
   // Answer of the request made LAT cycles ago
-  wire look_answer = acc_look_valid && acc_look_found && look_tag_live[LAT-1] &&
-      !look_tag_void[LAT-1];
   wire [CW-1:0] look_answer_conn = look_tag_conn[(LAT-1)*CW+:CW];
+  wire look_answer = acc_look_valid && acc_look_found && look_tag_live[LAT-1] &&
+      !look_tag_void[LAT-1] && !look_rewind_hold[look_answer_conn];
   wire look_answer_hold = look_answer && look_tag_prio[LAT-1];
   wire look_answer_queue = look_answer && !look_tag_prio[LAT-1];
 
@@ -866,7 +880,7 @@ module amb_oe_conn (
                       con_snd_wnd[c*WW+:WW]);
       look_want[c] = data_state(con_state[c*STW+:STW]) &&
           seq_lt(con_snd_max[c*SW+:SW], nxt) && !cn_rest_known[c] && !adm_at_max &&
-          !look_busy[c];
+          !look_busy[c] && !look_rewind_hold[c];
       want = timer_want(
         con_state[c*STW+:STW],
         con_snd_una[c*SW+:SW],
@@ -944,8 +958,10 @@ module amb_oe_conn (
       pdesc_is_tx[PD_REWIND] = acc_rewind_desc == sch_ev_desc;
       tx_desc_next = ring_next(sch_ev_desc, ring_log2);
 
-      // Rewind
-      rewound = acc_rewind_valid && acc_rewind_conn == c[CW-1:0];
+      // Rewind. One that reaches a CLOSED or SYN_SENT connection left the accept unit before
+      // the last OPEN dropped the waiting ones, so it belongs to the old connection.
+      rewound = acc_rewind_valid && acc_rewind_conn == c[CW-1:0] &&
+          synchronized(con_state[c*STW+:STW]);
       if (rewound) begin
         if (!ptr_before_rewind) begin
           ptr = acc_rewind_seq;
@@ -1201,8 +1217,7 @@ module amb_oe_conn (
       // scanner's next visit once, and is then taken after that cycle's events unless an
       // acknowledgement moved SND.UNA or the connection was aborted. Waiting only once keeps
       // the expiry within two scanner rounds of the tick.
-      touched = (acc_rewind_valid && acc_rewind_conn == c[CW-1:0]) ||
-          (rcv_ev_valid && rcv_ev_conn == c[CW-1:0]) ||
+      touched = rewound || (rcv_ev_valid && rcv_ev_conn == c[CW-1:0]) ||
           (sch_ev_valid && sch_ev_conn == c[CW-1:0]) ||
           (otx_end_valid && otx_end_conn == c[CW-1:0]) ||
           (or_cmd_valid && or_cmd_conn == c[CW-1:0]);
@@ -1318,7 +1333,8 @@ module amb_oe_conn (
         look_void = 1'b1;
       end
       if (sch_ev_conn == c[CW-1:0]) begin
-        look_prio_want = max_src == SRC_TX_END && data_state(st) && tx_end_before_nxt;
+        look_prio_want = max_src == SRC_TX_END && data_state(st) && tx_end_before_nxt &&
+            !look_rewind_hold[c];
         look_prio_desc = mdesc;
       end
       rest_known_d[c] = rest_known;

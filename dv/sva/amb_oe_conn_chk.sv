@@ -18,6 +18,7 @@ module amb_oe_conn_chk (
     input logic [10:0] sch_ev_len,
     input logic acc_rewind_valid,
     input logic [3:0] acc_rewind_conn,
+    input logic [15:0] acc_rewind_wait,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
     input logic [511:0] acc_snd_nxt,
@@ -58,12 +59,15 @@ module amb_oe_conn_chk (
     input logic [15:0] cn_wire_wupd,
     input logic [175:0] cn_rest_len,
     input logic [15:0] cn_rest_known,
+    input logic con_look_valid,
+    input logic [3:0] con_look_conn,
     input logic [2:0] look_tag_asked,
     input logic look_rd,
     input logic [9:0] look_rd_desc,
     input logic look_read_valid,
     input logic [3:0] look_read_conn,
     input logic look_back,
+    input logic look_hit,
     input logic [20:0] look_dist
 );
 
@@ -135,9 +139,28 @@ module amb_oe_conn_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       acc_look_valid == look_tag_asked[2]);
 
-  // The answer never lies past the message that holds SND.MAX
+  // A connection whose rewind waits or is on acc_rewind_* sends no request
+  logic [15:0] rewind_pending;
+  logic [15:0] rewind_pending_q;
+
+  always_comb begin
+    rewind_pending = acc_rewind_wait;
+    if (acc_rewind_valid) rewind_pending[acc_rewind_conn] = 1'b1;
+  end
+
+  always_ff @(posedge clk) rewind_pending_q <= rewind_pending;
+
+  a_look_not_in_rewind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      ##1 con_look_valid |-> !rewind_pending_q[con_look_conn]);
+
+  // An answer that is not discarded is the message that holds SND.MAX, neither past it
+  // nor ending at or before it
   a_look_not_ahead :
   assert property (@(posedge clk) disable iff (checks_off) look_back |-> !look_dist[20]);
+  a_look_not_behind :
+  assert property (@(posedge clk) disable iff (checks_off)
+      look_back && !look_dist[20] |-> look_hit);
 
   // Our own copy of every admission's first sequence number and length, by descriptor
   logic [31:0] shadow_seq[1024];
@@ -205,7 +228,9 @@ module amb_oe_conn_chk (
   // longer past SND.MAX (the next message removed or not yet admitted) or the connection
   // leaves the states that send data. A rewind that has moved SND.NXT back and not yet
   // reached the unit can leave SND.MAX past messages admitted again at the old sequence
-  // numbers, so no count runs from the move of SND.NXT until the rewind arrives. In the
+  // numbers, so no count runs from the move of SND.NXT until the rewind arrives, nor while
+  // acc_rewind_wait is high or the rewind is on acc_rewind_*. A count that meets such a
+  // cycle ends, because the unit discards the answer and asks again round robin. In the
   // engine data frame events are a whole frame apart (21 cycles or more), and only a frame
   // event 16 cycles or more after the one before starts a count, because the unit testbench
   // also sends them closer.
@@ -258,10 +283,11 @@ module amb_oe_conn_chk (
       end
       if (checks_off) begin
         bound_on[c] <= 1'b0;
-      end else if (bound_start[c] && !bound_done[c] && !rewind_waits[c] && !nxt_back[c]) begin
+      end else if (bound_start[c] && !bound_done[c] && !rewind_waits[c] && !nxt_back[c] &&
+                   !rewind_pending[c]) begin
         bound_on[c] <= 1'b1;
         bound_age[c] <= 5'd2;
-      end else if (bound_done[c] || bound_moved[c] || nxt_back[c]) begin
+      end else if (bound_done[c] || bound_moved[c] || nxt_back[c] || rewind_pending[c]) begin
         bound_on[c] <= 1'b0;
       end else if (bound_on[c]) begin
         bound_age[c] <= bound_age[c] + 5'd1;
@@ -350,7 +376,8 @@ module amb_oe_conn_chk (
       // The length of the message after a frame event's is known 16 cycles after the event
       a_persist_length_bound :
       assert property (@(posedge clk) disable iff (checks_off)
-          bound_on[g] && bound_age[g] >= 5'd16 |-> bound_done[g] || bound_moved[g] || nxt_back[g]);
+          bound_on[g] && bound_age[g] >= 5'd16 |->
+          bound_done[g] || bound_moved[g] || nxt_back[g] || rewind_pending[g]);
       a_length_data_state :
       assert property (@(posedge clk) disable iff (checks_off)
           cn_rest_known[g] |-> st == ST_ESTABLISHED || st == ST_FIN_WAIT_1 ||
@@ -418,6 +445,7 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_len(sch_ev_len),
     .acc_rewind_valid(acc_rewind_valid),
     .acc_rewind_conn(acc_rewind_conn),
+    .acc_rewind_wait(acc_rewind_wait),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
     .acc_snd_nxt(acc_snd_nxt),
@@ -458,11 +486,14 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .cn_wire_wupd(cn_wire_wupd),
     .cn_rest_len(cn_rest_len),
     .cn_rest_known(cn_rest_known),
+    .con_look_valid(con_look_valid),
+    .con_look_conn(con_look_conn),
     .look_tag_asked(look_tag_asked),
     .look_rd(look_rd),
     .look_rd_desc(look_rd_desc),
     .look_read_valid(look_read_valid),
     .look_read_conn(look_read_conn),
     .look_back(look_back),
+    .look_hit(look_hit),
     .look_dist(look_dist)
 );

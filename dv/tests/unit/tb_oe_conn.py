@@ -125,7 +125,8 @@ class Model:
         self.look_word = None
         self.stats = {"reowed": 0, "reject_ack": 0, "length_admitted": 0, "length_read": 0,
                       "look_prio": 0, "look_rr": 0, "look_none": 0, "look_miss": 0,
-                      "look_void": 0, "look_head": 0, "look_held": 0, "persist_held": 0}
+                      "look_void": 0, "look_head": 0, "look_held": 0, "persist_held": 0,
+                      "look_wait": 0, "look_deferred": 0}
 
     @staticmethod
     def timer_want(state, una, ptr, snd_max, nxt, fits):
@@ -161,10 +162,11 @@ class Model:
             return fits_window(s.max, adm_len, s.una, s.wnd)
         return True
 
-    def look_begin(self, inp, voided):
+    def look_begin(self, inp, voided, holding):
         """The look-up at the start of a cycle, from the registered state: the connections
         with a request on its way, the room on both paths, the answer that arrives, the
-        read that can leave and the compare of the word read in the cycle before."""
+        read that can leave and the compare of the word read in the cycle before. An answer
+        of a connection whose rewind waits or is on acc_rewind_* is discarded."""
         adm = inp.get("adm")
         st = {}
         busy = set()
@@ -189,10 +191,14 @@ class Model:
         tag = self.look_tags[-1]
         assert bool(ans) == bool(tag), f"look-up answer {ans} for request {tag}"
         st["answer"] = None
-        if ans and ans["found"] and tag["live"] and not voided[tag["conn"]]:
+        taken = bool(ans) and tag["live"] and not voided[tag["conn"]]
+        if taken and holding[tag["conn"]]:
+            self.stats["look_wait"] += 1
+            taken = False
+        if taken and ans["found"]:
             st["answer"] = {"conn": tag["conn"], "desc": ans["desc"] & INDEX,
                             "prio": tag["prio"]}
-        if ans and not ans["found"] and tag["live"] and not voided[tag["conn"]]:
+        if taken and not ans["found"]:
             self.stats["look_none"] += 1
         if ans and (not tag["live"] or voided[tag["conn"]]):
             self.stats["look_void"] += 1
@@ -288,11 +294,13 @@ class Model:
         changed = False
         adm = inp.get("adm")
         voided = [s.void for s in self.conns]
-        look = self.look_begin(inp, voided)
+        rw = inp.get("rewind")
+        holding = [bool(inp["wait"][c]) or bool(rw and rw["conn"] == c) for c in range(CONNS)]
+        look = self.look_begin(inp, voided, holding)
         result = look["result"]
         wants = [s.state in DATA_STATES and lt(s.max, inp["nxt"][c]) and not s.known
                  and not (adm and adm["conn"] == c and adm["seq"] == s.max)
-                 and c not in look["busy"]
+                 and c not in look["busy"] and not holding[c]
                  for c, s in enumerate(self.conns)]
         maxes = [s.max for s in self.conns]
         prio = None
@@ -324,9 +332,9 @@ class Model:
                 self.stats["look_head"] += 1
 
             # Rewind: SND.PTR and SND.MAX back to the new SND.NXT. One at or before SND.MAX
-            # removes the message there.
-            rw = inp.get("rewind")
-            rewound = bool(rw and rw["conn"] == c)
+            # removes the message there. One that reaches a CLOSED or SYN_SENT connection
+            # belongs to the connection before the last OPEN and is ignored.
+            rewound = bool(rw and rw["conn"] == c and s.state not in (CLOSED, SYN_SENT))
             rewound_max = rewound and not lt(s.max, rw["seq"])
             if rewound:
                 if not lt(s.ptr, rw["seq"]):
@@ -498,8 +506,8 @@ class Model:
                 s.pdesc = self.ring_place(fe["desc"] & INDEX, head)
 
             # Timer expiry, left for the next visit once when another event meets it
-            touched = any(inp.get(k) and inp[k]["conn"] == c
-                          for k in ("rewind", "seg", "tx", "end", "cmd"))
+            touched = rewound or any(inp.get(k) and inp[k]["conn"] == c
+                                     for k in ("seg", "tx", "end", "cmd"))
             want = self.timer_want(*start[:4], nxt, fits)
             if want == T_NONE and self.timer_want(*start[:4], nxt, False) == T_PERSIST:
                 self.stats["persist_held"] += 1
@@ -586,7 +594,10 @@ class Model:
             s.void = void
             if (tx and tx["conn"] == c and tx_moved and s.state in DATA_STATES
                     and lt((tx["seq"] + tx["len"]) & MASK, nxt)):
-                prio = c
+                if holding[c]:
+                    self.stats["look_deferred"] += 1
+                else:
+                    prio = c
 
             # Timer, following the state as it stood at the start of the cycle
             load = {T_RETX: start[4], T_PERSIST: cfg.persist,
@@ -645,6 +656,8 @@ class Bench:
         self.rng = random.Random(seed)
         self.nxt = [0] * CONNS
         self.head = [0] * CONNS
+        # acc_rewind_wait: a cancel has moved SND.NXT back and its rewind has not yet left
+        self.wait = [False] * CONNS
         # Where the accept unit admits next (a position), the messages it holds by connection
         # and by index, and look-up requests and answers by cycle
         self.tail = [0] * CONNS
@@ -681,6 +694,7 @@ class Bench:
         dut.or_tick.value = inp.get("tick", 0)
         dut.acc_snd_nxt.value = pack(self.nxt, 32)
         dut.acc_head.value = pack(self.head, 11)
+        dut.acc_rewind_wait.value = pack(inp.get("wait", [0] * CONNS), 1)
         cmd = inp.get("cmd")
         dut.or_cmd_valid.value = int(bool(cmd))
         dut.or_cmd.value = cmd["cmd"] if cmd else 0
@@ -758,6 +772,7 @@ class Bench:
         self.adm_run = self.adm_run + 1 if adm else 0
         inp["nxt"] = list(self.nxt)
         inp["head"] = list(self.head)
+        inp["wait"] = [int(w) for w in self.wait]
         # The accept unit answers a request three cycles after it, from the descriptors as
         # they stand after the events of the request's cycle, which is the state we drive now
         req = self.requests.pop(self.cycle - 1, None)
@@ -777,7 +792,8 @@ class Bench:
         for c, s in enumerate(self.model.conns):
             if s.state != CLOSED and not le(s.una, s.ptr):
                 for h in self.history:
-                    print({k: v for k, v in h.items() if k not in ("nxt", "head")}, h["nxt"][c])
+                    print({k: v for k, v in h.items() if k not in ("nxt", "head", "wait")},
+                          h["nxt"][c])
                 raise AssertionError(f"una after ptr on {c}")
         self.cycle += 1
         await ReadOnly()
@@ -957,6 +973,11 @@ class Bench:
                          "tx": {"conn": c, "kind": K_DATA, "seq": seq, "len": length,
                                 "desc": s.pdesc, "skip": 0}})
         return seq
+
+    async def step_with_admission(self, c, length, inp):
+        """One cycle with an admission on c beside other events, and the admission's fields."""
+        await self.step({**inp, "adm": {"conn": c, "len": length}})
+        return self.last_adm
 
     async def admit_one(self, c, length, **more):
         """One cycle with an admission on c, and its fields."""
@@ -1423,9 +1444,10 @@ async def poisoned_frame_settles_nothing(dut):
     # A window update, and an end of the same frame that comes good
     await b.step({"wupd": 4})
     assert s.due["wupd"]
+    first_desc = s.pdesc
     first = await b.send(4, 40)
     await b.idle(5)
-    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": 0, "seq": first,
+    await b.step({"end": {"conn": 4, "kind": K_DATA, "desc": first_desc, "seq": first,
                           "poison": P_UNDERRUN}})
     assert s.due["wupd"] and not s.due["ack"]
     await b.step({"tx": {"conn": 4, "kind": K_ACK, "seq": s.ptr, "len": 0, "desc": 0,
@@ -2184,6 +2206,183 @@ async def poisoned_end_across_ring_end(dut):
     await b.idle(5)
 
 
+@cocotb.test()
+async def lookup_waits_for_rewind(dut):
+    """M (4 bytes, cut-through) is admitted on connection 0 at d with sequence S. A cancel
+    removes it and a waiting message on each of connections 1 to 15, whose rewinds leave
+    first. N (8 bytes) takes S at d + 1 in the cycle that M's frame event arrives, which
+    moves SND.MAX to S + 4 and MAX.DESC to d + 1. No request leaves while the rewind waits,
+    and once it arrives a request finds N at SND.MAX. Then an answer that returns while a
+    rewind waits is discarded."""
+    b = Bench(dut, Config(tick=100, persist=50, rto_init=1000, rto_max=1000))
+    await b.start()
+    for c in range(CONNS):
+        b.head[c] = b.tail[c] = c * 64
+        await b.open(c, wnd=4000)
+    waiting = {c: await b.admit_one(c, 100 + c) for c in range(1, CONNS)}
+    s = b.conn(0)
+    m = await b.admit_one(0, 4)
+    assert s.known and s.rest == 4
+    d, seq = m["desc"], m["seq"]
+
+    # The cancel: SND.NXT back at once, the flag from the next cycle on
+    for c in range(CONNS):
+        removed = m if c == 0 else waiting[c]
+        b.rings[c][removed["desc"] & INDEX].live = False
+        b.nxt[c] = removed["seq"]
+    tails = list(b.tail)
+    await b.step()
+    b.wait = [True] * CONNS
+    n = await b.step_with_admission(0, 8, {"tx": {"conn": 0, "kind": K_DATA, "seq": seq,
+                                                  "len": 4, "desc": d, "skip": 0}})
+    assert n["seq"] == seq and n["desc"] == b.model.ring_next(0, d)
+    assert s.max == (seq + 4) & MASK and s.mdesc == n["desc"] and not s.known
+    assert b.model.look_req is None and b.model.stats["look_deferred"] == 1
+
+    # The rewinds leave one a cycle, connection 0 last
+    for c in list(range(1, CONNS)) + [0]:
+        b.wait[c] = False
+        await b.step({"rewind": {"conn": c, "seq": b.nxt[c] if c else seq, "desc": tails[c],
+                                 "nxt_moved": True}})
+        assert b.model.look_req is None and not s.known
+    assert s.max == seq and s.mdesc == n["desc"] and s.ptr == seq
+    cycles = 0
+    while not s.known:
+        await b.step()
+        cycles += 1
+        assert cycles < 20
+    assert s.rest == 8 and b.model.stats["look_miss"] == 0
+
+    # P is sent with Q behind it, and the request for Q leaves just before a cancel of both.
+    # R takes their sequence numbers and would answer for SND.MAX at P's end, 100 bytes
+    # into R, but the answer returns while the rewind waits.
+    s = b.conn(2)
+    p = await b.admit_one(2, 100)
+    q = await b.admit_one(2, 200)
+    await b.step({"tx": {"conn": 2, "kind": K_DATA, "seq": p["seq"], "len": 100,
+                         "desc": p["desc"], "skip": 0}})
+    assert b.model.look_req == {"conn": 2, "desc": q["desc"], "prio": True, "live": True}
+    for removed in (p, q):
+        b.rings[2][removed["desc"] & INDEX].live = False
+    b.nxt[2] = p["seq"]
+    tail = b.tail[2]
+    await b.step()
+    b.wait[2] = True
+    r = await b.admit_one(2, 300)
+    assert r["seq"] == p["seq"] and r["desc"] == tail and not s.known
+    discarded = b.model.stats["look_wait"]
+    await b.idle(2)
+    assert b.model.stats["look_wait"] == discarded + 1 and b.model.look_hold is None
+    await b.idle(4)
+    assert not s.known
+    b.wait[2] = False
+    await b.step({"rewind": {"conn": 2, "seq": p["seq"], "desc": tail, "nxt_moved": True}})
+    assert s.max == p["seq"] and s.mdesc == tail
+    cycles = 0
+    while not s.known:
+        await b.step()
+        cycles += 1
+        assert cycles < 20
+    assert s.rest == 300
+    await b.idle(5)
+
+
+@cocotb.test()
+async def rewind_after_open(dut):
+    """A cancel leaves a rewind waiting on a connection that is then aborted, freed and
+    opened again with a new ISS. The old rewind reaches the unit in the cycle of OPEN on
+    connection 5 and in the cycle after it on connection 6, and both are ignored."""
+    b = Bench(dut, Config(tick=100, rto_init=1000, rto_max=1000))
+    await b.start()
+    for c in (5, 6):
+        b.head[c] = b.tail[c] = c * 64
+        await b.open(c, wnd=4000)
+    old = {}
+    for c in (5, 6):
+        await b.send(c, 100)
+        removed = await b.admit_one(c, 50)
+        b.rings[c][removed["desc"] & INDEX].live = False
+        b.nxt[c] = removed["seq"]
+        old[c] = (removed["seq"], b.tail[c])
+        await b.step()
+        b.wait[c] = True
+        await b.step({"cmd": {"cmd": CMD_ABORT, "conn": c}})
+        assert b.conn(c).state == CLOSED
+    # The walker takes the reports and frees the region
+    for c in (5, 6):
+        for index in sorted(b.rings[c]):
+            b.free(c, index)
+        b.head[c] = b.tail[c]
+        await b.step()
+    for c in (5, 6):
+        b.cfg.iss[c] = (old[c][0] + 0x1000) & MASK
+    dut.or_iss.value = pack(b.cfg.iss, 32)
+
+    # Connection 5: the rewind in the cycle of OPEN
+    b.wait[5] = False
+    await b.step({"cmd": {"cmd": CMD_OPEN, "conn": 5},
+                  "rewind": {"conn": 5, "seq": old[5][0], "desc": old[5][1], "nxt_moved": True}})
+    # Connection 6: the rewind in the cycle after OPEN, with the connection in SYN_SENT
+    await b.step({"cmd": {"cmd": CMD_OPEN, "conn": 6}})
+    b.wait[6] = False
+    await b.step({"rewind": {"conn": 6, "seq": old[6][0], "desc": old[6][1],
+                             "nxt_moved": True}})
+    for c in (5, 6):
+        s = b.conn(c)
+        iss = b.cfg.iss[c]
+        assert s.state == SYN_SENT and s.una == iss and s.max == iss
+        assert s.ptr == (iss + 1) & MASK and s.pdesc == b.head[c] and s.mdesc == b.head[c]
+    # Both connections come up and send from the new ISS at the head
+    for c in (5, 6):
+        s = b.conn(c)
+        await b.step({"tx": {"conn": c, "kind": K_SYN, "seq": s.una, "len": 0, "desc": 0,
+                             "skip": 0}})
+        await b.step({"seg": b.syn_ack(c)})
+        assert s.state == ESTABLISHED
+        head = b.head[c]
+        first = await b.send(c, 60)
+        assert first == (b.cfg.iss[c] + 1) & MASK and s.pdesc == b.model.ring_next(c, head)
+    await b.idle(5)
+
+
+@cocotb.test()
+async def take_back_in_wrapped_ring_of_two(dut):
+    """In a region of two descriptors whose head has come round to the last descriptor
+    with the wrap bit set, D sits at the head and E past the region's end. An underrun
+    end of each names its index alone, and PTR.DESC goes back to D at the head's position
+    and to E with the wrap bit cleared."""
+    cfg = Config(tick=100, rto_init=1000, rto_max=1000)
+    cfg.log2 = [1] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[3] = b.tail[3] = 0x40
+    await b.open(3, wnd=4000)
+    s = b.conn(3)
+    seqs = {}
+    for name in "ABC":
+        seqs[name] = await b.send(3, 30)
+        await b.idle(3)
+        await b.step({"seg": b.segment(3, ack=s.max)})
+        b.free(3, b.head[3])
+        b.head[3] = b.model.ring_next(3, b.head[3])
+        await b.step()
+    assert b.head[3] == 0x441 and s.pdesc == 0x441
+    seqs["D"] = await b.send(3, 30)
+    seqs["E"] = await b.send(3, 30)
+    assert s.pdesc == 0x041 and b.tail[3] == 0x041 and b.rings[3][0x40].seq == seqs["E"]
+    await b.step({"end": {"conn": 3, "kind": K_DATA, "desc": 0x40, "seq": seqs["E"],
+                          "poison": P_UNDERRUN}})
+    assert s.ptr == seqs["E"] and s.pdesc == 0x040
+    await b.step({"end": {"conn": 3, "kind": K_DATA, "desc": 0x41, "seq": seqs["D"],
+                          "poison": P_SUM}})
+    assert s.ptr == seqs["D"] and s.pdesc == 0x441
+    # The resends follow from there
+    await b.step({"tx": {"conn": 3, "kind": K_RESEND, "seq": seqs["D"], "len": 30,
+                         "desc": 0x441, "skip": 0}})
+    assert s.pdesc == 0x040 and s.ptr == seqs["E"]
+    await b.idle(5)
+
+
 # Random mix
 
 class Accept:
@@ -2248,6 +2447,7 @@ def random_inputs(b, acc):
     inp = {}
     conns = b.model.conns
     live = [c for c in range(CONNS) if conns[c].state != CLOSED]
+    pending = [r is not None for r in acc.rewinds]
 
     # A closed connection's messages end, and the walker frees one a cycle
     for c in range(CONNS):
@@ -2394,6 +2594,9 @@ def random_inputs(b, acc):
                 and rng.random() < 0.5):
             inp["tx"] = {"conn": c, "kind": K_DATA, "seq": m.seq, "len": m.len,
                          "desc": m.desc, "skip": 0}
+
+    # acc_rewind_wait rises the cycle after the cancel and falls as the rewind leaves
+    b.wait = [pending[c] and acc.rewinds[c] is not None for c in range(CONNS)]
     return inp
 
 
@@ -2410,10 +2613,12 @@ async def random_mix(dut):
     for name in ("open", "abort", "rto", "fast", "rst_drop", "syn_drop", "ack_unsent",
                  "dup_acks"):
         assert b.counts.get(name, 0) > 0, f"random mix never produced {name}: {b.counts}"
-    # An answer that finds nothing or a message that ends before SND.MAX needs a rewind still
-    # on its way, which the directed tests set up
+    # An answer that finds nothing needs a rewind still on its way, and an answer that returns
+    # while a rewind waits needs a cancel within three cycles of a request. The directed tests
+    # set both up. A message that ends before SND.MAX is never found.
+    assert b.model.stats["look_miss"] == 0, b.model.stats
     for name, value in b.model.stats.items():
-        if name not in ("look_none", "look_miss"):
+        if name not in ("look_none", "look_miss", "look_wait"):
             assert value > 0, f"random mix never produced {name}: {b.model.stats}"
     states = {s.state for s in b.model.conns}
     dut._log.info("random mix counts %s %s, states at the end %s", b.counts, b.model.stats,
