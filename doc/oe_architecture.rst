@@ -598,9 +598,11 @@ the removed ones:
 A frame event that moves SND.MAX asks at once, ahead of every other request, so the
 length of the next message, when it has been admitted, is known at most 16 cycles after
 the frame event, whatever the other connections and the message port do. That frame's
-data is then still in flight: its acknowledgement cannot be applied so soon. Other
-requests (a connection whose length was dropped by a rewind that met an admission at its
-new SND.MAX) are taken round robin. An answer is discarded when its connection's length
+data is then still in flight, so its acknowledgement cannot be applied so soon. When a
+rewind of the connection waits or arrives in those cycles, the answer is discarded and
+the connection asks again round robin once the rewind has arrived. Other requests (a
+connection whose length was dropped by a rewind that met an admission at its new
+SND.MAX) are taken round robin. An answer is discarded when its connection's length
 was dropped or set after the request, and a connection that finds no live descriptor
 asks again.
 
