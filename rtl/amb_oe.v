@@ -304,6 +304,7 @@ module amb_oe (
   wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_timer;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [AMB_OE_CONNS*AMB_OE_TIMER_W-1:0] con_rto;
+  wire [AMB_OE_CONNS-1:0] con_persist;
 
   // Scheduler outputs
   wire sch_frm_valid;
@@ -773,6 +774,7 @@ module amb_oe (
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
       .con_timer(con_timer),
+      .con_persist(con_persist),
       .con_retries(con_retries),
       .con_rto(con_rto),
       .con_ev_rto(con_ev_rto),
@@ -807,6 +809,7 @@ module amb_oe (
       .con_due_dupack(con_due_dupack),
       .con_due_wupd(con_due_wupd),
       .con_due_probe(con_due_probe),
+      .con_persist(con_persist),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_group_open(acc_group_open),
       .rcv_wnd(rcv_wnd),

@@ -92,6 +92,7 @@ module amb_oe_conn (
     con_abort_valid,
     con_abort_conn,
     con_timer,
+    con_persist,
     con_retries,
     con_rto,
     con_ev_rto,
@@ -253,6 +254,7 @@ module amb_oe_conn (
   output reg con_abort_valid;
   output reg [CW-1:0] con_abort_conn;
   output reg [CONNS*TW-1:0] con_timer;
+  output reg [CONNS-1:0] con_persist;
   output reg [CONNS*RW-1:0] con_retries;
   output reg [CONNS*TW-1:0] con_rto;
   output reg con_ev_rto;
@@ -401,6 +403,7 @@ module amb_oe_conn (
   reg [CONNS-1:0] texp_d;
   reg [CONNS-1:0] waited_d;
   reg [CONNS-1:0] rearm_d;
+  reg [CONNS-1:0] persist_d;
   reg [CONNS-1:0] abort_new;
   reg [CONNS-1:0] state_changed;
   reg ev_rto;
@@ -799,6 +802,7 @@ module amb_oe_conn (
     texp_d = cn_tmr_expired;
     waited_d = {CONNS{1'b0}};
     rearm_d = {CONNS{1'b0}};
+    persist_d = {CONNS{1'b0}};
     abort_new = {CONNS{1'b0}};
     state_changed = {CONNS{1'b0}};
     ev_rto = 1'b0;
@@ -1335,6 +1339,7 @@ module amb_oe_conn (
         default: tload = {TW{1'b0}};
       endcase
       rearm_d[c] = rearm;
+      persist_d[c] = want == TK_PERSIST;
       if (cn_rearm[c] || want != cn_tmr_kind[c*2+:2]) begin
         tkind_d[c*2+:2] = want;
         tcount_d[c*TW+:TW] = tload;
@@ -1441,6 +1446,7 @@ module amb_oe_conn (
       con_due_probe <= {CONNS{1'b0}};
       cn_tmr_kind <= {(CONNS * 2) {1'b0}};
       con_timer <= {(CONNS * TW) {1'b0}};
+      con_persist <= {CONNS{1'b0}};
       cn_tmr_expired <= {CONNS{1'b0}};
       cn_tmr_waited <= {CONNS{1'b0}};
       cn_head <= {(CONNS * PW) {1'b0}};
@@ -1480,6 +1486,7 @@ module amb_oe_conn (
       con_due_probe <= probe_d;
       cn_tmr_kind <= tkind_d;
       con_timer <= tcount_d;
+      con_persist <= persist_d;
       cn_tmr_expired <= texp_d;
       cn_tmr_waited <= waited_d;
       cn_head <= acc_head;

@@ -27,6 +27,7 @@ module amb_oe_sched (
     con_due_dupack,
     con_due_wupd,
     con_due_probe,
+    con_persist,
     acc_snd_nxt,
     acc_group_open,
     rcv_wnd,
@@ -134,6 +135,7 @@ module amb_oe_sched (
   input wire [CONNS-1:0] con_due_dupack;
   input wire [CONNS-1:0] con_due_wupd;
   input wire [CONNS-1:0] con_due_probe;
+  input wire [CONNS-1:0] con_persist;
   input wire [CONNS*SW-1:0] acc_snd_nxt;
   input wire [CONNS-1:0] acc_group_open;
   input wire [CONNS*WW-1:0] rcv_wnd;
@@ -603,7 +605,10 @@ module amb_oe_sched (
   end
 
   // Wait inputs. A read that finds the message unready, outside the window or gated ends
-  // the class 2 wait, so a connection that cannot send never holds the late front.
+  // the class 2 wait, so a connection that cannot send never holds the late front. A running
+  // persist timer ends it too, because the message at SND.PTR then lies outside the window
+  // with nothing in flight. Without it the wait would count while the reads step over
+  // removed descriptors in front of that message, and a late front would idle the wire.
   reg [WAITS-1:0] wait_ready;
   reg [WAITS-1:0] wait_owed;
   reg [WAITS-1:0] wait_sent;
@@ -612,7 +617,8 @@ module amb_oe_sched (
   always @* begin
     for (w = 0; w < CONNS; w = w + 1) begin
       wait_ready[w] = backlog[w] && !turn_ahead[w];
-      wait_owed[w] = has_backlog[w] && !turn_ahead[w] && !(pf_fail && pf_conn == w[CW-1:0]);
+      wait_owed[w] = has_backlog[w] && !turn_ahead[w] && !con_persist[w] &&
+          !(pf_fail && pf_conn == w[CW-1:0]);
       wait_sent[w] = (take1 && hd_conn == w[CW-1:0]) || (take2 && pf_conn == w[CW-1:0]);
       wait_ready[CONNS+w] = due_any[w];
       wait_owed[CONNS+w] = owed[w];

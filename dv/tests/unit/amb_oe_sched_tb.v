@@ -113,6 +113,7 @@ module amb_oe_sched_tb (
   wire [15:0] con_due_dupack;
   wire [15:0] con_due_fin;
   wire [15:0] con_due_probe;
+  wire [15:0] con_persist;
   wire [15:0] con_due_rst;
   wire [15:0] con_due_syn;
   wire [15:0] con_due_wupd;
@@ -215,6 +216,7 @@ module amb_oe_sched_tb (
       .con_abort_valid(con_abort_valid),
       .con_abort_conn(con_abort_conn),
       .con_timer(con_timer),
+      .con_persist(con_persist),
       .con_retries(con_retries),
       .con_rto(con_rto),
       .con_ev_rto(con_ev_rto),
@@ -248,6 +250,7 @@ module amb_oe_sched_tb (
       .con_due_dupack(con_due_dupack),
       .con_due_wupd(con_due_wupd),
       .con_due_probe(con_due_probe),
+      .con_persist(con_persist),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_group_open(acc_group_open),
       .rcv_wnd(rcv_wnd),

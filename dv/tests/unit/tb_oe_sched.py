@@ -907,3 +907,52 @@ async def wrap_only_read(dut):
     assert len(frames) == 1 and frames[0]["kind"] == K_DATA, frames
     assert frames[0]["pos"] == second.pos, \
         f"the message left on the stale read of position {frames[0]['pos']:#x}"
+
+
+@cocotb.test()
+async def probe_behind_removed(dut):
+    """A message that does not fit the window sits behind many removed descriptors, with
+    nothing in flight. While the persist timer runs, class 2 has nothing to send, so its
+    wait must not pass the bound and hold the wire while the reads step over the removed
+    descriptors. The probe leaves as soon as it is owed."""
+    env = Env(dut, seed=37, tick=1, rto=2000, wait_bound=40)
+    c = 5
+    await env.start()
+    dut.or_persist_time.value = 4
+    await env.open(c)
+    await env.settle()
+
+    # A first message that is not ready until the group of short messages behind it is
+    # cancelled, so the reads must step over the removed descriptors after it has left
+    env.peer_wnds[c] = 100
+    env.admit(c, 40, ready=False, ready_after=120)
+    await env.step()
+    group = []
+    for _ in range(50):
+        await env.step()
+        group.append(env.admit(c, 2, ready=False, ready_after=100000))
+        await env.step()
+    start = env.descs[group[0]].seq
+    for idx in group:
+        env.descs[idx].live = False
+    env.nxt[c] = start
+    env.rewind = (c, start, env.tail[c])
+    await env.step()
+    second = env.descs[env.admit(c, 200)]
+    await env.step()
+
+    owed = None
+    for _ in range(600):
+        await env.step()
+        if owed is None and env.con("con_due_probe", 0, 16) >> c & 1:
+            owed = env.cycle
+            behind = env.con("con_ptr_desc", c, 11) != second.pos
+        if owed is not None and env.cycle > owed + 40:
+            break
+    assert owed is not None, "no probe was owed"
+    assert behind, "the reads had stepped over every removed descriptor before the probe"
+    probes = [f for f in env.frames if f["kind"] == K_PROBE and f["conn"] == c
+              and f["cycle"] >= owed]
+    assert probes and probes[0]["cycle"] <= owed + 4, \
+        f"probe owed at {owed} on an idle wire, chosen at {probes[0]['cycle'] if probes else None}"
+    assert not data_frames(env, c, second.seq), "the message left outside the window"
