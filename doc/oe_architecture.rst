@@ -148,7 +148,7 @@ already acknowledged after a go-back) with a skip event and sends nothing for it
 
 - A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1,
   but SND.PTR only forward and ``PTR.DESC`` only while it still equals d. SND.MAX follows
-  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped index.
+  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped position.
 - A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
   SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
   rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
@@ -174,9 +174,11 @@ conditions as a counterexample to the plain rules, and also fixed these:
   cycle's events, so a message removed while its admission or read is in flight is never
   picked.
 - The scheduler reads a descriptor only when no transmit event of the connection is on
-  its way to ``amb_oe_conn``, uses the data only while ``PTR.DESC`` still equals the index it
-  read, and skips only a removed or acknowledged descriptor inside the ring, never a free
-  slot.
+  its way to ``amb_oe_conn``, uses the data only while ``PTR.DESC`` still equals the position
+  it read, and skips only a removed or acknowledged descriptor that was inside the ring
+  when it was read. A descriptor that the walker frees in the cycle its read returns reads
+  as not live and is skipped, and ``amb_oe_conn`` drops that skip because ``PTR.DESC`` has
+  already followed the head off it.
 - ``amb_oe_tx`` takes an abort from ``amb_oe_conn`` directly, so a frame on the wire is poisoned
   in the cycle of the abort, and a gate queue entry's live bit includes the removals of
   the cycle it is written in.
@@ -516,6 +518,8 @@ Signal                                                 Width   Meaning
 ``con_ev_syn_drop``, ``con_ev_ack_unsent``,
 ``con_ev_dup_acks``
 ``con_irq_state``                                      1       a connection changed state
+``con_persist`` [c]                                    1       the persist timer runs (the timer kind of the
+                                                               cycle before)
 =====================================================  ======  ===================================================
 
 Every output is a flop. An event applied at edge n shows in the state vectors after edge n,
@@ -660,8 +664,9 @@ connection. A control frame never leaves poisoned, so its transmit event records
 The connection unit takes these inputs beside those named in the tables of other units:
 ``or_mdesc_log2`` to step ``PTR.DESC`` around its ring, ``acc_head`` for a go-back and OPEN,
 ``acc_adm_write``, ``acc_adm_conn``, ``acc_adm_desc``, ``acc_adm_seq``, ``acc_adm_len`` and
-``acc_look_*`` for the persist timer, ``acc_reject_valid`` and ``acc_reject_conn``, and
-every field of ``rcv_ev_*``, ``sch_ev_*`` and ``otx_end_*``.
+``acc_look_*`` for the persist timer, ``acc_rewind_wait`` to hold a look-up while a rewind
+waits, ``acc_reject_valid`` and ``acc_reject_conn``, and every field of ``rcv_ev_*``,
+``sch_ev_*`` and ``otx_end_*``.
 
 ``amb_oe_sched`` outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -697,7 +702,10 @@ wait 16 + c is class 3 of connection c, and wait 32 is the raw frame. A counter 
 in cycles in which its class could be chosen, so it holds still while its connection is
 stale. A class 1 frame clears the class 2 wait of its connection because both send at
 SND.PTR, and so does a descriptor read that returns a live message that cannot be sent
-yet. A connection stuck on a closed window therefore never counts for long. A counter that
+yet. A running persist timer of the connection (``con_persist``) holds the wait at zero
+too, because the message at SND.PTR then lies outside the window with nothing in flight,
+however many removed descriptors lie before it. A connection stuck on a closed window
+therefore never counts for long. A counter that
 passes ``or_wait_bound`` sets its wait's late flag, and a late wait enters the late queue
 at the next edge, lowest number first when several are late together. Each wait is queued
 at most once, so the queue has 33 entries.
