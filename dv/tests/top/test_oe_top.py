@@ -107,3 +107,16 @@ def test_oe_persist_corners(testcase, seed):
 ])
 def test_oe_persist_removed(testcase, seed):
     run_oe_top("tb_oe_persist_removed", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("probe_after_removed_messages", 81),
+    ("probe_after_removed_messages_reports_held", 82),
+    ("probe_after_gate_rejected_messages", 83),
+    ("probe_after_removed_messages_under_load", 84),
+    ("first_transmission_after_removed_messages", 87),
+    ("no_probe_when_the_next_message_fits", 85),
+    ("rto_registers_lowered_while_open", 86),
+])
+def test_oe_persist_late(testcase, seed):
+    run_oe_top("tb_oe_persist_late", testcase, seed)
