@@ -146,16 +146,20 @@ async def one_message(env, conn=2):
 
 
 # F fills the window, M1 and M2 wait behind it with removed messages between them
-async def behind_removed(env, conn, removed, held=False, length=200, busy=None):
-    """Run the scenario on conn and return the acknowledgement's edge, M2, the first probe
-    and the messages that busy sent."""
+async def behind_removed(env, conn, removed, held=False, length=200, busy=None, before=0):
+    """Run the scenario on conn, after before messages that move the ring's tail on, and
+    return the acknowledgement's edge, M2, the first probe and the messages that busy
+    sent."""
     peer = await env.open(conn, capacity=100)
     hold_window(peer, 100)
     arrivals = Arrivals(peer)
+    base = conn << 8
+    if before:
+        await env.reported([await env.message(conn, payload(2, k), tag=base + 0x80 + k)
+                            for k in range(before)])
     await env.drain()
     await env.tx_idle()
 
-    base = conn << 8
     peer.ack_delay = HELD
     if held:
         env.reports_to_take = 0
@@ -220,16 +224,16 @@ def check_late(env, what, acked, probe, reference=None):
                   "removed messages" % (what, late, reference))
 
 
-async def against_reference(dut, seed, held):
+async def against_reference(dut, seed, held, removed=REMOVED, before=0):
     env = await engine(dut, seed)
-    acked, _, probe, _ = await behind_removed(env, 1, 0, held=held)
+    acked, _, probe, _ = await behind_removed(env, 1, 0, held=held, before=before)
     if probe is None:
         raise AssertionError("no probe without removed messages")
     reference = probe.start_cycle - acked
     check_late(env, "without removed messages", acked, probe)
 
-    acked, _, probe, _ = await behind_removed(env, 0, REMOVED, held=held)
-    check_late(env, "behind %d cancelled messages" % REMOVED, acked, probe, reference)
+    acked, _, probe, _ = await behind_removed(env, 0, removed, held=held, before=before)
+    check_late(env, "behind %d cancelled messages" % removed, acked, probe, reference)
     await env.finish()
 
 
@@ -249,6 +253,15 @@ async def probe_after_removed_messages(dut):
 async def probe_after_removed_messages_reports_held(dut):
     """probe_after_removed_messages with rep_ready held low until the first probe."""
     await against_reference(dut, 82, held=True)
+
+
+@cocotb.test()
+async def probe_after_removed_messages_across_the_ring_end(dut):
+    """probe_after_removed_messages with rep_ready held low, after 40 messages that move
+    the ring's tail to descriptor 40 of the 64, and with 61 cancelled messages. The
+    removed messages run past the end of the region, and M2 takes its last free
+    descriptor, so the ring is full."""
+    await against_reference(dut, 88, held=True, removed=61, before=40)
 
 
 @cocotb.test()

@@ -112,6 +112,7 @@ def test_oe_persist_removed(testcase, seed):
 @pytest.mark.parametrize("testcase,seed", [
     ("probe_after_removed_messages", 81),
     ("probe_after_removed_messages_reports_held", 82),
+    ("probe_after_removed_messages_across_the_ring_end", 88),
     ("probe_after_gate_rejected_messages", 83),
     ("probe_after_removed_messages_under_load", 84),
     ("first_transmission_after_removed_messages", 87),
