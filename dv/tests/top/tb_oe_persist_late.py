@@ -5,7 +5,7 @@ import cocotb
 from model import amb_oe_model as M
 from model.amb_oe_model import REG, seq_add
 from tb.oe_env import cycle_now, start_env
-from tb.oe_frames import Arrivals, frames_of, tcp_header
+from tb.oe_frames import Arrivals, frames_of, tcp_header, wire_free
 
 ACK_ONLY = 0x10
 DATA = 0x18
@@ -21,6 +21,7 @@ REMOVED = 60
 # Long enough that the peer acknowledges only when a test tells it to
 HELD = 1 << 30
 SENDERS = (3, 4)
+FOUR = (0, 1, 2, 3)
 HOLDER = 2
 ADMISSIONS = 32
 
@@ -262,6 +263,73 @@ async def probe_after_removed_messages_across_the_ring_end(dut):
     removed messages run past the end of the region, and M2 takes its last free
     descriptor, so the ring is full."""
     await against_reference(dut, 88, held=True, removed=61, before=40)
+
+
+@cocotb.test()
+async def probe_after_removed_messages_on_four_connections(dut):
+    """Rule (Timers): the scenario of probe_after_removed_messages on connections 0 to 3
+    at once, with 60 one-byte messages of group 3 behind each M1 and one cancel that
+    removes all 240. The four M1 frames go back to back, so their look-ups and
+    acknowledgements overlap. Each first probe must follow its connection's
+    acknowledgement within the Timers bound, or once the frames then on the wire have
+    ended."""
+    env = await engine(dut, 89)
+    peers, arrivals = {}, {}
+    for conn in FOUR:
+        peers[conn] = await env.open(conn, capacity=100)
+        hold_window(peers[conn], 100)
+        arrivals[conn] = Arrivals(peers[conn])
+    await env.drain()
+    await env.tx_idle()
+
+    since = cycle_now()
+    for peer in peers.values():
+        peer.ack_delay = HELD
+    firsts = [await env.message(conn, payload(100, conn), tag=conn << 8) for conn in FOUR]
+    fs = [await env.settle(p) for p in firsts]
+    await env.wait_for(lambda: all(f.frames for f in fs), "every F on the wire", 600)
+
+    ones, gone = [], []
+    for conn in FOUR:
+        ones.append(await env.message(conn, payload(60, 2), tag=(conn << 8) + 1))
+        gone += [await env.message(conn, payload(1, k), tag=(conn << 8) + 2 + k, spec=True,
+                                   group=GROUP) for k in range(REMOVED)]
+    await env.resolve(GROUP, commit=False)
+    lasts = [await env.message(conn, payload(200, 3), tag=(conn << 8) + 0xFF) for conn in FOUR]
+    m1s = [await env.settle(p) for p in ones]
+    m2s = [await env.settle(p) for p in lasts]
+    removed = [await env.settle(p) for p in gone]
+    assert all(m.reason == M.CANCELLED for m in removed), removed
+    assert all(b.seq == a.end_seq for a, b in zip(m1s, m2s)), (m1s, m2s)
+
+    for peer in peers.values():
+        peer.ack_delay = 8
+        acknowledge(peer, 60)
+    for conn, a, m2 in zip(FOUR, m1s, m2s):
+        peer = peers[conn]
+        acked = await arrival(env, arrivals[conn], lambda ack, _: ack == a.end_seq, since,
+                              "acknowledgement of M1 on conn %d" % conn)
+        no_probe(env, peer, m2, since, acked, "conn %d, data in flight" % conn)
+        probe = await first_probe(env, peer, m2, acked, 2000)
+        if probe is None:
+            continue
+        deadline = wire_free(env, acked + persist_bound(env), probe) + START_SLACK
+        env.log.info("conn %d: acknowledgement at edge %d, probe /S/ at %d, %d cycles, "
+                     "deadline %d" % (conn, acked, probe.start_cycle,
+                                      probe.start_cycle - acked, deadline))
+        if probe.start_cycle > deadline:
+            env.error("conn %d: first probe at edge %d, %d cycles after the acknowledgement, "
+                      "deadline %d" % (conn, probe.start_cycle, probe.start_cycle - acked,
+                                       deadline))
+    await env.cycles(40)
+    if any(m2.frames for m2 in m2s):
+        env.error("M2 sent into a window of 60 bytes: %s" % [m2 for m2 in m2s if m2.frames])
+
+    for peer in peers.values():
+        acknowledge(peer, 1000)
+    done = await env.reported(firsts + ones + lasts + gone, limit=8000)
+    assert all(m.reason == M.ACKED for m in done[:12]), done[:12]
+    await env.finish()
 
 
 @cocotb.test()

@@ -115,6 +115,7 @@ def test_oe_persist_removed(testcase, seed):
     ("probe_after_removed_messages_across_the_ring_end", 88),
     ("probe_after_gate_rejected_messages", 83),
     ("probe_after_removed_messages_under_load", 84),
+    ("probe_after_removed_messages_on_four_connections", 89),
     ("first_transmission_after_removed_messages", 87),
     ("no_probe_when_the_next_message_fits", 85),
     ("rto_registers_lowered_while_open", 86),
