@@ -68,6 +68,21 @@ def test_oe_acks(testcase, seed):
 
 
 @pytest.mark.parametrize("testcase,seed", [
+    ("one_descriptor_three_messages", 81),
+    ("one_descriptor_twenty_messages", 82),
+    ("full_region_of_two", 83),
+    ("full_region_of_four", 84),
+    ("freed_descriptor_resend", 85),
+    ("freed_descriptor_taken_again", 86),
+    ("freed_descriptor_resend_first_resend", 88),
+    ("freed_descriptor_taken_again_first_resend", 89),
+    ("stream_through_two_descriptors", 87),
+])
+def test_oe_rings(testcase, seed):
+    run_oe_top("tb_oe_rings", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
     ("no_probe_behind_seven_busy_connections", 61),
     ("no_probe_behind_fifteen_busy_connections", 62),
     ("probe_while_the_message_exceeds_the_window", 63),
