@@ -9,9 +9,6 @@ from model.amb_oe_model import REG, rows_of, seq_lt
 from tb.oe_env import REPORT_LAG, cycle_now, start_env
 from tb.oe_frames import Arrivals, tcp_header
 
-# The peer's own acknowledgements wait this long while a test holds them back
-HELD = 1 << 40
-ACK_DELAY = 8
 # Cycles from an acknowledgement reaching the engine to the report it ends. The
 # specification gives no bound, so this only has to be far beyond the walker's pace.
 REPORT_BOUND = 400
@@ -48,13 +45,25 @@ async def engine(dut, seed, watchdog=30000, **timer_args):
 
 
 # Peer acknowledgements
-def hold_acks(peer):
-    peer.ack_delay = HELD
+class AckHold:
+    """Loses the peer's own segments on their way to the engine while on. Segments the
+    test builds with peer.raw still arrive."""
 
+    def __init__(self, peer):
+        self.peer = peer
+        self.on = True
+        own = peer.due
 
-def release_acks(peer):
-    peer.ack_delay = ACK_DELAY
-    peer.owe_ack(cycle_now(), now=True)
+        def due(edge):
+            frames = own(edge)
+            return [f for f in frames if f.what.startswith("raw")] if self.on else frames
+
+        peer.due = due
+
+    def release(self):
+        """Stop losing, and owe an acknowledgement of everything the peer holds."""
+        self.on = False
+        self.peer.owe_ack(cycle_now(), now=True)
 
 
 def acknowledge(peer, seq):
@@ -189,7 +198,7 @@ async def full_region(dut, seed, log2):
     peer = await open_ring(env, conn, log2)
     arrivals = Arrivals(peer)
 
-    hold_acks(peer)
+    hold = AckHold(peer)
     pendings = [await env.message(conn, payload(100, k), tag=0x200 + k)
                 for k in range(1 << log2)]
     msgs = [await admitted(env, p) for p in pendings]
@@ -212,7 +221,7 @@ async def full_region(dut, seed, log2):
         env.error("%r sent again at edges %s after the report of %r was taken at edge %d" % (
             m, starts[1:], head, taken))
 
-    release_acks(peer)
+    hold.release()
     everything = await env.reported(pendings)
     check_reports(env, conn, everything)
     check_sent_once(env, everything)
@@ -239,7 +248,7 @@ async def full_region_of_four(dut):
 # A descriptor freed and taken again while a resend of its old message is on the wire
 async def freed_during_resend(dut, seed, reuse, both=True):
     """conn 4 with MDESC log2 1, RTO_INIT 300 and RTO_MAX 1,200 ticks. A (1,400 bytes)
-    and B (8 bytes) leave, and the peer holds its acknowledgements until a timeout resend
+    and B (8 bytes) leave, and the peer's acknowledgements are lost until a timeout resend
     of A is on the wire after B has left. Then it acknowledges both, A's report is taken
     while that resend is on the wire, and with reuse C (100 bytes) is queued at once and
     takes A's descriptor. Without both, the peer acknowledges A alone during the first
@@ -249,7 +258,7 @@ async def freed_during_resend(dut, seed, reuse, both=True):
     peer = await open_ring(env, conn, 1)
     arrivals = Arrivals(peer)
 
-    hold_acks(peer)
+    hold = AckHold(peer)
     first = await admitted(env, await env.message(conn, payload(1400, 1), tag=0x401))
     second = await admitted(env, await env.message(conn, payload(8, 2), tag=0x402))
     try:
@@ -288,7 +297,7 @@ async def freed_during_resend(dut, seed, reuse, both=True):
     msgs = [first, second] + ([extra] if extra else [])
     if extra:
         await env.wait_for(lambda: extra.frames, "frame of %r" % extra, 2000)
-    release_acks(peer)
+    hold.release()
     for m in msgs:
         await env.wait_for(lambda: m.reported_edge is not None, "report of %r" % m, 3000)
     await env.cycles(REPORT_LAG + 4)
