@@ -278,9 +278,7 @@ async def freed_during_resend(dut, seed, reuse, both=True):
     extra = None
     if reuse:
         extra = await admitted(env, await env.message(conn, payload(100, 3), tag=0x403))
-    if env.monitor.current is not resend:
-        env.error("the resend from edge %d ended before the report of %r was taken at edge "
-                  "%d, so the case was not reached" % (resend.start_cycle, first, taken))
+    on_wire = env.monitor.current is resend
     env.log.info("resend of %r from edge %d, acknowledged at edge %d, report taken at %d%s" % (
         first, resend.start_cycle, acked, taken,
         ", %r first beat at edge %d" % (extra, extra.edge) if extra else ""))
@@ -288,7 +286,12 @@ async def freed_during_resend(dut, seed, reuse, both=True):
     await env.wait_for(lambda: any(start == resend.start_cycle for start, _, _ in first.frames),
                        "end of the resend from edge %d" % resend.start_cycle, 1000)
     fcs_good = next(good for start, _, good in first.frames if start == resend.start_cycle)
-    if fcs_good:
+    # A report taken at edge n poisons a frame whose FCS starts after edge n + 3
+    if not on_wire or resend.fcs_edge < taken + 3:
+        env.error("the resend from edge %d had its FCS from edge %d, too soon after the "
+                  "report of %r was taken at edge %d, so the case was not reached" % (
+                      resend.start_cycle, resend.fcs_edge, first, taken))
+    elif fcs_good:
         env.error("resend of %r from edge %d left with a good FCS, although the report was "
                   "taken at edge %d while it was on the wire (its FCS from edge %d)%s" % (
                       first, resend.start_cycle, taken, resend.fcs_edge,
