@@ -148,6 +148,7 @@ module amb_oe_sched_tb (
       .or_cmd_conn(or_cmd_conn),
       .acc_snd_nxt(acc_snd_nxt),
       .acc_head(acc_head),
+      .acc_rewind_wait(acc_rewind_wait),
       .acc_rewind_valid(acc_rewind_valid),
       .acc_rewind_conn(acc_rewind_conn),
       .acc_rewind_seq(acc_rewind_seq),
