@@ -445,7 +445,9 @@ reading, for faults in ordinary operation, at limits, errors and mode changes, a
 against its budgets. Its send sequence rules were then model-checked in Murphi
 (``make model``), and the two rows found by the models follow the review's five. Test
 names are the cases of ``dv/tests/top/test_oe_top.py``, ``test_oe_perf.py`` and
-``test_oe_system.py`` (system, the engine through the Amber risk gate).
+``test_oe_system.py`` (system, the engine through the Amber risk gate). The change that gave
+descriptor positions a wrap bit and the persist timer a fixed-time look-up (OE-12 and
+OE-13) was reviewed the same way, and OE-15 to OE-18 are that review's rows.
 
 .. list-table::
    :header-rows: 1
@@ -562,8 +564,86 @@ names are the cases of ``dv/tests/top/test_oe_top.py``, ``test_oe_perf.py`` and
      - Medium
      - The timer tests the message at SND.MAX, which is the message at SND.PTR whenever
        nothing is in flight. ``amb_oe_conn`` tracks its descriptor exactly, takes its
-       length from an admission there or from a look-up in its own RAM of message lengths,
-       and steps over descriptors that are not live.
+       length from an admission there or from a look-up in its own RAM of message lengths.
+       OE-12 gives the look-up its fixed time.
      - ``no_probe_behind_seven_busy_connections``, ``no_probe_behind_fifteen_busy_connections``,
        ``go_back_first_message_fits``, ``host_message_fits``, ``close_wait``; unit
        ``removed_shorter_at_max``, ``removed_longer_at_max``, ``known_after_go_back``
+   * - OE-12
+     - One connection, the peer's window 100. F (100 bytes) is sent, then M1 (60 bytes),
+       60 speculative one-byte messages, a cancel of their group and M2 (200 bytes). The
+       peer acknowledges F and then M1 with a window of 60. The look-up for M2's length
+       stepped over the 60 removed descriptors, three cycles each, so the first probe came
+       140 cycles after the acknowledgement instead of 27.
+     - Medium
+     - ``amb_oe_accept`` finds the first live descriptor from ``MAX.DESC`` on in 3 cycles, by a
+       masked search of its live flops, and a frame event that moves SND.MAX asks first,
+       so the length is known at most 16 cycles after the frame event.
+     - ``test_oe_persist_late`` (every case but the last); random
+       ``persist_behind_cancelled_groups``; unit ``sixty_removed_before_next``,
+       ``persist_lookup``
+   * - OE-13
+     - Descriptor indices had no wrap bit. In a region of one descriptor the walker took
+       the full ring for an empty one, so an acknowledged message was never reported and
+       every later message dropped with ``DROP_DESC``. In a full region of two with A and B
+       sent, taking A's report moved ``PTR.DESC`` onto B, which was sent again
+       (``TX_RESEND`` up to 88 over a stream of 120 messages).
+     - High
+     - Every pointer into a connection's ring is an 11-bit position with a wrap bit, in
+       the walker, the head rule of ``PTR.DESC`` and ``MAX.DESC``, the look-up and the
+       scheduler.
+     - ``test_oe_rings`` (the first five cases and ``stream_through_two_descriptors``),
+       ``one_descriptor_region``, ``two_descriptor_region``; random
+       ``small_rings_and_removals``; unit ``ring_of_one``, ``full_ring_of_two``,
+       ``full_ring``, ``one_descriptor_region``, ``gate_reject_full_two``
+   * - OE-14
+     - A descriptor freed while a timeout resend of its message was on the wire was taken
+       at once by a new message. The resend then ended with a good FCS, because the wire
+       status read the new message's flags, and the new message's first frame counted as
+       ``TX_RESEND``, because the resend kept setting its sent flag.
+     - Medium
+     - A free of the descriptor on the wire sets a flag kept for that frame, and the sent
+       flag is set only when a frame starts.
+     - ``freed_descriptor_resend``, ``freed_descriptor_taken_again`` and their
+       ``_first_resend`` cases; unit ``freed_while_on_wire``
+   * - OE-15
+     - Review of OE-12 and OE-13. A cancel applies at once in ``amb_oe_accept`` but reaches
+       ``amb_oe_conn`` up to 17 cycles later. A frame of a cancelled message chosen in the
+       cancel's cycle moved SND.MAX, a new message took the cancelled one's sequence
+       number, and the look-up found a message ending at or before SND.MAX, or gave a
+       wrong length until the rewind arrived.
+     - Low
+     - No look-up leaves for a connection while its rewind waits (``acc_rewind_wait``), and
+       an answer that returns then is discarded.
+     - unit ``lookup_waits_for_rewind``
+   * - OE-16
+     - Review of OE-12 and OE-13. A rewind already on ``acc_rewind_*`` when OPEN was applied
+       belonged to the old connection but was applied after OPEN, so SND.PTR and SND.MAX
+       took an old sequence number and ``PTR.DESC`` a descriptor of the old region.
+     - High
+     - ``amb_oe_conn`` ignores a rewind of a connection that is CLOSED or in SYN_SENT.
+     - unit ``rewind_after_open``
+   * - OE-17
+     - Review of OE-14. The specification gave no edge for a report taken near the end of
+       a frame, and a host descriptor's free reached the wire status one edge earlier than
+       a source descriptor's.
+     - Low
+     - A report taken at edge n poisons a frame whose FCS starts after edge n + 3 or later,
+       for both kinds of report.
+     - unit ``report_poison_edge``
+   * - OE-18
+     - Review of OE-12. Two rewinds of one connection with equal sequence numbers merged
+       into the older ring tail by the plan's wording, which the walker may have freed and
+       reused since, so the look-up range would be empty for ever.
+     - Low
+     - The merge keeps the newer of two equal rewinds, as the RTL already did, and the
+       microarchitecture now says so.
+     - unit ``rewind_merge_equal``
+   * - OE-19
+     - A connection with 34 removed descriptors in front of a message outside the window
+       became the late queue's front and stepped over them one read every 5 cycles, while
+       a probe of another connection was owed. The wire idled for 116 cycles.
+     - Medium
+     - A running persist timer holds the connection's class 2 wait at zero, because it has
+       nothing to send.
+     - random ``persist_behind_cancelled_groups``; unit ``probe_behind_removed``

@@ -386,10 +386,10 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
 edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
-So far `amb_rg_delay`, `amb_rg_verdict` and the gate's `amb_rx_mac` have been laid out to
-the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
+So far `amb_rg_delay`, `amb_rg_verdict` and the gate's `amb_rx_mac` and `amb_instr_lookup`
+have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
 with every net routed, no DRC violation and no negative slack at either corner (times in
-ps). They took 32, 66 and 19 minutes, with peaks of 3.4, 5.6 and 1.7 GB in detailed
+ps). They took 32, 66, 19 and 45 minutes, with peaks of 3.4, 5.6, 1.7 and 7.5 GB in detailed
 routing:
 
 ```
@@ -397,11 +397,12 @@ design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   W
 amb_rg_delay         368.60  0.00  0.00       37.47  0.00  0.00       439.34  0.00  0.00        0.07  0.00  0.00    3632         0    0   3958       0
 amb_rg_verdict       210.16  0.00  0.00       37.29  0.00  0.00       279.55  0.00  0.00        1.18  0.00  0.00   16485         0    0  17370       0
 amb_rx_mac           253.27  0.00  0.00       35.78  0.00  0.00       323.51  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
+amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.00  0.00        9.65  0.00  0.00    9213         0    0  11977       8
 ```
 
-`amb_rg_parser` and the gate's `amb_instr_lookup` reached detailed routing on the same RTL
-and constraints, with +20.3 ps and +531.9 ps of WC setup slack and no hold violation after
-global routing, and were stopped there to leave memory to Amber-T2T's layouts.
+`amb_rg_parser` reached detailed routing on the same RTL and constraints, with +20.3 ps of
+WC setup slack and no hold violation after global routing, and was stopped there to leave
+memory to Amber-T2T's layouts.
 
 Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
 32,304, `amb_rg_check` 23,997, `amb_price_scale` 19,653, `amb_rg_parser`
@@ -415,7 +416,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict` and `amb_rx_mac` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rx_mac` and `amb_instr_lookup` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
@@ -490,8 +491,8 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,308 of 3,335) and 99.2% of branches (3,876 of 3,909); the engine has no cover points of its own yet | `make coverage` |
-| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 36 rows over the engine's units, half control: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, and M97 to M101, picked by hand on the persist timer's length look-up. 31 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
-| Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 32 directed cases, both random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
+| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 47 rows over the engine's units: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, M98 to M101, picked by hand on the persist timer's length look-up (M97 left the table when the look-up lost its line), and M102 to M113, picked by hand on descriptor positions, the look-up search, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait under a persist timer. 42 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
+| Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
 
@@ -520,12 +521,9 @@ minutes in both models.
 | Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
 | Full-size timing not measured | `make synth-oe` has not finished: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when it was stopped. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
-| The persist timer can start late under load | The timer waits for the length of the message at SND.MAX, which the connection unit looks up in its own RAM for one connection at a time, three cycles a descriptor, in cycles without an admission write. After a frame event the look-up has that frame's time in flight to finish. Only when many connections look up at once, or admissions take the RAM's port in most cycles, can the timer start later than the Timers section allows. No test drives that case. |
-| Small or full descriptor rings | Descriptor indices have no wrap bit, so a full ring looks empty. With a one-descriptor region (`MDESC` log2 0) the walker never reports a message and every later admission drops with `DROP_DESC`, and with two descriptors it can stop the same way when admissions take the walker's RAM cycles. In a full ring of any size from two descriptors up, with every message sent, taking the head's report moves `PTR.DESC` onto a message already sent, and the scheduler resends it and every sent message behind it before the next new one. The tests `one_descriptor_region` and `two_descriptor_region` fail on these and are listed in `dv/tests/known_issues.txt`. |
 | First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
-| A late class 2 frame can leave the wire idle | While the front of the late queue is a class 2 wait, only that connection's descriptor read may start, so the wire can idle for up to about 8 cycles (more when removed descriptors must be stepped over) until its read returns. Waits that pass the bound in the same cycle enter the queue lowest number first. |
+| A late class 2 frame can leave the wire idle | While the front of the late queue is a class 2 wait, only that connection's descriptor read may start, so the wire can idle for up to about 8 cycles until its read returns, and 5 cycles more for each removed descriptor that the scheduler steps over before a message it can send. A connection whose persist timer runs holds its class 2 wait at zero, so removed descriptors in front of a message outside the window no longer hold the wire. Waits that pass the bound in the same cycle enter the queue lowest number first. |
 | The engine model leaves some rules out | The model does not refuse a FIN while every segment descriptor is in use, does not abort at `RETRY_LIMIT`, does not restart the duplicate acknowledgement row on a non-duplicate acknowledgement equal to SND.UNA, and has no rule for a gate reject that matches no queue entry. Owed acknowledgements and window updates are bounded in time only by the tests written for them, and a frame that started up to 16 cycles before an owed event is taken as settling it. |
-| Resend of a freed descriptor not checked | A resend on the wire is poisoned when its message is acknowledged and its report taken. No test covers a descriptor that is freed that way and admitted again while the resend is still on the wire, where the frame would not be poisoned and its rows could be overwritten. In the runs of `two_descriptor_region` such a reuse happened, and the new message was marked as sent, so its first frame counted as `TX_RESEND` and lost its first-frame status. |
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
