@@ -478,6 +478,9 @@ the retry count already at ``RETRY_LIMIT`` aborts the connection instead of rese
 does not count in ``RTO``, so ``RETRY_LIMIT`` resends are made. A persist timeout sends a probe
 and rearms. The TIME_WAIT timeout closes the connection.
 
+Writing ``RTO_INIT`` or ``RTO_MAX`` changes no connection's current timeout. The new values
+are used from the next acknowledgement or timeout that sets it.
+
 Aborts
 ~~~~~~
 
