@@ -386,23 +386,20 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
 edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
-So far `amb_rg_delay`, `amb_rg_verdict` and the gate's `amb_rx_mac` and `amb_instr_lookup`
-have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
+So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser` and the gate's `amb_rx_mac` and
+`amb_instr_lookup` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
 with every net routed, no DRC violation and no negative slack at either corner (times in
-ps). They took 32, 66, 19 and 45 minutes, with peaks of 3.4, 5.6, 1.7 and 7.5 GB in detailed
+ps). They took 32, 66, 50, 19 and 45 minutes, with peaks of 3.4, 5.6, 7.2, 1.7 and 7.5 GB in detailed
 routing:
 
 ```
 design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
 amb_rg_delay         368.60  0.00  0.00       37.47  0.00  0.00       439.34  0.00  0.00        0.07  0.00  0.00    3632         0    0   3958       0
 amb_rg_verdict       210.16  0.00  0.00       37.29  0.00  0.00       279.55  0.00  0.00        1.18  0.00  0.00   16485         0    0  17370       0
+amb_rg_parser         29.54  0.00  0.00       42.44  0.00  0.00       128.44  0.00  0.00        1.09  0.00  0.00   20923         0    0  21850       0
 amb_rx_mac           253.27  0.00  0.00       35.78  0.00  0.00       323.51  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
 amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.00  0.00        9.65  0.00  0.00    9213         0    0  11977       8
 ```
-
-`amb_rg_parser` reached detailed routing on the same RTL and constraints, with +20.3 ps of
-WC setup slack and no hold violation after global routing, and was stopped there to leave
-memory to Amber-T2T's layouts.
 
 Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
 32,304, `amb_rg_check` 23,997, `amb_price_scale` 19,653, `amb_rg_parser`
@@ -416,7 +413,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rx_mac` and `amb_instr_lookup` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rx_mac` and `amb_instr_lookup` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
