@@ -147,6 +147,7 @@ module amb_oe_accept (
 
   `include "amb_oe_defs.vh"
   `include "amb_oe_seq.vh"
+  `include "amb_oe_pos.vh"
 
   localparam integer C = AMB_OE_CONNS;
   localparam integer P = AMB_OE_DPOS_W;
@@ -155,16 +156,6 @@ module amb_oe_accept (
     input [3:0] log2;
     begin
       desc_mask = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
-    end
-  endfunction
-
-  // The wrap bit flips where the index leaves the region's last descriptor
-  function [P-1:0] next_pos;
-    input [P-1:0] pos;
-    input [9:0] mask;
-    begin
-      next_pos = {pos[P-1] ^ ((pos[9:0] & mask) == mask),
-                  (pos[9:0] & ~mask) | ((pos[9:0] + 10'd1) & mask)};
     end
   endfunction
 
@@ -345,7 +336,7 @@ module amb_oe_accept (
       assign open_a = open_q[g] || (adm_on[g] && a_spec);
       assign ogroup_a[g] = opens ? a_group : ogroup_q[g];
       assign oseq_a[g] = opens ? a_seq : oseq_q[g];
-      assign tail_a[g] = adm_on[g] ? next_pos(tail_q[g], dmask) : tail_q[g];
+      assign tail_a[g] = adm_on[g] ? pos_next(tail_q[g], dmask) : tail_q[g];
       assign nxt_a = adm_on[g] ? nxt_q[g] + {21'd0, a_len} : nxt_q[g];
 
       // Resolve

@@ -65,22 +65,13 @@ module amb_oe_accept_walker (
 
   `include "amb_oe_defs.vh"
   `include "amb_oe_seq.vh"
+  `include "amb_oe_pos.vh"
 
   localparam integer C = AMB_OE_CONNS;
   localparam integer WW = 16 + 1 + 32 + 8;
   localparam integer DQ_W = 4 + 16 + 4 + 1;
 
   localparam integer P = AMB_OE_DPOS_W;
-
-  // The wrap bit flips where the index leaves the region's last descriptor
-  function [P-1:0] next_pos;
-    input [P-1:0] pos;
-    input [9:0] mask;
-    begin
-      next_pos = {pos[P-1] ^ ((pos[9:0] & mask) == mask),
-                  (pos[9:0] & ~mask) | ((pos[9:0] + 10'd1) & mask)};
-    end
-  endfunction
 
   // Per-connection walk state
   reg [P-1:0] head_q[0:C-1];
@@ -152,7 +143,7 @@ module amb_oe_accept_walker (
   wire [4:0] wk_pick = pick(elig, rr_q);
   wire wk_any = dq_empty && rep_free && wk_pick[4];
   wire [3:0] wk_c = wk_pick[3:0];
-  wire [P-1:0] wk_next = next_pos(wk_q[wk_c], mask[wk_c]);
+  wire [P-1:0] wk_next = pos_next(wk_q[wk_c], mask[wk_c]);
 
   // Walker RAM: tag, host flag, end and rows of every descriptor. The next descriptor of
   // the connection being looked at is read at once, and kept only if a report was issued.
@@ -275,10 +266,10 @@ module amb_oe_accept_walker (
 
       // Frees
       if (fr_valid) begin
-        head_q[rep_conn] <= next_pos(head_q[rep_conn], mask[rep_conn]);
+        head_q[rep_conn] <= pos_next(head_q[rep_conn], mask[rep_conn]);
       end
       if (hf_valid) begin
-        head_q[wk_c] <= next_pos(head_q[wk_c], mask[wk_c]);
+        head_q[wk_c] <= pos_next(head_q[wk_c], mask[wk_c]);
       end
 
       // Reports

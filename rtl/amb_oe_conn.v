@@ -108,6 +108,7 @@ module amb_oe_conn (
 
   `include "amb_oe_defs.vh"
   `include "amb_oe_seq.vh"
+  `include "amb_oe_pos.vh"
 
   localparam integer CONNS = AMB_OE_CONNS;
   localparam integer CW = AMB_OE_CONN_W;
@@ -277,18 +278,6 @@ module amb_oe_conn (
     begin
       diff = b + n - a;
       seq_lt_sum = (diff != {SW{1'b0}}) && !diff[SW-1];
-    end
-  endfunction
-
-  // Next position in an aligned ring of 2^log2 descriptors
-  function [PW-1:0] ring_next;
-    input [PW-1:0] pos;
-    input [AMB_OE_LOG2_W-1:0] log2;
-    reg [DW-1:0] mask;
-    begin
-      mask = ~({DW{1'b1}} << log2);
-      ring_next[DW-1:0] = (pos[DW-1:0] & ~mask) | ((pos[DW-1:0] + 1'b1) & mask);
-      ring_next[DW] = pos[DW] ^ ((pos[DW-1:0] & mask) == mask);
     end
   endfunction
 
@@ -960,7 +949,7 @@ module amb_oe_conn (
       pdesc_is_tx[PD_START] = con_ptr_desc[c*PW+:PW] == sch_ev_desc;
       pdesc_is_tx[PD_HEAD] = head == sch_ev_desc;
       pdesc_is_tx[PD_REWIND] = acc_rewind_desc == sch_ev_desc;
-      tx_desc_next = ring_next(sch_ev_desc, ring_log2);
+      tx_desc_next = pos_next(sch_ev_desc, pos_mask(ring_log2));
 
       // Rewind. One that reaches a CLOSED or SYN_SENT connection left the accept unit before
       // the last OPEN dropped the waiting ones, so it belongs to the old connection.

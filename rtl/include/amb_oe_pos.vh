@@ -1,0 +1,21 @@
+// Descriptor positions, included inside module bodies after amb_oe_defs.vh
+
+// Index mask of an aligned region of 2^log2 descriptors
+function [AMB_OE_MDESC_AW-1:0] pos_mask;
+  input [AMB_OE_LOG2_W-1:0] log2;
+  begin
+    pos_mask = ~({AMB_OE_MDESC_AW{1'b1}} << log2);
+  end
+endfunction
+
+// The wrap bit flips where the index leaves the region's last descriptor
+function [AMB_OE_DPOS_W-1:0] pos_next;
+  input [AMB_OE_DPOS_W-1:0] pos;
+  input [AMB_OE_MDESC_AW-1:0] mask;
+  reg [AMB_OE_MDESC_AW-1:0] index;
+  begin
+    index = pos[AMB_OE_MDESC_AW-1:0];
+    pos_next = {pos[AMB_OE_MDESC_AW] ^ ((index & mask) == mask),
+                (index & ~mask) | ((index + 1'b1) & mask)};
+  end
+endfunction
