@@ -382,7 +382,7 @@ Signal                                                    Width      Meaning
                                                                      and has not yet left on ``acc_rewind_*``
 ``acc_reject_valid``, ``acc_reject_conn``                 1, 4       a gate reject matched a queue entry, and the
                                                                      entry's connection, whether it rewound or not
-``acc_look_valid``, ``acc_look_found``,                  1, 1, 11   the answer to ``con_look_*`` of 3 cycles before:
+``acc_look_valid``, ``acc_look_found``,                   1, 1, 11   the answer to ``con_look_*`` of 3 cycles before:
 ``acc_look_desc``                                                    the first live descriptor from ``con_look_desc``
                                                                      on and before the ring tail, see Persist look-up
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
