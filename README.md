@@ -487,7 +487,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
-| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,308 of 3,335) and 99.2% of branches (3,876 of 3,909); the engine has no cover points of its own yet | `make coverage` |
+| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,450 of 3,477) and 99.2% of branches (4,041 of 4,074); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 47 rows over the engine's units: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, M98 to M101, picked by hand on the persist timer's length look-up (M97 left the table when the look-up lost its line), and M102 to M113, picked by hand on descriptor positions, the look-up search, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait under a persist timer. 42 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
