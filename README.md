@@ -107,12 +107,11 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-14 minutes with `JOBS=8` on this machine with nothing else running: 6.5 minutes of lint,
-elaboration and tests (697 passed, and the 2 listed known issues failing as listed), 2 of
-mutants (89 killed, 4 equivalent, 1 waived), 1.5 of formal tasks (68 of 68), then the
-mutants' equivalence proofs (4 of 4, 5.5 minutes). Its stages used about 3,850
-processor-seconds, so on two idle cores the run would take about 32 minutes, inside CI's
-limit of 120 minutes.
+21 minutes with `JOBS=8` on this machine while a unit layout used two of its cores: 9
+minutes of lint, elaboration and tests (740 passed, no known issue listed), 4 of mutants
+(100 killed, 4 equivalent, 1 waived), 2 of formal tasks (68 of 68), then the mutants'
+equivalence proofs (4 of 4, 8 minutes). Its stages used about 5,450 processor-seconds, so
+on two idle cores the run would take about 46 minutes, inside CI's limit of 120 minutes.
 
 ## Layout
 
@@ -386,10 +385,10 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
 edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
-So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser` and the gate's `amb_rx_mac` and
-`amb_instr_lookup` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
+So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check` and the gate's
+`amb_rx_mac` and `amb_instr_lookup` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
 with every net routed, no DRC violation and no negative slack at either corner (times in
-ps). They took 32, 66, 50, 19 and 45 minutes, with peaks of 3.4, 5.6, 7.2, 1.7 and 7.5 GB in detailed
+ps). They took 32, 66, 50, 40, 19 and 45 minutes, with peaks of 3.4, 5.6, 7.2, 8.4, 1.7 and 7.5 GB in detailed
 routing:
 
 ```
@@ -397,6 +396,7 @@ design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   W
 amb_rg_delay         368.60  0.00  0.00       37.47  0.00  0.00       439.34  0.00  0.00        0.07  0.00  0.00    3632         0    0   3958       0
 amb_rg_verdict       210.16  0.00  0.00       37.29  0.00  0.00       279.55  0.00  0.00        1.18  0.00  0.00   16485         0    0  17370       0
 amb_rg_parser         29.54  0.00  0.00       42.44  0.00  0.00       128.44  0.00  0.00        1.09  0.00  0.00   20923         0    0  21850       0
+amb_rg_check         181.83  0.00  0.00       25.57  0.00  0.00       252.73  0.00  0.00        8.64  0.00  0.00   26771         0    0  27369       0
 amb_rx_mac           253.27  0.00  0.00       35.78  0.00  0.00       323.51  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
 amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.00  0.00        9.65  0.00  0.00    9213         0    0  11977       8
 ```
@@ -413,7 +413,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rx_mac` and `amb_instr_lookup` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rx_mac` and `amb_instr_lookup` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
@@ -487,7 +487,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
-| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,450 of 3,477) and 99.2% of branches (4,041 of 4,074); the engine has no cover points of its own yet | `make coverage` |
+| Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,436 of 3,463) and 99.2% of branches (4,027 of 4,060); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 47 rows over the engine's units: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, M98 to M101, picked by hand on the persist timer's length look-up (M97 left the table when the look-up lost its line), and M102 to M113, picked by hand on descriptor positions, the look-up search, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait under a persist timer. 42 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
@@ -526,5 +526,5 @@ minutes in both models.
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
-| CI is a little over half an hour on two cores | The last run's processor time gives about 32 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores. |
+| CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
