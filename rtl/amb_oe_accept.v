@@ -152,13 +152,6 @@ module amb_oe_accept (
   localparam integer C = AMB_OE_CONNS;
   localparam integer P = AMB_OE_DPOS_W;
 
-  function [9:0] desc_mask;
-    input [3:0] log2;
-    begin
-      desc_mask = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
-    end
-  endfunction
-
   function [12:0] row_mask;
     input [3:0] log2;
     begin
@@ -321,7 +314,7 @@ module amb_oe_accept (
   genvar g;
   generate
     for (g = 0; g < C; g = g + 1) begin : g_conn
-      wire [9:0] dmask = desc_mask(or_mdesc_log2[g*4+:4]);
+      wire [9:0] dmask = pos_mask(or_mdesc_log2[g*4+:4]);
       wire opens;
       wire open_a;
       wire open_r;
@@ -447,7 +440,7 @@ module amb_oe_accept (
         end
 
         // A region written while idle moves the tails to its base
-        if (((tail_q[c][9:0] ^ or_mdesc_base[c*10+:10]) & ~desc_mask(
+        if (((tail_q[c][9:0] ^ or_mdesc_base[c*10+:10]) & ~pos_mask(
                 or_mdesc_log2[c*4+:4]
             )) != 10'd0) begin
           tail_q[c] <= {1'b0, or_mdesc_base[c*10+:10]};
@@ -678,10 +671,10 @@ module amb_oe_accept (
       .dgr_desc(gq_hit_desc),
       .dgr_tail(tail_a[gr_conn][9:0]),
       .dgr_base(or_mdesc_base[gr_conn*10+:10]),
-      .dgr_mask(desc_mask(or_mdesc_log2[gr_conn*4+:4])),
+      .dgr_mask(pos_mask(or_mdesc_log2[gr_conn*4+:4])),
       .dab_valid(con_abort_valid),
       .dab_base(or_mdesc_base[con_abort_conn*10+:10]),
-      .dab_mask(desc_mask(or_mdesc_log2[con_abort_conn*4+:4])),
+      .dab_mask(pos_mask(or_mdesc_log2[con_abort_conn*4+:4])),
       .dfr_valid(fr_valid),
       .dfr_desc(fr_desc),
       .dhf_valid(hf_valid),
@@ -719,7 +712,7 @@ module amb_oe_accept (
       .dlk_from(look_from_q),
       .dlk_tail(tail_q[look_conn_q]),
       .dlk_base(or_mdesc_base[look_conn_q*10+:10]),
-      .dlk_mask(desc_mask(or_mdesc_log2[look_conn_q*4+:4])),
+      .dlk_mask(pos_mask(or_mdesc_log2[look_conn_q*4+:4])),
       .acc_look_valid(acc_look_valid),
       .acc_look_found(acc_look_found),
       .acc_look_desc(acc_look_desc),

@@ -99,8 +99,7 @@ module amb_oe_accept_walker (
   genvar g;
   generate
     for (g = 0; g < C; g = g + 1) begin : g_conn
-      wire [3:0] log2 = or_mdesc_log2[g*4+:4];
-      assign mask[g] = (log2 >= 4'd10) ? 10'h3FF : ((10'd1 << log2) - 10'd1);
+      assign mask[g] = pos_mask(or_mdesc_log2[g*4+:4]);
       assign acked[g] = seq_le(cend_q[g], con_snd_una[g*32+:32]);
       // A source report may follow its connection's report that is taken in this cycle
       assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
