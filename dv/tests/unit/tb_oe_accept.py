@@ -1724,3 +1724,41 @@ async def gate_reject_full_two(dut):
                      (11, BEHIND_REJECT), (12, ACKED), (12, GATE_REJECTED)])
     env.check(got == expect, f"reports {got}, expected {expect}")
     env.finish()
+
+
+@cocotb.test()
+async def ready_while_filling(dut):
+    """Descriptor reads while the payload is still arriving are ready only for a cut-through
+    message with no late word, and every message reads ready once it is whole."""
+    env = await setup(dut, seed=221)
+
+    def words_left(m):
+        return sum(1 for b in env.beats if b[0] == "word" and b[1] is m)
+
+    # Cut-through on time, cut-through with a late word, and no supplied sum
+    cases = [(0, 1, {8: 6}, False), (1, 1, {2: SLACK + 4, 8: 30}, True), (2, 0, {8: 30}, False)]
+    msgs = []
+    for conn, cut, gaps, late in cases:
+        m = env.send(conn, 64, cut=cut, gaps=gaps)
+        msgs.append(m)
+        while m.desc is None or words_left(m) > 8:
+            await env.cycle()
+        d = await env.read_desc(m)
+        env.check(words_left(m) == 8 and m.late == late,
+                  f"{m.tag:#x} read with {words_left(m)} words left, late {m.late}")
+        env.check((d["live"], d["seq"], d["len"]) == (1, m.seq, m.len),
+                  f"descriptor of {m.tag:#x} while filling: {d}")
+        expect = int(bool(cut) and not late)
+        env.check(d["ready"] == expect,
+                  f"ready of {m.tag:#x} while filling: {d['ready']}, expected {expect}")
+        await env.run()
+
+    # Whole
+    await env.run(20)
+    for m in msgs:
+        d = await env.read_desc(m)
+        env.check(d["ready"] == 1 and d["sum"] == m.sum, f"whole {m.tag:#x}: {d}")
+    for c in range(3):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()
