@@ -1724,3 +1724,69 @@ async def gate_reject_full_two(dut):
                      (11, BEHIND_REJECT), (12, ACKED), (12, GATE_REJECTED)])
     env.check(got == expect, f"reports {got}, expected {expect}")
     env.finish()
+
+
+@cocotb.test()
+async def rows_during_host_copy(dut):
+    """Source rows read back every 2 cycles while a long host message is copied, then the
+    host rows."""
+    env = await setup(dut, seed=221)
+    source = [env.send(2, 64), env.send(6, 37)]
+    await env.run()
+    await env.run(8)
+
+    # Requests in ring order over both source messages, bytes past the length not compared
+    requests = []
+    for m in source:
+        con = env.model.conns[m.conn]
+        size = 1 << con.rlog2
+        for r in range(m.rows):
+            row = con.rbase + ((m.row - con.rbase + r) % size)
+            requests.append((row, m.payload[8 * r:8 * r + 8]))
+
+    # Offer the host message
+    host = Msg(3, 1460, env.tag(), host=True,
+               payload=bytes(env.rng.randrange(256) for _ in range(1460)))
+    env.staging = dict(enumerate(words(host.payload)))
+    dut.or_hmsg_valid.value = 1
+    dut.or_hmsg_conn.value = host.conn
+    dut.or_hmsg_len.value = host.len
+    dut.or_hmsg_tag.value = host.tag
+    env.host_next = host
+
+    # One request every 2 cycles until the copy is done
+    asked = []
+    got = []
+    taken = False
+    n = 0
+    for _ in range(3000):
+        if n % 2 == 0:
+            row, expect = requests[(n // 2) % len(requests)]
+            env.at_next(otx_txb_rd=1, otx_txb_row=row)
+            asked.append((row, expect))
+        n += 1
+        await env.cycle()
+        if int(dut.acc_txb_rvalid.value):
+            got.append(int(dut.acc_txb_rdata.value).to_bytes(8, "little"))
+        if int(dut.acc_hmsg_taken.value):
+            taken = True
+            dut.or_hmsg_valid.value = 0
+            break
+    env.check(taken, "host message never taken")
+    for _ in range(4):
+        await env.cycle()
+        if int(dut.acc_txb_rvalid.value):
+            got.append(int(dut.acc_txb_rdata.value).to_bytes(8, "little"))
+    env.check(len(got) == len(asked), f"{len(got)} rows returned for {len(asked)} requests")
+    bad = [(k, row, data.hex(), expect.hex())
+           for k, ((row, expect), data) in enumerate(zip(asked, got))
+           if data[:len(expect)] != expect]
+    env.check(not bad, f"{len(bad)} source rows wrong during the host copy, first "
+              f"(request, row, data, expected): {bad[:3]}")
+
+    data, _ = await env.read_rows(host)
+    env.check(data == host.payload, "host rows after the copy")
+    for c in (2, 3, 6):
+        env.ack_all(c)
+    await env.drain()
+    env.finish()

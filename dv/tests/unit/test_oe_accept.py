@@ -16,7 +16,7 @@ TESTS = ["admission_drops", "payload_buffer", "deadline_and_early_end", "resolve
          "open_and_bypass", "random_events", "random_small_regions",
          "report_rate", "one_descriptor_region", "full_region_of_two", "persist_lookup",
          "freed_while_on_wire", "random_tiny_regions", "report_poison_edge",
-         "rewind_merge_equal", "gate_reject_full_two"]
+         "rewind_merge_equal", "gate_reject_full_two", "rows_during_host_copy"]
 
 SOURCES = [RTL / "common" / "amb_ram_sp.v", RTL / "common" / "amb_fifo.v",
            RTL / "amb_oe_accept_desc.v", RTL / "amb_oe_accept_fill.v",
