@@ -956,3 +956,69 @@ async def probe_behind_removed(dut):
     assert probes and probes[0]["cycle"] <= owed + 4, \
         f"probe owed at {owed} on an idle wire, chosen at {probes[0]['cycle'] if probes else None}"
     assert not data_frames(env, c, second.seq), "the message left outside the window"
+
+
+@cocotb.test()
+async def control_not_first(dut):
+    """Every kind of segment without data, and a raw frame, follows a first transmission on
+    the wire. None of them carries a message, so sch_frm_first is low on each."""
+    env = Env(dut, seed=41, tick=1, rto=2000)
+    await env.start()
+    dut.or_persist_time.value = 4
+    c, other = 2, 6
+    start = len(env.frames)
+    await env.open(c)
+    await env.open(other)
+    await env.settle()
+    peer_seq = (IRS + 1) & MASK
+
+    # ACK owed for peer data
+    env.admit(c, 40)
+    await env.step()
+    env.segment(c, env.cycle, seq=peer_seq, ack=env.nxt[c], len=20, taken=20, data=1)
+    peer_seq = (peer_seq + 20) & MASK
+    await env.settle()
+
+    # Probe of a message outside a small window, then the window opens
+    env.peer_wnds[c] = 100
+    env.admit(c, 40)
+    await env.step()
+    await env.settle()
+    env.admit(c, 200)
+    for _ in range(200):
+        await env.step()
+        if any(f["kind"] == K_PROBE for f in env.frames[start:]):
+            break
+    env.peer_wnds[c] = 60000
+    env.segment(c, env.cycle, seq=peer_seq, ack=env.con("con_snd_una", c, 32))
+    await env.settle()
+
+    # Raw frame
+    env.admit(c, 60)
+    await env.step()
+    env.raw_pending, env.raw_len = 1, 60
+    await env.idle(120)
+
+    # RST after ABORT, FIN after CLOSE
+    env.admit(other, 40)
+    await env.step()
+    env.cmd_q.append((CMD_ABORT, other))
+    await env.idle(60)
+    env.admit(c, 40)
+    await env.step()
+    env.cmd_q.append((CMD_CLOSE, c))
+    await env.idle(120)
+
+    frames = env.frames[start:]
+    kinds = {f["kind"] for f in frames}
+    for kind in (K_SYN, K_ACK, K_PROBE, K_FIN, K_RST, K_RAW):
+        assert kind in kinds, f"no frame of kind {kind}: {sorted(kinds)}"
+    for frm in frames:
+        if frm["kind"] not in (K_DATA, K_RESEND):
+            assert frm["first"] == 0, f"first transmission flag on a frame without data {frm}"
+
+    # The flag must fall right after a first transmission, not only stay low
+    after_first = {now["kind"] for before, now in zip(frames, frames[1:])
+                   if before["kind"] == K_DATA and before["first"]}
+    for kind in (K_ACK, K_PROBE, K_FIN, K_RST, K_RAW):
+        assert kind in after_first, f"no frame of kind {kind} right after a first transmission"

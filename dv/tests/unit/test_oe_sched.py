@@ -17,7 +17,7 @@ SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_conn.v", ROOT / 
 CASES = ["cut_through_latency", "backlog_and_order", "losses_and_go_back", "control_segments",
          "wait_bound", "gate_hold", "rewind_removes", "starved_classes",
          "queued_first_transmissions", "ring_of_one", "full_ring", "wrap_only_read",
-         "probe_behind_removed"]
+         "probe_behind_removed", "control_not_first"]
 
 
 @pytest.mark.parametrize("testcase", CASES)
