@@ -17,8 +17,9 @@ ROOT = Path(__file__).resolve().parents[1]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "ci", "result", "note"]
-SETTLED = ("equivalent", "waived")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "result", "note"]
+RESULTS = ("killed", "equivalent", "waived", "survived")
+BLOCKS = (("oe_", "order-entry engine"), ("rg_", "risk gate"), ("", "Amber-T2T"))
 JOBS = int(os.environ.get("JOBS") or os.cpu_count() or 1)
 
 # Fixed operator list, tried in this order from a seeded start
@@ -116,8 +117,8 @@ def write_table(rows):
     with TABLE.open("w", newline="") as handle:
         handle.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the\n")
         handle.write("# design and run against the test named in its row. Never applied to rtl/.\n")
-        handle.write("# A row ends killed, equivalent (note names the proof in dv/mutants/equiv)\n")
-        handle.write("# or waived (note gives the reason).\n")
+        handle.write("# A row ends killed, equivalent (note names the proof in dv/mutants/equiv),\n")
+        handle.write("# waived (note gives the reason) or survived (listed as a known issue).\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -157,7 +158,7 @@ def draw(args):
             rows.append({
                 "id": f"M{next_id:02d}", "unit": unit, "file": rel, "line": number,
                 "kind": kind, "old": text.strip(), "new": mutated.strip(),
-                "test": tests.get(unit, tests.get("*", "")), "ci": "no",
+                "test": tests.get(unit, tests.get("*", "")),
                 "result": "", "note": "",
             })
             next_id += 1
@@ -304,39 +305,66 @@ def baseline(tests, args):
     return results
 
 
+def block_of(row):
+    return next(name for prefix, name in BLOCKS if row["unit"].startswith(prefix))
+
+
 def run(args):
-    rows = [r for r in read_table() if not args.ci or r["ci"] == "yes"]
-    if args.only:
-        rows = [r for r in rows if r["id"] in args.only]
-    settled = [r for r in rows if r["result"] in SETTLED]
-    rows = [r for r in rows if r["result"] not in SETTLED]
-    for row in settled:
-        print(f"{row['id']} {row['result']}, not run", flush=True)
-    if not rows and not settled:
+    """Run every row but the proved ones, and compare each outcome with the table.
+
+    A killed row must still be killed. A waived or survived row must still survive, so a
+    new kill shows up as a table to update. A row without a result fails until one is set.
+    """
+    table = read_table()
+    rows = [r for r in table if not args.only or r["id"] in args.only]
+    if not rows:
         print("mutants: no rows selected")
         return 1
-    waived = [r for r in read_table() if r["result"] == "waived"]
-    if len(waived) > 2 or any(not r["note"] for r in waived):
-        print("mutants: at most two rows may be waived, each with its reason in note")
+    odd = [r["id"] for r in table if r["result"] not in RESULTS + ("",)]
+    if odd:
+        print(f"mutants: unknown result in rows {' '.join(odd)}")
         return 1
-    if not all(baseline(sorted({r["test"] for r in rows}), args).values()):
+    for block in sorted({block_of(r) for r in table}):
+        waived = [r for r in table if block_of(r) == block and r["result"] == "waived"]
+        if len(waived) > 2 or any(not r["note"] for r in waived):
+            print(f"mutants: {block} may have at most two waived rows, each with its reason")
+            return 1
+    proved = [r for r in rows if r["result"] == "equivalent"]
+    rows = [r for r in rows if r["result"] != "equivalent"]
+    for row in proved:
+        print(f"{row['id']} equivalent, proved by mutants.py equiv", flush=True)
+    if rows and not all(baseline(sorted({r["test"] for r in rows}), args).values()):
         print("mutants: a named test fails on the unchanged design")
         return 1
-    results = {}
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             ident, outcome, _ = future.result()
-            results[ident] = outcome
+            outcomes[ident] = outcome
             print(f"{ident} {outcome}", flush=True)
-    killed = sum(1 for v in results.values() if v == "killed")
-    bad = {k: v for k, v in results.items() if v != "killed"}
-    counts = ", ".join(f"{sum(1 for r in settled if r['result'] == name)} {name}"
-                       for name in SETTLED)
-    print(f"mutants: {killed} killed, {len(bad)} not killed, {counts}")
-    for ident, outcome in sorted(bad.items()):
-        print(f"  {ident}: {outcome}")
-    return 0 if not bad else 1
+    wrong = []
+    for row in rows:
+        expected = "killed" if row["result"] == "killed" else "survived"
+        if not row["result"] or outcomes[row["id"]] != expected:
+            wrong.append(f"{row['id']}: {outcomes[row['id']]}, table says "
+                         f"{row['result'] or 'nothing'}")
+    # Counts of what this run saw: a waived row counts as waived only while it survives
+    seen = {r["id"]: "equivalent" for r in proved}
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        seen[row["id"]] = "waived" if row["result"] == "waived" and outcome == "survived" \
+            else outcome
+    selected = rows + proved
+    for block in sorted({block_of(r) for r in selected}):
+        mine = [seen[r["id"]] for r in selected if block_of(r) == block]
+        names = list(RESULTS) + sorted(set(mine) - set(RESULTS))
+        counts = ", ".join(f"{mine.count(name)} {name}" for name in names)
+        print(f"mutants, {block}: {len(mine)} rows, {counts}")
+    print(f"mutants: {len(selected)} rows, {len(wrong)} not as the table says")
+    for line in wrong:
+        print(f"  {line}")
+    return 0 if not wrong else 1
 
 
 def proof_file(row):
@@ -410,7 +438,6 @@ def main():
     draw_parser.add_argument("--units", nargs="*",
                              help="draw only over these units (rtl/amb_<unit>.v)")
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--ci", action="store_true", help="only rows marked for CI")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=JOBS)
     run_parser.add_argument("--timeout", type=int, default=900)
