@@ -92,7 +92,7 @@ make lint elab test
 | `make coverage` | line and branch coverage of the RTL, per block and over `rtl/`, from the last coverage test run or a new one, and the cover points of both blocks' test plans |
 | `make formal` | SymbiYosys proofs of both blocks and the deliberate test bugs of `dv/formal/run.py` (`dv/formal/README.rst`) |
 | `make formal-mutants` | every proof's deliberate test bugs, each run against its proof |
-| `make mutants` | runs the mutant table of both blocks against the tests named in it |
+| `make mutants` | runs every row of the three blocks' mutant table against the test named in it, and `make mutants MUTANT_ARGS=equiv` reruns the equivalence proofs |
 | `make synth`, `make synth-rg`, `make synth-oe` | ASAP7 synthesis of Amber-T2T, the risk gate or the order-entry engine at full size through the OpenROAD flow, then data-path timing of the netlist |
 | `make model` | the Murphi models of the order-entry engine's protocol, outside CI (see Amber order-entry engine) |
 | `make -C syn budgets` | the unit boundary budgets of Amber-T2T (see Layout) |
@@ -101,6 +101,17 @@ make lint elab test
 | `make gate`, `make gate-x` | gate-level checks of Amber-T2T synthesized at the layout sizes (see Gate-level checks) |
 | `make -C syn budgets-rg`, `make -C syn pnr-rg`, `make -C syn place-block-rg` | the risk gate's unit budgets, unit layouts and whole-gate placement at its layout sizes (see Amber risk gate) |
 | `make gate-rg`, `make gate-rg-x` | gate-level checks of the risk gate synthesized at its layout sizes |
+
+The mutant table `dv/mutants/mutants.tsv` holds the deliberate test bugs of all three blocks.
+`make mutants` applies each row that is not proved equivalent to a copy of the RTL, fails
+when an outcome differs from the row's result (a killed row that survives, or a waived or
+survived row that is now killed), and prints each block's counts. A row leaves the table
+only when its line leaves the RTL. Three killed rows left that way (M21, M90 and M97), and
+their faults came back as M114 to M116 on the lines that now do those jobs, all killed.
+Two rows had their fault moved to the line that took over its job, M11 when the register
+unit came to register its order-ID write strobe, and M107 when descriptor positions came to
+be stepped by one function in `rtl/include/amb_oe_pos.vh`. M03 and M20 once skipped one receive MAC case
+and now run the whole test. No row was redrawn.
 
 To run single tests with pytest, put `build/venv/bin` first on `PATH` as the Makefile does,
 because Verilator's build scripts call `python3` and must get the virtual environment's.
@@ -259,7 +270,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl`, `amb_regs`, `amb_table_access`, `amb_order_builder` and `amb_rule_engine` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other two have not been routed to the end. Both have positive setup slack after global routing, and `amb_field_extract` has one hold violation of -4.9 ps there, before the hold repair of detailed routing (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,915 of 1,950) and 98.3% of branches (2,265 of 2,304), all 37 cover points of the test plan hit | `make coverage` |
-| Mutants | 30, each killed or proved equivalent | 31 rows, 28 killed and 3 proved equivalent, none waived (M21 left the table when the parser lost its line, and M93 and M94 of a later draw joined); and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
+| Mutants | 30, each killed or proved equivalent | 32 rows, 29 killed and 3 proved equivalent, none waived. M07 and M10 are proved by a whole-module SymbiYosys miter of the header parser at `FEED_AW` 1 (2 feeds, where the shipped parser has 64), and M18 by eqy with k-induction to depth 5. M93 and M94 joined in a later draw, and M114 carries the fault of M21, whose line left the parser, on the line that now computes the next expected sequence number; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
 | Formal | ordering, loss, duplication, progress | 20 of 20 proof and cover tasks pass (order queue, table commands, bank swap, and instrument state against a model of the specified state, its queues and the rule FIFO, all unbounded), and the 9 deliberate faults of `dv/formal/run.py` are each caught | `make formal`, `make formal-mutants` |
 
 ## Known issues
@@ -274,7 +285,7 @@ the row says otherwise. Targets are the requirements' figures.
 | The parser's cut flag has no budget | `syn/unit_budgets.sdc` has no rows for `hp_cut`, which the field extractor now takes from the header parser, so both units give it the block ports' 640 ps until the budgets are regenerated. It leaves a flop in the parser and reaches a flop in the extractor through one gate and a 3-bit add. |
 | Key hash is 10 bits | Sizes above 4,096 instruments (`INSTR_AW` over 12) are not supported. Smaller sizes use the low bits of the hash. |
 | The reference model is not cycle-accurate | The model predicts wait-for-check queue-full drops from an empty queue, but drops that depend on when orders leave the queue (send-and-poison frames with more than eight fires, fires while a host frame or earlier order holds the transmitter, a wait-for-check frame behind queued orders of earlier frames) and rate-limit drops are declared by the tests through the model's hooks (`queue_full`, `queue_free`, `advance_cycles`), after the test has checked the timing that makes them certain. |
-| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Rows whose text repeats in their file (M07, M10, M13, M17, M30, M34 and M59) need their line numbers updated when lines above them move, or the run reports `line-gone` and fails. |
+| Mutant rows with repeated text | `scripts/mutants.py` finds a moved line by its text. Rows whose text repeats in their file (M07, M10, M13, M17, M30, M34, M59, M80, M81, M83, M86 and M91) need their line numbers updated when lines above them move, or the run reports `line-gone` and fails. |
 
 ## Amber risk gate
 
@@ -361,7 +372,7 @@ invariants.
 | Line and branch coverage of `rtl/amb_rg.f` | 90% (the requirements' figure) | 98.3% of lines (1,982 of 2,017) and 98.3% of branches (2,321 of 2,360), with every gate unit and the FIFO at 100%. The 35 uncovered lines are the same in both blocks: 27 in the RAM wrapper's macro tiling and 8 in the instrument lookup. All 40 cover points of the gate's test plan (`doc/rg_test_plan.rst`) are hit, none waived | `make coverage` |
 | Formal | ordering, exclusive ownership, nothing lost or duplicated, progress (the requirements' list) | 19 proof and cover tasks pass, every proof unbounded: the state unit at 4 instruments and 4 pending entries (every check counts each earlier charge exactly once, the RG-1 hand-off included; commits, discards and host commands in entry order; room under frame pacing; drained within 41 cycles), the verdict unit at its shipped sizes (frames decided in order, one action and one commit or discard each, one `rej_valid` per rejected frame, E changed only by the TCP sequence rules), the delay line at `DELAY` 2, 3 and 14 with the full CRC-32, and the registers (table commands within 544 cycles given the port bound, no reject log entry lost, duplicated or reordered, every overflow counted). 20 deliberate test bugs are each caught | `make formal`, `make formal-mutants` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-rg`: frames through and one rejected with the inverted CRC, 1,303 transmit words and 5 FCS values matched against the model on the 206,484-instance netlist at the layout sizes, synthesized from the gate RTL before the verdict FIFO and the `VERSION` change (see Known issues). `make gate-rg-x`: `xgmii_txd`, `xgmii_txc`, `rej_valid`, `irq`, `pready` and `pslverr` known in all 1,500 cycles after reset and `prdata` after every access, from X everywhere, RAMs included | `make gate-rg`, `make gate-rg-x` |
-| Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed, 1 proved equivalent (M53, by eqy), 1 waived (M59, an initial value of a flag that is always loaded before it is read, whose proof timed out after 30 minutes) | `make mutants` |
+| Mutants | 30, each killed or proved equivalent (the requirements' figure) | 32 rows over the seven gate units (30 drawn across them and 2 more over the delay line, which the first draw missed): 30 killed and 2 proved equivalent, none waived. M53 is proved by eqy with both RAMs as black boxes and sat induction to depth 5. M59, an initial value of a flag that is always loaded before it is read, is proved by a whole-module SymbiYosys miter with a lemma on the flag, proved in the same induction (it was waived until then) | `make mutants` |
 
 ### Layout
 
@@ -489,7 +500,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,436 of 3,463) and 99.2% of branches (4,027 of 4,060); the engine has no cover points of its own yet | `make coverage` |
-| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 47 rows over the engine's units: M63 to M92 without M90, which left the table when the scheduler lost its line, M95 and M96 of a later draw, M98 to M101, picked by hand on the persist timer's length look-up (M97 left the table when the look-up lost its line), and M102 to M113, picked by hand on descriptor positions, the look-up search, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait under a persist timer. 42 are killed by their unit tests, and 5 survived (M63, M66, M73, M85, M91), which run outside CI until a test kills them | `make mutants` |
+| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 49 rows over the engine's units: M63 to M92 without M90, M95 and M96 of a later draw, M98 to M101 and M102 to M113, picked by hand on the persist look-up, descriptor positions, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait, and M115 and M116, the faults of M90 and M97 (whose lines left the RTL) on the lines that now clear a wait counter and take the look-up answer's found bit. 47 are killed by their unit tests (M63, M66 and M91 by new cases `ready_while_filling`, `rows_during_host_copy` and `control_not_first`), M85 is proved equivalent by a whole-module SymbiYosys miter of the parser (abc scorr and pdr), and M73 survives (Known issues). CI runs every row | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
@@ -526,6 +537,6 @@ minutes in both models.
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
-| Five engine mutants survive | M63 (the ready flag of a late cut-through message), M66 (the TX buffer reader's row bypass), M73 (the pad queue's overflow guard), M85 (the parser's option skip count) and M91 (`sch_frm_first` on a class-2 frame) are not killed by their unit tests. Each needs a new test or an equivalence proof, so they are marked outside CI in `dv/mutants/mutants.tsv`. |
+| Engine mutant M73 survives | M73 (the row queue's write guard in `amb_oe_accept_fill`, `pq_push && !pq_overflow` made `pq_push || !pq_overflow`) is not killed by its unit test and has no finished proof. Its extra writes land on queue slots past the count, except with four rows queued and no pop, where it would overwrite the oldest row; the queue is argued to hold at most two rows, which a proof of the whole accept unit was attempted on but did not finish. The row stays in the table as survived and runs in CI, which fails if it is ever killed and the table is not updated. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
