@@ -500,7 +500,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,436 of 3,463) and 99.2% of branches (4,027 of 4,060); the engine has no cover points of its own yet | `make coverage` |
-| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 49 rows over the engine's units: M63 to M92 without M90, M95 and M96 of a later draw, M98 to M101 and M102 to M113, picked by hand on the persist look-up, descriptor positions, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait, and M115 and M116, the faults of M90 and M97 (whose lines left the RTL) on the lines that now clear a wait counter and take the look-up answer's found bit. 47 are killed by their unit tests (M63, M66 and M91 by new cases `ready_while_filling`, `rows_during_host_copy` and `control_not_first`), M85 is proved equivalent by a whole-module SymbiYosys miter of the parser (abc scorr and pdr), and M73 survives (Known issues). CI runs every row | `make mutants` |
+| Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 49 rows over the engine's units: M63 to M92 without M90, M95 and M96 of a later draw, M98 to M101 and M102 to M113, picked by hand on the persist look-up, descriptor positions, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait, and M115 and M116, the faults of M90 and M97 (whose lines left the RTL) on the lines that now clear a wait counter and take the look-up answer's found bit. 47 are killed by their unit tests (M63, M66 and M91 by new cases `ready_while_filling`, `rows_during_host_copy` and `control_not_first`), and 2 are proved equivalent by SymbiYosys (abc scorr and pdr): M85 by a whole-module miter of the parser, and M73, the row queue's write guard in `amb_oe_accept_fill` (`pq_push && !pq_overflow` made `pq_push || !pq_overflow`), by the gold and mutated fill side by side inside the accept unit, whose other sub-modules are black boxes with free outputs. That proof shows the queue never holds four rows, the only state where the extra write would land on a queued row. Run by hand, it fails on two copies of the fill that do differ (overflow flagged with one row left, row data inverted). None is waived and CI runs every row | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
 
 ### Protocol models
@@ -537,6 +537,5 @@ minutes in both models.
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
-| Engine mutant M73 survives | M73 (the row queue's write guard in `amb_oe_accept_fill`, `pq_push && !pq_overflow` made `pq_push || !pq_overflow`) is not killed by its unit test and has no finished proof. Its extra writes land on queue slots past the count, except with four rows queued and no pop, where it would overwrite the oldest row; the queue is argued to hold at most two rows, which a proof of the whole accept unit was attempted on but did not finish. The row stays in the table as survived and runs in CI, which fails if it is ever killed and the table is not updated. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
