@@ -413,6 +413,20 @@ amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.
 amb_price_scale       48.25  0.00  0.00       28.55  0.00  0.00       116.99  0.00  0.00        3.41  0.00  0.00   20862         0    0  21617       0
 ```
 
+`amb_rg_state`, laid out on the current RTL and budgets (its first attempt, 72 minutes,
+15.0 GB at the peak of detailed routing), routes every net with no DRC violation and no
+hold violation, but misses WC setup at four endpoints by up to 37.68 ps (TNS -82.42 ps;
+the worst path between its own flops has +525.23 ps). The worst is `rs_position[47]`, a flop driving the port straight, against its 211 ps
+output budget: the launching flop's clock arrives 340 ps after the port clock, so the
+port sees 589 ps of clock tree, clock-to-output and wire. The budget was taken before
+placement, with an ideal clock. The unit also has 11 max slew violations, which the
+sign-off figures do not include:
+
+```
+design        WC setup WS     WNS     TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rg_state       -37.68  -37.68  -82.42       17.06  0.00  0.00        72.59  0.00  0.00        2.75  0.00  0.00   36473         0    0  39034      20
+```
+
 Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
 32,304, `amb_rg_check` 23,997, `amb_price_scale` 19,653, `amb_rg_parser`
 17,281, `amb_rg_verdict` 15,050, `amb_rg_extract` 14,204 with 6 macros (about 69,300
@@ -425,7 +439,8 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` have run to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` is routed with a setup miss (next row), `amb_rg_extract` and `amb_rg_regs` have not been routed to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget that leaves no room for the routed clock tree's 340 ps; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
