@@ -417,9 +417,10 @@ amb_price_scale       48.25  0.00  0.00       28.55  0.00  0.00       116.99  0.
 15.0 GB at the peak of detailed routing), routes every net with no DRC violation and no
 hold violation, but misses WC setup at four endpoints by up to 37.68 ps (TNS -82.42 ps;
 the worst path between its own flops has +525.23 ps). The worst is `rs_position[47]`, a flop driving the port straight, against its 211 ps
-output budget: the launching flop's clock arrives 340 ps after the port clock, so the
-port sees 589 ps of clock tree, clock-to-output and wire. The budget was taken before
-placement, with an ideal clock. The unit also has 11 max slew violations, which the
+output budget. The flop's clock arrives 402 ps down the routed clock tree, 62 ps later
+than the 340 ps of clock latency the output's required time is taken at, and
+clock-to-output and the output buffer add 187 ps, so the bit arrives at 589 ps against
+551 ps required. The budget was taken before placement, with an ideal clock. The unit also has 11 max slew violations, which the
 sign-off figures do not include:
 
 ```
@@ -440,7 +441,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 | Issue | Reason |
 | --- | --- |
 | Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` is routed with a setup miss (next row), `amb_rg_extract` and `amb_rg_regs` have not been routed to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
-| Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget that leaves no room for the routed clock tree's 340 ps; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
+| Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget, and its flop's clock arrives 62 ps later in the routed clock tree than the latency the output is required against; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
