@@ -14,9 +14,10 @@ abc scorr; pdr
 [script]
 # The gate fill runs on the gold fill's inputs inside the unit, and fill_pair asserts that
 # every output and TX buffer pin of the two agree. While they agree the rest of the unit
-# sees the same values, so a pass holds for the unit built with gate.v. A bare fill with
-# free inputs would not do, because the unit never gives a payload beat and a first beat
-# in one cycle, which is what keeps the row queue at two rows or less.
+# sees the same values, so a pass holds for the unit built with gate.v. The fill is proved
+# inside the unit rather than alone with free inputs because the bound on its row queue is
+# argued to come from the inputs the unit gives it (never a payload beat and a first beat
+# in one cycle); a bare-fill proof was not run.
 
 # Gate fill, TX buffer pins on its ports
 read_slang -I rtl/include --keep-hierarchy --top amb_oe_accept_fill gate.v rtl/common/amb_ram_sp.v rtl/common/amb_fifo.v
