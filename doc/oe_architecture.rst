@@ -143,19 +143,24 @@ The sender pointer
 ``amb_oe_conn`` keeps, beside SND.PTR, the descriptor index ``PTR.DESC`` of the message at
 SND.PTR, or the index where the next admission will land. Live messages of a connection
 sit in its descriptor ring in sequence order, and a removed message keeps its place until
-its report is taken, so the scheduler steps ``PTR.DESC`` over a removed descriptor (or one
-already acknowledged after a go-back) with a skip event and sends nothing for it.
+its report is taken, so the scheduler moves ``PTR.DESC`` over removed descriptors (and over
+ones already acknowledged after a go-back) with skip events and sends nothing for them. A
+run of removed descriptors is passed in one skip, whatever its length: the scheduler finds
+the first live descriptor after it with a look-up of the live flops (see Backlog reads
+under ``amb_oe_sched``), and the skip carries that position. An acknowledged descriptor is
+live, so it is passed one position at a time.
 
 - A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1,
   but SND.PTR only forward and ``PTR.DESC`` only while it still equals d. SND.MAX follows
-  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped position.
+  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped
+  position, to the next position, or to ``sch_ev_to`` when ``sch_ev_jump`` is set.
 - A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
   SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
   rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
   poisoned.
 - A go-back (timeout, fast retransmit) sets ``PTR.DESC`` to the walker's head for the
   connection (``acc_head``) and SND.PTR to SND.UNA, and the scheduler skips forward over
-  acknowledged and removed descriptors. When the walker frees the descriptor at
+  acknowledged and removed descriptors as above. When the walker frees the descriptor at
   ``PTR.DESC``, ``amb_oe_conn`` moves ``PTR.DESC`` on to the new head (see the
   ``amb_oe_conn`` section). Positions carry a wrap bit, so this never fires for a
   ``PTR.DESC`` at the tail of a full ring.
@@ -385,6 +390,9 @@ Signal                                                    Width      Meaning
 ``acc_look_valid``, ``acc_look_found``,                   1, 1, 11   the answer to ``con_look_*`` of 3 cycles before:
 ``acc_look_desc``                                                    the first live descriptor from ``con_look_desc``
                                                                      on and before the ring tail, see Persist look-up
+``acc_find_valid``, ``acc_find_found``,                   1, 1, 11   the answer to ``sch_find_*`` of 3 cycles before,
+``acc_find_desc``                                                    found the same way from ``sch_find_desc`` in
+                                                                     the ring of ``sch_find_conn``, see Backlog reads
 ``acc_gate_hold`` [c], ``acc_gate_seq`` [c]               1, 32      the gate queue may hold an open entry of the
                                                                      connection, and the highest sequence number
                                                                      among its entries, see Gate hold
@@ -681,9 +689,13 @@ Signal                                               Width       Meaning
 ``sch_frm_desc``, ``sch_frm_len``, ``sch_frm_sum``,  10,11,16,   data frames: descriptor, payload length, sum,
 ``sch_frm_row``, ``sch_frm_first``                   13, 1       first row, first transmission
 ``sch_desc_rd``, ``sch_desc_idx``                    1, 10       descriptor read
+``sch_find_valid``, ``sch_find_conn``,               1, 4, 11    a look-up: the first live descriptor of the
+``sch_find_desc``                                                connection's ring from this position on
 ``sch_ev_valid``, ``sch_ev_conn``, ``sch_ev_kind``,  1,4,4,      transmit event to ``amb_oe_conn``: a frame chosen
 ``sch_ev_seq``, ``sch_ev_len``, ``sch_ev_desc``,     32,11,11,1  or a skip of ``PTR.DESC`` (``desc`` a position)
 ``sch_ev_skip``
+``sch_ev_jump``, ``sch_ev_to``                       1, 11       with a skip: ``PTR.DESC`` moves to ``to`` rather
+                                                                 than to the position after ``desc``
 ===================================================  ==========  =================================================
 
 ``sch_frm_valid`` is high for one cycle, and a frame is chosen only in a cycle where
@@ -702,9 +714,9 @@ wait 16 + c is class 3 of connection c, and wait 32 is the raw frame. A counter 
 in cycles in which its class could be chosen, so it holds still while its connection is
 stale. A class 1 frame clears the class 2 wait of its connection because both send at
 SND.PTR, and so does a descriptor read that returns a live message that cannot be sent
-yet. A running persist timer of the connection (``con_persist``) holds the wait at zero
-too, because the message at SND.PTR then lies outside the window with nothing in flight,
-however many removed descriptors lie before it. A connection stuck on a closed window
+yet, or a look-up that finds no live descriptor. A running persist timer of the connection
+(``con_persist``) holds the wait at zero too, because the message at SND.PTR then lies
+outside the window with nothing in flight. A connection stuck on a closed window
 therefore never counts for long. A counter that
 passes ``or_wait_bound`` sets its wait's late flag, and a late wait enters the late queue
 at the next edge, lowest number first when several are late together. Each wait is queued
@@ -734,14 +746,19 @@ flop or a compare of ``amb_oe_conn`` flops, and it feeds only the wait counters,
 adds nothing to the choice path.
 
 While the late queue holds a wait, only the frame of its front can be chosen, and class 1
-is held back. A class 2 front steers the descriptor read to its connection and drops a
+is held back. A class 2 front steers the descriptor reads to its connection and drops a
 candidate held for another one, and a class 3 front masks the round robin to its
-connection. The front leaves the queue one cycle after its late flag clears, and nothing
+connection. A class 2 front whose candidate is not held is still looking for its frame,
+and holds nothing back: the choice then runs in class order as if no wait were late, with
+no class 2 candidate of another connection, since the reads serve the front. Once its
+candidate is held, only that frame can be chosen. So a connection still looking for its
+frame never holds the wire while other frames are due, and the frames that go ahead of it
+are those chosen while its reads and look-up are in flight, usually one, since they take
+about 13 cycles and the shortest frame 21. The front leaves the queue one cycle after its late flag clears, and nothing
 is chosen in that cycle. A queued wait that is not at the front is not cleared when
-nothing is due, which keeps its place until its turn. The queue front and the late flags
-are flops, so the choice gains only a mask ahead of each round robin pick and no search.
-The wire can idle for a few cycles while a class 2 front waits for its read, which is the
-price of keeping the backlog search out of the decision cycle.
+nothing is due, which keeps its place until its turn. The queue front, the late flags and the
+candidate's state are flops, so the choice gains only a mask ahead of each round robin pick
+and no search.
 
 For example, with ``WAIT_BOUND`` at 100 and six connections sending 8-byte messages back to
 back, each connection sends about every 130 cycles. Its waiting messages are first
@@ -755,15 +772,47 @@ fail at their turns behind it, count as class 2 until its backlog is empty.
 ``sch_ev_seq`` and ``sch_ev_len`` are the frame's sequence number and payload length (0 for
 control segments), and ``sch_ev_desc`` is the data frame's descriptor. A skip has
 ``sch_ev_skip`` set, ``sch_ev_kind`` NONE and the skipped descriptor in ``sch_ev_desc``, and
-never meets a frame event.
+never meets a frame event. ``sch_ev_jump`` and ``sch_ev_to`` are read only with a skip.
 
-At most one descriptor read is in flight, and the unit expects ``acc_desc_valid`` exactly two
-cycles after ``sch_desc_rd``. A connection's state is not used in the cycle that a transmit
+A connection's state is not used in the cycle that a transmit
 event of ours or an ``acc_rewind_valid`` on it is pending, because ``amb_oe_conn`` has not yet
 applied it, nor while ``acc_rewind_wait`` is high, because SND.NXT has moved back and SND.PTR
 has not. A rewind also takes the connection's entries out of the admission queue, so
 they go to the backlog class and are read again before they are sent. A FIN waits while
 ``acc_group_open`` is high.
+
+Backlog reads
+^^^^^^^^^^^^^
+
+At most one descriptor read or look-up is in flight. A connection with backlog that is not
+stale is picked round robin (only the front's connection while a class 2 wait is the late
+front), and its descriptor at ``PTR.DESC`` is read: ``sch_desc_rd``, answered exactly two
+cycles later on ``acc_desc_*``. The answer is used only while the read is current: nothing
+made the connection stale since the read left, it is in a state that sends data, and
+``PTR.DESC`` still equals the position read. A current answer ends in one of four ways:
+
+- Live, ending after SND.UNA, ready, inside the window and not gated: the candidate is held
+  for class 2 until it is sent, stops being current or no longer fits.
+- Live and ending after SND.UNA but not sendable: nothing is held, and the connection's
+  class 2 wait clears.
+- Live and ending at or before SND.UNA (acknowledged after a go-back): a skip to the next
+  position.
+- Not live (removed, or freed in the return cycle): a look-up from that position on
+  ``sch_find_*``. ``amb_oe_accept`` answers exactly 3 cycles later on ``acc_find_*`` with the
+  first live descriptor from that position on and before the ring tail, found in the live
+  flops as the persist look-up finds its answer. If the look-up is still current when the
+  answer comes, a found descriptor gives a skip with ``sch_ev_jump`` set and its position in
+  ``sch_ev_to``, and no descriptor found counts as an answer that is not sendable.
+
+The connection's next read is then of the found descriptor, so the message at SND.PTR is
+found with two reads and one look-up, about 13 cycles, however many removed descriptors lie
+before it. The descriptors that the skip passes were not live when the look-up searched, and
+none of them can be live again before the walker frees it, because admissions land only at
+the ring tail, beyond the found one. When the walker frees the descriptor at ``PTR.DESC``,
+``PTR.DESC`` follows the head and ``amb_oe_conn`` drops the skip. A skip is not sent in a
+cycle that chooses a frame, and the connection is then read again. Acknowledged
+descriptors are passed one read each, because they are live. The walker frees them as
+their reports are taken, and ``PTR.DESC`` then follows the head past them.
 
 The gate hold (see Gate hold under ``amb_oe_accept``) is checked with SND.PTR for class 1
 and for the choice of a backlog connection, since both send at SND.PTR, and with the read

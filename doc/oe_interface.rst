@@ -349,9 +349,11 @@ connection counts as sent, and a message at SND.PTR that is found not ready, out
 window or held for the gate (see Gate rejects) counts as none due. Class 3 has a frame due
 while a segment without data is owed, and class 4 from ``RAW_TX_SEND`` until its frame is
 chosen. A wait that has passed the bound keeps its place in that order until its frame is
-chosen, or until its turn comes with none due. So no frame of these classes waits much
-longer than ``WAIT_BOUND`` cycles, the frame then on the wire and one frame for each wait
-that passed the bound before it. A first transmission with its class 1 turn ahead waits
+chosen, or until its turn comes with none due. A class 2 wait holds nothing back while
+the engine is still finding the message at SND.PTR, which takes a bounded time however
+many removed messages lie before it, and frames chosen meanwhile go first. So no frame of
+these classes waits much longer than ``WAIT_BOUND`` cycles, the frame then on the wire and
+one frame for each wait that passed the bound before it. A first transmission with its class 1 turn ahead waits
 for the messages admitted before it instead, and one that went to class 2 because 16 were
 held waits in the class 2 round robin while later messages of its connection are held.
 
