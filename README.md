@@ -396,11 +396,13 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
 edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
-So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check` and the gate's
+So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs` and the gate's
 `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
 with every net routed, no DRC violation and no negative slack at either corner (times in
-ps). They took 32, 66, 50, 40, 19, 45 and 91 minutes, with peaks of 3.4, 5.6, 7.2, 8.4, 1.7, 7.5 and 6.7 GB in detailed
-routing:
+ps). They took 32, 66, 50, 40, 66, 19, 45 and 91 minutes, with peaks of 3.4, 5.6, 7.2, 8.4, 16.1, 1.7, 7.5 and 6.7 GB in detailed
+routing. `amb_rg_regs` also ends with 1,131 max slew violations (the worst 376 ps against
+the 320 ps limit in `6_finish.rpt`), which the sign-off
+figures do not include:
 
 ```
 design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
@@ -408,6 +410,7 @@ amb_rg_delay         368.60  0.00  0.00       37.47  0.00  0.00       439.34  0.
 amb_rg_verdict       210.16  0.00  0.00       37.29  0.00  0.00       279.55  0.00  0.00        1.18  0.00  0.00   16485         0    0  17370       0
 amb_rg_parser         29.54  0.00  0.00       42.44  0.00  0.00       128.44  0.00  0.00        1.09  0.00  0.00   20923         0    0  21850       0
 amb_rg_check         181.83  0.00  0.00       25.57  0.00  0.00       252.73  0.00  0.00        8.64  0.00  0.00   26771         0    0  27369       0
+amb_rg_regs          131.60  0.00  0.00       39.40  0.00  0.00       335.22  0.00  0.00       12.24  0.00  0.00   46100         0    0  46688       0
 amb_rx_mac           253.27  0.00  0.00       35.78  0.00  0.00       323.51  0.00  0.00        3.99  0.00  0.00    2187         0    0   2348       0
 amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.00  0.00        9.65  0.00  0.00    9213         0    0  11977       8
 amb_price_scale       48.25  0.00  0.00       28.55  0.00  0.00       116.99  0.00  0.00        3.41  0.00  0.00   20862         0    0  21617       0
@@ -440,7 +443,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` is routed with a setup miss (next row), `amb_rg_extract` and `amb_rg_regs` have not been routed to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` is routed with a setup miss (next row), `amb_rg_extract` has not been routed to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget, and its flop's clock arrives 62 ps later in the routed clock tree than the latency the output is required against; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
