@@ -48,6 +48,13 @@ ifeq ($(DESIGN_NAME),amb_table_access)
 export CORE_UTILIZATION = 7
 endif
 
+# The gate's extract unit ran out of routing tracks around its six RAM tiles at the default
+# density, so its die is larger and its global placement spreads for routability
+ifeq ($(DESIGN_NAME),amb_rg_extract)
+export CORE_UTILIZATION = 20
+export GPL_ROUTABILITY_DRIVEN = 1
+endif
+
 # Setup and hold per corner and the routed net count, written beside the final report
 export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl
 
