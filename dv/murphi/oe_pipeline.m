@@ -16,8 +16,8 @@ type
   queue0_t: 0..NQUEUE;
 
   dstate_t: enum { FREE, LIVE, REMOVED };
-  stage_t: enum { S_IDLE, S_READ, S_RAM, S_DATA };
-  event_t: enum { E_NONE, E_FRAME, E_SKIP };
+  stage_t: enum { S_IDLE, S_READ, S_RAM, S_DATA, S_FIND, S_SEARCH1, S_SEARCH2, S_ANSWER };
+  event_t: enum { E_NONE, E_FRAME, E_SKIP, E_JUMP };
   admit_t: enum { A_NONE, A_PLAIN, A_SPEC };
   resolve_t: enum { R_NONE, R_COMMIT, R_CANCEL };
   finish_t: enum { F_NONE, F_GOOD, F_REJECTED, F_SELF };
@@ -71,11 +71,14 @@ var
   stage: stage_t;
   rd_desc: pos_t;
   rd_live: boolean;
-  rd_removed: boolean;
   rd_seq: seq_t;
+  rd_stale: boolean;       -- a stale cycle of the connection since the read left
+  look_found: boolean;     -- acc_find_*
+  look_to: pos_t;
   ev_kind: event_t;        -- sch_ev_*
   ev_desc: pos_t;
   ev_seq: seq_t;
+  ev_to: pos_t;
 
   -- amb_oe_tx
   wire_busy: boolean;
@@ -142,6 +145,25 @@ function ptr_desc(): pos_t;
 begin
   if (con_pdesc + NPOS - acc_head) % NPOS > NDESC then return acc_head; end;
   return con_pdesc;
+end;
+
+-- The first live descriptor from position p on and before the tail, searched by index as
+-- amb_oe_accept does: the range wraps when p's index is at or above the tail's, and an
+-- index below p's takes the other wrap bit
+procedure look_up(p: pos_t);
+var
+  n: 0..NDESC;
+begin
+  n := (tail() % NDESC + NDESC - p % NDESC) % NDESC;
+  if n = 0 & p != tail() then n := NDESC; end;
+  look_found := false;
+  undefine look_to;
+  for j: 0..NDESC - 1 do
+    if !look_found & j < n & desc[(p + j) % NDESC].state = LIVE then
+      look_found := true;
+      look_to := (p + j) % NPOS;
+    end;
+  end;
 end;
 
 -- Remove every live message from sequence number s on and register the rewind for conn
@@ -212,11 +234,14 @@ begin
   stage := S_IDLE;
   undefine rd_desc;
   undefine rd_live;
-  undefine rd_removed;
   undefine rd_seq;
+  undefine rd_stale;
+  undefine look_found;
+  undefine look_to;
   ev_kind := E_NONE;
   undefine ev_desc;
   undefine ev_seq;
+  undefine ev_to;
   wire_busy := false;
   undefine wire_desc;
   undefine wire_seq;
@@ -276,11 +301,11 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     p_end_valid: boolean; p_end_desc: pos_t; p_end_seq: seq_t; p_end_self: boolean;
     p_wire_busy: boolean; p_adm_valid: boolean; p_adm_desc: pos_t; p_adm_seq: seq_t;
     p_desc: array [desc_t] of desc_rec;
-    p_stage: stage_t; p_rd_desc: pos_t; p_rd_live: boolean; p_rd_removed: boolean;
-    p_rd_seq: seq_t;
+    p_stage: stage_t; p_rd_desc: pos_t; p_rd_live: boolean; p_rd_seq: seq_t;
+    p_rd_stale: boolean; p_look_found: boolean; p_look_to: pos_t; p_ev_to: pos_t;
     d: pos_t; s: seq_t; hit: queue0_t; una_moved: boolean; chosen: boolean;
     good: boolean; e: queue0_t; frame_end: boolean; self_poison: boolean;
-    gate_rejects: boolean; a: seq_t;
+    gate_rejects: boolean; a: seq_t; stale: boolean; current: boolean; look: boolean;
   begin
     frame_end := finish != F_NONE;
     self_poison := finish = F_SELF;
@@ -293,13 +318,17 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     if rw_valid then p_rw_seq := rw_seq; p_rw_desc := rw_desc; end;
     if ev_kind != E_NONE then p_ev_desc := ev_desc; end;
     if ev_kind = E_FRAME then p_ev_seq := ev_seq; end;
+    if ev_kind = E_JUMP then p_ev_to := ev_to; end;
     if end_valid then p_end_desc := end_desc; p_end_seq := end_seq; p_end_self := end_self; end;
     if adm_valid then p_adm_desc := adm_desc; p_adm_seq := adm_seq; end;
-    if stage != S_IDLE then p_rd_desc := rd_desc; end;
+    if stage != S_IDLE then p_rd_desc := rd_desc; p_rd_stale := rd_stale; end;
     if stage = S_DATA then
       p_rd_live := rd_live;
-      p_rd_removed := rd_removed;
       if rd_live then p_rd_seq := rd_seq; end;
+    end;
+    if stage = S_ANSWER then
+      p_look_found := look_found;
+      if look_found then p_look_to := look_to; end;
     end;
 
     inputs_set := false;
@@ -461,6 +490,15 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
         if con_max < p_ev_seq + 1 then con_max := p_ev_seq + 1; end;
       elsif p_ev_kind = E_SKIP & con_pdesc = p_ev_desc then
         con_pdesc := (p_ev_desc + 1) % NPOS;
+      elsif p_ev_kind = E_JUMP & con_pdesc = p_ev_desc then
+        for j: 0..NDESC - 1 do
+          if j < (p_ev_to + NPOS - p_ev_desc) % NPOS then
+            assert !(desc[(p_ev_desc + j) % NDESC].state = LIVE
+                     & desc[(p_ev_desc + j) % NDESC].pos = (p_ev_desc + j) % NPOS)
+              "a jump passes a live descriptor";
+          end;
+        end;
+        con_pdesc := p_ev_to;
       end;
       -- a message acknowledged earlier in this cycle is no longer live
       if p_end_valid & p_end_self & con_ptr > p_end_seq & p_end_seq >= con_una then
@@ -480,25 +518,41 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     end;
 
     -- amb_oe_sched: a first transmission from the admission, or the descriptor at PTR.DESC
-    -- read over two cycles
+    -- read over two cycles, with a look-up past a descriptor that is not live
     ev_kind := E_NONE;
     undefine ev_desc;
     undefine ev_seq;
+    undefine ev_to;
     chosen := false;
     if p_alive & !p_wire_busy & p_adm_valid & p_ptr = p_adm_seq
        & !queue_holds(p_adm_seq) then
       chosen := true;
       d := p_adm_desc;
     end;
-    if !chosen & p_stage = S_DATA & p_alive & p_rd_desc = p_pdesc then
-      -- a free or reused slot is skipped by nobody: PTR.DESC is at the tail or behind the head
-      if p_rd_removed | (p_rd_live & p_rd_seq < p_una) then
+
+    -- A read or look-up answer is used only while current. A transmit event or a rewind on
+    -- its way to conn makes the connection stale for that cycle.
+    stale := p_ev_kind != E_NONE | p_rw_valid;
+    current := false;
+    if p_stage != S_IDLE then
+      current := p_alive & p_rd_desc = p_pdesc & !p_rd_stale & !stale;
+    end;
+    look := false;
+    if !chosen & p_stage = S_DATA & current then
+      if p_rd_live & p_rd_seq < p_una then
         ev_kind := E_SKIP;
         ev_desc := p_rd_desc;
-      elsif p_rd_live & p_rd_seq = p_ptr & !p_wire_busy & !queue_holds(p_rd_seq) then
+      elsif !p_rd_live then
+        look := true;
+      elsif p_rd_seq = p_ptr & !p_wire_busy & !queue_holds(p_rd_seq) then
         chosen := true;
         d := p_rd_desc;
       end;
+    end;
+    if !chosen & p_stage = S_ANSWER & current & p_look_found then
+      ev_kind := E_JUMP;
+      ev_desc := p_rd_desc;
+      ev_to := p_look_to;
     end;
     if chosen then
       assert p_desc[d % NDESC].state = LIVE & p_desc[d % NDESC].pos = d
@@ -512,13 +566,15 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       wire_id := p_desc[d % NDESC].id;
     end;
 
-    -- A read is issued only when no transmit event is on its way to conn, since PTR.DESC
-    -- would still be the old one.
+    -- A read is issued only when no transmit event or rewind is on its way to conn, since
+    -- PTR.DESC would still be the old one.
+    if p_stage != S_IDLE then rd_stale := p_rd_stale | stale; end;
     switch p_stage
     case S_IDLE:
-      if p_alive & p_ptr != p_acc_nxt & ev_kind = E_NONE & p_ev_kind = E_NONE then
+      if p_alive & p_ptr != p_acc_nxt & ev_kind = E_NONE & !stale then
         stage := S_READ;
         rd_desc := p_pdesc;
+        rd_stale := false;
       end;
     case S_READ:
       stage := S_RAM;
@@ -526,15 +582,28 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       stage := S_DATA;
       -- acc_desc_live is registered from the live bit as this cycle's events leave it
       rd_live := desc[rd_desc % NDESC].state = LIVE & desc[rd_desc % NDESC].pos = rd_desc;
-      rd_removed := desc[rd_desc % NDESC].state = REMOVED & desc[rd_desc % NDESC].pos = rd_desc;
       if rd_live then rd_seq := desc[rd_desc % NDESC].seq; else undefine rd_seq; end;
     case S_DATA:
-      stage := S_IDLE;
-      undefine rd_desc;
       undefine rd_live;
-      undefine rd_removed;
       undefine rd_seq;
+      if look then stage := S_FIND; else stage := S_IDLE; end;
+    case S_FIND:
+      -- accept registers the request, then searches the live bits as this cycle leaves them
+      stage := S_SEARCH1;
+      look_up(rd_desc);
+    case S_SEARCH1:
+      stage := S_SEARCH2;
+    case S_SEARCH2:
+      stage := S_ANSWER;
+    case S_ANSWER:
+      stage := S_IDLE;
+      undefine look_found;
+      undefine look_to;
     endswitch;
+    if stage = S_IDLE then
+      undefine rd_desc;
+      undefine rd_stale;
+    end;
 
     admit := A_NONE;
     resolve := R_NONE;
@@ -578,6 +647,15 @@ invariant "PTR.DESC is at the live message at SND.PTR or at the ring tail"
          | (((ptr_desc() + NPOS - acc_head) % NPOS) + k < acc_count
             & desc[(ptr_desc() + k) % NDESC].state = LIVE
             & desc[(ptr_desc() + k) % NDESC].seq = con_ptr))
+    end;
+
+-- Checked also while a rewind is on its way, when the invariant above is not
+invariant "PTR.DESC never passes the message at SND.PTR"
+  alive ->
+    forall j: 0..NDESC - 1 do
+      j < (ptr_desc() + NPOS - acc_head) % NPOS ->
+        !(desc[(acc_head + j) % NDESC].state = LIVE
+          & desc[(acc_head + j) % NDESC].seq >= con_ptr)
     end;
 
 liveness "every run can finish"
