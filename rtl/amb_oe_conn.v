@@ -61,6 +61,8 @@ module amb_oe_conn (
     sch_ev_len,
     sch_ev_desc,
     sch_ev_skip,
+    sch_ev_jump,
+    sch_ev_to,
     otx_end_valid,
     otx_end_conn,
     otx_end_kind,
@@ -223,6 +225,8 @@ module amb_oe_conn (
   input wire [LW-1:0] sch_ev_len;
   input wire [PW-1:0] sch_ev_desc;
   input wire sch_ev_skip;
+  input wire sch_ev_jump;
+  input wire [PW-1:0] sch_ev_to;
 
   input wire otx_end_valid;
   input wire [CW-1:0] otx_end_conn;
@@ -1118,7 +1122,7 @@ module amb_oe_conn (
       if (sch_ev_valid && sch_ev_conn == c[CW-1:0] && !aborted) begin
         if (sch_ev_skip) begin
           if (pdesc_is_tx[pdesc_src]) begin
-            pdesc = tx_desc_next;
+            pdesc = sch_ev_jump ? sch_ev_to : tx_desc_next;
             pdesc_src = PD_LATE;
           end
         end else if (tx_data) begin
