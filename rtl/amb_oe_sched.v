@@ -1,11 +1,12 @@
 // Frame choice at every transmit frame boundary.
 // First transmissions wait in an admission queue in admission order, and the head is
 // sent when it sits at its connection's send pointer, is ready and fits the window, or
-// leaves the queue for the backlog class. One descriptor read at a time prefetches a
-// backlog candidate, connections taken round robin, and skips removed or acknowledged
-// descriptors. Control segments and raw frames come next. Each class 2 and class 3
-// connection and the raw frames keep a wait count, and a wait past the bound joins a late
-// queue whose front is then the only frame chosen.
+// leaves the queue for the backlog class. One descriptor read or look-up at a time
+// prefetches a backlog candidate, connections taken round robin, and a look-up in
+// amb_oe_accept passes a run of removed descriptors in one skip. Control segments and raw
+// frames come next. Each class 2 and class 3 connection and the raw frames keep a wait
+// count, and a wait past the bound joins a late queue whose front, once its frame is at
+// hand, is the only frame chosen.
 module amb_oe_sched (
     clk,
     rst_n,
@@ -54,6 +55,9 @@ module amb_oe_sched (
     acc_desc_row,
     acc_desc_ready,
     acc_desc_sent,
+    acc_find_valid,
+    acc_find_found,
+    acc_find_desc,
     sch_frm_valid,
     sch_frm_kind,
     sch_frm_conn,
@@ -68,13 +72,18 @@ module amb_oe_sched (
     sch_frm_first,
     sch_desc_rd,
     sch_desc_idx,
+    sch_find_valid,
+    sch_find_conn,
+    sch_find_desc,
     sch_ev_valid,
     sch_ev_conn,
     sch_ev_kind,
     sch_ev_seq,
     sch_ev_len,
     sch_ev_desc,
-    sch_ev_skip
+    sch_ev_skip,
+    sch_ev_jump,
+    sch_ev_to
 );
 
   `include "amb_oe_defs.vh"
@@ -112,6 +121,7 @@ module amb_oe_sched (
   localparam [1:0] PF_IDLE = 2'd0;
   localparam [1:0] PF_READ = 2'd1;
   localparam [1:0] PF_HOLD = 2'd2;
+  localparam [1:0] PF_FIND = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -164,6 +174,9 @@ module amb_oe_sched (
   input wire [RWD-1:0] acc_desc_row;
   input wire acc_desc_ready;
   input wire acc_desc_sent;
+  input wire acc_find_valid;
+  input wire acc_find_found;
+  input wire [PW-1:0] acc_find_desc;
 
   output reg sch_frm_valid;
   output reg [KW-1:0] sch_frm_kind;
@@ -179,6 +192,9 @@ module amb_oe_sched (
   output reg sch_frm_first;
   output reg sch_desc_rd;
   output reg [DW-1:0] sch_desc_idx;
+  output reg sch_find_valid;
+  output reg [CW-1:0] sch_find_conn;
+  output reg [PW-1:0] sch_find_desc;
   output reg sch_ev_valid;
   output reg [CW-1:0] sch_ev_conn;
   output reg [KW-1:0] sch_ev_kind;
@@ -186,6 +202,8 @@ module amb_oe_sched (
   output reg [LW-1:0] sch_ev_len;
   output reg [PW-1:0] sch_ev_desc;
   output reg sch_ev_skip;
+  output reg sch_ev_jump;
+  output reg [PW-1:0] sch_ev_to;
 
   function data_state;
     input [STW-1:0] state;
@@ -349,8 +367,9 @@ module amb_oe_sched (
   // Compare whole positions. In a small ring the walker can free the descriptor we read and
   // an admission can take its index with the other wrap bit before the data returns.
   wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_pos;
-  wire pf_skip = pf_return && pf_current && (!acc_desc_live || !seq_lt(pf_una, rd_end));
+  wire pf_skip = pf_return && pf_current && acc_desc_live && !seq_lt(pf_una, rd_end);
   wire pf_open = pf_return && pf_current && acc_desc_live && seq_lt(pf_una, rd_end);
+  wire pf_find = pf_return && pf_current && !acc_desc_live;
   wire rd_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], acc_desc_seq);
   wire pf_sendable = acc_desc_ready && !rd_gate && fits_window(
       acc_desc_seq, acc_desc_len, pf_una, pf_wnd
@@ -358,12 +377,23 @@ module amb_oe_sched (
   wire pf_good = pf_open && pf_sendable;
   wire pf_fail = pf_open && !pf_sendable;
 
+  // Look-up answer, current under the same terms as a read
+  wire pf_answer = (pf_state == PF_FIND) && acc_find_valid;
+  wire pf_jump = pf_answer && pf_current && acc_find_found;
+  wire pf_lost = pf_answer && pf_current && !acc_find_found;
+
   wire pf_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], pf_seq);
   wire c2_ok = (pf_state == PF_HOLD) && !stale[pf_conn] && !pf_gate && data_state(
       pf_st
   ) && pf_ptr_desc == pf_pos && fits_window(
       pf_seq, pf_len, pf_una, pf_wnd
   );
+
+  // A class 2 front whose candidate is not yet held is still looking for its frame and
+  // holds nothing back. The other classes then go in their order, with no class 2
+  // candidate, because the reads serve the front.
+  wire front_held = front2 && (pf_state == PF_HOLD) && pf_conn == front_conn;
+  wire late_hold = late_any && (!front2 || front_held);
 
   // Control segments
   reg [CONNS-1:0] owed;
@@ -383,7 +413,7 @@ module amb_oe_sched (
   end
 
   reg [CW-1:0] c3_rr;
-  wire [CONNS-1:0] c3_req = late_any ? (due_any & {CONNS{front3}} & front_mask) : due_any;
+  wire [CONNS-1:0] c3_req = late_hold ? (due_any & {CONNS{front3}} & front_mask) : due_any;
   wire [CW:0] c3_pick = rr_pick(c3_req, c3_rr);
   wire c3_ok = c3_pick[CW];
   wire [CW-1:0] c3_conn = c3_pick[CW-1:0];
@@ -422,11 +452,13 @@ module amb_oe_sched (
   reg raw_taken;
   wire c4_ok = or_raw_pending && !raw_taken;
 
-  // Choice. While the late queue holds a wait, only its front may be chosen.
-  wire take1 = boundary && !late_any && c1_ok;
+  // Choice. While the late queue holds the choice, only its front may be chosen.
+  wire c2_due = c2_ok && !late_any;
+
+  wire take1 = boundary && !late_hold && c1_ok;
   wire take2 = boundary && c2_ok && (late_any ? front2 && pf_conn == front_conn : !c1_ok);
-  wire take3 = boundary && c3_ok && (late_any || (!c1_ok && !c2_ok));
-  wire take4 = boundary && c4_ok && (late_any ? front4 : !c1_ok && !c2_ok && !c3_ok);
+  wire take3 = boundary && c3_ok && (late_hold || (!c1_ok && !c2_due));
+  wire take4 = boundary && c4_ok && (late_hold ? front4 : !c1_ok && !c2_due && !c3_ok);
   wire take_other = take2 || take3 || take4;
 
   // The head leaves when sent, when it fails at a boundary, or when it was killed
@@ -487,9 +519,17 @@ module amb_oe_sched (
       pf_rr <= {CW{1'b0}};
       sch_desc_rd <= 1'b0;
       sch_desc_idx <= {DW{1'b0}};
+      sch_find_valid <= 1'b0;
+      sch_find_conn <= {CW{1'b0}};
+      sch_find_desc <= {PW{1'b0}};
     end else begin
       sch_desc_rd <= pf_issue;
       pf_wait <= pf_issue;
+      sch_find_valid <= pf_find;
+      if (pf_find) begin
+        sch_find_conn <= pf_conn;
+        sch_find_desc <= pf_pos;
+      end
       case (pf_state)
         PF_IDLE: begin
           if (pf_issue) begin
@@ -505,18 +545,24 @@ module amb_oe_sched (
             pf_killed <= 1'b1;
           end
           if (pf_return) begin
-            pf_state <= pf_good ? PF_HOLD : PF_IDLE;
+            pf_state <= pf_good ? PF_HOLD : (pf_find ? PF_FIND : PF_IDLE);
             // Stay on a connection that is stepping over descriptors
             pf_rr <= pf_skip ? pf_conn - 1'b1 : pf_conn;
+          end
+        end
+        PF_FIND: begin
+          if (stale[pf_conn]) begin
+            pf_killed <= 1'b1;
+          end
+          if (pf_answer) begin
+            pf_state <= PF_IDLE;
+            pf_rr <= pf_jump ? pf_conn - 1'b1 : pf_conn;
           end
         end
         PF_HOLD: begin
           if (take2 || !c2_ok || (front2 && pf_conn != front_conn)) begin
             pf_state <= PF_IDLE;
           end
-        end
-        default: begin
-          pf_state <= PF_IDLE;
         end
       endcase
     end
@@ -605,10 +651,9 @@ module amb_oe_sched (
   end
 
   // Wait inputs. A read that finds the message unready, outside the window or gated ends
-  // the class 2 wait, so a connection that cannot send never holds the late front. A running
-  // persist timer ends it too, because the message at SND.PTR then lies outside the window
-  // with nothing in flight. Without it the wait would count while the reads step over
-  // removed descriptors in front of that message, and a late front would idle the wire.
+  // the class 2 wait, and so does a look-up that finds no live descriptor, so a connection
+  // that cannot send never holds the late front. A running persist timer ends it too,
+  // because the message at SND.PTR then lies outside the window with nothing in flight.
   reg [WAITS-1:0] wait_ready;
   reg [WAITS-1:0] wait_owed;
   reg [WAITS-1:0] wait_sent;
@@ -618,7 +663,7 @@ module amb_oe_sched (
     for (w = 0; w < CONNS; w = w + 1) begin
       wait_ready[w] = backlog[w] && !turn_ahead[w];
       wait_owed[w] = has_backlog[w] && !turn_ahead[w] && !con_persist[w] &&
-          !(pf_fail && pf_conn == w[CW-1:0]);
+          !((pf_fail || pf_lost) && pf_conn == w[CW-1:0]);
       wait_sent[w] = (take1 && hd_conn == w[CW-1:0]) || (take2 && pf_conn == w[CW-1:0]);
       wait_ready[CONNS+w] = due_any[w];
       wait_owed[CONNS+w] = owed[w];
@@ -692,8 +737,10 @@ module amb_oe_sched (
     end
   end
 
-  // Frame and transmit event
+  // Frame and transmit event. A skip is dropped in a cycle that chooses a frame, and the
+  // connection is read again.
   wire [CW-1:0] out_conn = take1 ? hd_conn : (take2 ? pf_conn : c3_conn);
+  wire skip_sent = (pf_skip || pf_jump) && !(take1 || take_other);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -703,10 +750,12 @@ module amb_oe_sched (
       sch_ev_valid  <= 1'b0;
       sch_ev_kind   <= AMB_OE_KIND_NONE;
       sch_ev_skip   <= 1'b0;
+      sch_ev_jump   <= 1'b0;
     end else begin
       sch_frm_valid <= take1 || take_other;
-      sch_ev_valid  <= take1 || take2 || take3 || pf_skip;
-      sch_ev_skip   <= !(take1 || take2 || take3) && pf_skip;
+      sch_ev_valid  <= take1 || take2 || take3 || skip_sent;
+      sch_ev_skip   <= skip_sent;
+      sch_ev_jump   <= skip_sent && pf_jump;
       if (take1) begin
         sch_frm_kind  <= AMB_OE_KIND_DATA;
         sch_frm_first <= 1'b1;
@@ -783,11 +832,14 @@ module amb_oe_sched (
       sch_ev_seq  <= c3_seq;
       sch_ev_len  <= {LW{1'b0}};
       sch_ev_desc <= {PW{1'b0}};
-    end else if (pf_skip) begin
+    end else if (pf_skip || pf_jump) begin
       sch_ev_conn <= pf_conn;
-      sch_ev_seq  <= acc_desc_seq;
-      sch_ev_len  <= acc_desc_len;
+      sch_ev_seq  <= {SW{1'b0}};
+      sch_ev_len  <= {LW{1'b0}};
       sch_ev_desc <= pf_pos;
+    end
+    if (pf_jump) begin
+      sch_ev_to <= acc_find_desc;
     end
   end
 

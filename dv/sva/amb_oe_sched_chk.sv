@@ -17,6 +17,10 @@ module amb_oe_sched_chk (
     input logic [15:0] acc_gate_hold,
     input logic [511:0] acc_gate_seq,
     input logic acc_desc_valid,
+    input logic acc_desc_live,
+    input logic acc_find_valid,
+    input logic acc_find_found,
+    input logic [10:0] acc_find_desc,
     input logic sch_frm_valid,
     input logic [3:0] sch_frm_kind,
     input logic [3:0] sch_frm_conn,
@@ -26,6 +30,9 @@ module amb_oe_sched_chk (
     input logic sch_frm_first,
     input logic sch_desc_rd,
     input logic [9:0] sch_desc_idx,
+    input logic sch_find_valid,
+    input logic [3:0] sch_find_conn,
+    input logic [10:0] sch_find_desc,
     input logic sch_ev_valid,
     input logic [3:0] sch_ev_conn,
     input logic [3:0] sch_ev_kind,
@@ -33,6 +40,8 @@ module amb_oe_sched_chk (
     input logic [10:0] sch_ev_len,
     input logic [10:0] sch_ev_desc,
     input logic sch_ev_skip,
+    input logic sch_ev_jump,
+    input logic [10:0] sch_ev_to,
     input logic [4:0] aq_count,
     input logic [1:0] pf_state,
     input logic take1,
@@ -44,12 +53,15 @@ module amb_oe_sched_chk (
     input logic [10:0] pf_pos,
     input logic [3:0] c3_conn,
     input logic [32:0] queued,
+    input logic [32:0] late,
     input logic [5:0] late_count,
     input logic [5:0] late_front,
     input logic [3:0] aq_rd,
     input logic [15:0] aq_alive,
     input logic [3:0] aq_conn[16],
-    input logic [79:0] turn_count
+    input logic [79:0] turn_count,
+    input logic [15:0] con_persist,
+    input logic [395:0] wait_count
 );
 
   localparam logic [3:0] KIND_DATA = 4'd1;
@@ -60,6 +72,8 @@ module amb_oe_sched_chk (
   localparam logic [3:0] KIND_RAW = 4'd8;
   localparam logic [3:0] ST_SYN_SENT = 4'd1;
   localparam logic [1:0] PF_READ = 2'd1;
+  localparam logic [1:0] PF_HOLD = 2'd2;
+  localparam logic [1:0] PF_FIND = 2'd3;
   localparam logic [5:0] WAIT_CLASS3 = 6'd16;
   localparam logic [5:0] WAIT_RAW = 6'd32;
 
@@ -111,6 +125,32 @@ module amb_oe_sched_chk (
   a_one_read :
   assert property (@(posedge clk) disable iff (checks_off) sch_desc_rd |=> !sch_desc_rd);
 
+  // Look-up protocol of the accept unit
+  a_find_return :
+  assert property (@(posedge clk) disable iff (checks_off) sch_find_valid |-> ##3 acc_find_valid);
+  a_find_only_asked :
+  assert property (@(posedge clk) disable iff (checks_off)
+      acc_find_valid |-> $past(sch_find_valid, 3));
+
+  // At most one read or look-up in flight, counted from the request to its answer
+  logic [1:0] rd_flight;
+  logic [2:0] find_flight;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_flight <= '0;
+      find_flight <= '0;
+    end else begin
+      rd_flight <= {rd_flight[0], sch_desc_rd};
+      find_flight <= {find_flight[1:0], sch_find_valid};
+    end
+  end
+
+  a_one_request :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_desc_rd || sch_find_valid |->
+      !(sch_desc_rd && sch_find_valid) && rd_flight == 2'd0 && find_flight == 3'd0);
+
   // The read carries the index of PTR.DESC of its issue cycle, and the candidate keeps the
   // whole position
   a_read_at_pointer :
@@ -118,8 +158,9 @@ module amb_oe_sched_chk (
       sch_desc_rd |-> pf_pos == con_ptr_desc_q[pf_conn*11+:11] && sch_desc_idx == pf_pos[9:0]);
 
   // A skip names the position its read was issued for, and that read was issued while the
-  // connection had unsent data, so PTR.DESC lay inside the ring then. A descriptor the walker
-  // frees in the return cycle is still skipped, and the connection unit drops that skip.
+  // connection had unsent data, so PTR.DESC lay inside the ring then. A jump names it too,
+  // because its look-up starts at the position read. A descriptor the walker frees in the
+  // return cycle starts a look-up, and the connection unit drops the skip that follows.
   logic rd_unsent;
   logic [3:0] rd_conn;
   logic [10:0] rd_pos;
@@ -137,6 +178,32 @@ module amb_oe_sched_chk (
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |->
       rd_unsent && sch_ev_conn == rd_conn && sch_ev_desc == rd_pos);
+
+  // A look-up follows a read that found the descriptor removed, and starts where it read.
+  // A plain skip follows a live read, and a jump carries the answer of its own look-up.
+  logic [3:0] find_conn;
+  logic [10:0] find_pos;
+
+  always_ff @(posedge clk) begin
+    if (sch_find_valid) begin
+      find_conn <= sch_find_conn;
+      find_pos <= sch_find_desc;
+    end
+  end
+
+  a_find_removed :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_find_valid |->
+      $past(acc_desc_valid) && !$past(acc_desc_live) &&
+      sch_find_conn == rd_conn && sch_find_desc == rd_pos);
+  a_skip_live :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip && !sch_ev_jump |-> $past(acc_desc_valid) && $past(acc_desc_live));
+  a_jump_answer :
+  assert property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip && sch_ev_jump |->
+      $past(acc_find_valid) && $past(acc_find_found) && sch_ev_to == $past(acc_find_desc) &&
+      sch_ev_conn == find_conn && sch_ev_desc == find_pos);
 
   // Choice
   a_one_class :
@@ -210,24 +277,40 @@ module amb_oe_sched_chk (
   a_queue_bound :
   assert property (@(posedge clk) disable iff (checks_off) aq_count <= 5'd16);
 
-  // Late queue: one entry per queued wait, and only the front is chosen
+  // Late queue: one entry per queued wait, and only the front is chosen, unless it is a
+  // class 2 wait still looking for its frame
   wire late_any = late_count != 6'd0;
+  wire front_late = late_any && late[late_front];
+  wire front_class2 = front_late && late_front < WAIT_CLASS3;
+  wire front_held = front_class2 && pf_state == PF_HOLD && pf_conn == late_front[3:0];
+  wire front_looking = front_class2 && !front_held;
+  wire late_rules = late_any && !front_looking;
+  wire take_any = take1 || take2 || take3 || take4;
+
   a_late_count :
   assert property (@(posedge clk) disable iff (checks_off) late_count == 6'($countones(queued)));
   a_late_front_queued :
   assert property (@(posedge clk) disable iff (checks_off) late_any |-> queued[late_front]);
+  a_late_leaving :
+  assert property (@(posedge clk) disable iff (checks_off) late_any && !front_late |-> !take_any);
   a_late_no_first :
-  assert property (@(posedge clk) disable iff (checks_off) late_any |-> !take1);
+  assert property (@(posedge clk) disable iff (checks_off) late_rules |-> !take1);
   a_late_class2 :
   assert property (@(posedge clk) disable iff (checks_off)
       late_any && take2 |-> late_front < WAIT_CLASS3 && pf_conn == late_front[3:0]);
   a_late_class3 :
   assert property (@(posedge clk) disable iff (checks_off)
-      late_any && take3 |->
+      late_rules && take3 |->
       late_front >= WAIT_CLASS3 && late_front < WAIT_RAW && c3_conn == late_front[3:0]);
   a_late_raw :
   assert property (@(posedge clk) disable iff (checks_off)
-      late_any && take4 |-> late_front == WAIT_RAW);
+      late_rules && take4 |-> late_front == WAIT_RAW);
+  a_late_held_only :
+  assert property (@(posedge clk) disable iff (checks_off)
+      front_held && take_any |-> take2 && pf_conn == late_front[3:0]);
+  a_late_looking_class2 :
+  assert property (@(posedge clk) disable iff (checks_off)
+      front_looking && take2 |-> pf_conn == late_front[3:0]);
 
   // Class 1 turns: each connection's count matches its live entries in the admission queue
   logic [79:0] live_entries;
@@ -246,12 +329,25 @@ module amb_oe_sched_chk (
   a_turn_count :
   assert property (@(posedge clk) disable iff (checks_off) turn_count == live_entries);
 
+  // A running persist timer holds the class 2 wait at zero, unless the wait is queued
+  // behind another front and keeps its count for its turn
+  for (genvar p = 0; p < 16; p++) begin : g_persist
+    a_persist_wait :
+    assert property (@(posedge clk) disable iff (checks_off)
+        $past(con_persist[p] && !queued[p]) |-> wait_count[p*12+:12] == 12'd0);
+  end
+
   c_class1 :
   cover property (@(posedge clk) disable iff (checks_off) take1);
   c_class2 :
   cover property (@(posedge clk) disable iff (checks_off) take2);
   c_skip :
   cover property (@(posedge clk) disable iff (checks_off) sch_ev_valid && sch_ev_skip);
+  c_jump :
+  cover property (@(posedge clk) disable iff (checks_off)
+      sch_ev_valid && sch_ev_skip && sch_ev_jump);
+  c_find :
+  cover property (@(posedge clk) disable iff (checks_off) pf_state == PF_FIND);
   c_read :
   cover property (@(posedge clk) disable iff (checks_off) pf_state == PF_READ);
   c_late_class2 :
@@ -260,6 +356,8 @@ module amb_oe_sched_chk (
   cover property (@(posedge clk) disable iff (checks_off) late_any && take3);
   c_late_raw :
   cover property (@(posedge clk) disable iff (checks_off) late_any && take4);
+  c_late_looking_frame :
+  cover property (@(posedge clk) disable iff (checks_off) front_looking && take_any);
 
 endmodule
 
@@ -281,6 +379,10 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .acc_gate_hold(acc_gate_hold),
     .acc_gate_seq(acc_gate_seq),
     .acc_desc_valid(acc_desc_valid),
+    .acc_desc_live(acc_desc_live),
+    .acc_find_valid(acc_find_valid),
+    .acc_find_found(acc_find_found),
+    .acc_find_desc(acc_find_desc),
     .sch_frm_valid(sch_frm_valid),
     .sch_frm_kind(sch_frm_kind),
     .sch_frm_conn(sch_frm_conn),
@@ -290,6 +392,9 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .sch_frm_first(sch_frm_first),
     .sch_desc_rd(sch_desc_rd),
     .sch_desc_idx(sch_desc_idx),
+    .sch_find_valid(sch_find_valid),
+    .sch_find_conn(sch_find_conn),
+    .sch_find_desc(sch_find_desc),
     .sch_ev_valid(sch_ev_valid),
     .sch_ev_conn(sch_ev_conn),
     .sch_ev_kind(sch_ev_kind),
@@ -297,6 +402,8 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .sch_ev_len(sch_ev_len),
     .sch_ev_desc(sch_ev_desc),
     .sch_ev_skip(sch_ev_skip),
+    .sch_ev_jump(sch_ev_jump),
+    .sch_ev_to(sch_ev_to),
     .aq_count(aq_count),
     .pf_state(pf_state),
     .take1(take1),
@@ -308,10 +415,13 @@ bind amb_oe_sched amb_oe_sched_chk u_amb_oe_sched_chk (
     .pf_pos(pf_pos),
     .c3_conn(c3_conn),
     .queued(queued),
+    .late(late),
     .late_count(late_count),
     .late_front(late_front),
     .aq_rd(aq_rd),
     .aq_alive(aq_alive),
     .aq_conn(aq_conn),
-    .turn_count(turn_count)
+    .turn_count(turn_count),
+    .con_persist(con_persist),
+    .wait_count(wait_count)
 );

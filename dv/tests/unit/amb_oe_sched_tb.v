@@ -90,6 +90,9 @@ module amb_oe_sched_tb (
     input wire [12:0] acc_desc_row,
     input wire acc_desc_ready,
     input wire acc_desc_sent,
+    input wire acc_find_valid,
+    input wire acc_find_found,
+    input wire [10:0] acc_find_desc,
     output wire sch_frm_valid,
     output wire [3:0] sch_frm_kind,
     output wire [3:0] sch_frm_conn,
@@ -104,6 +107,9 @@ module amb_oe_sched_tb (
     output wire sch_frm_first,
     output wire sch_desc_rd,
     output wire [9:0] sch_desc_idx,
+    output wire sch_find_valid,
+    output wire [3:0] sch_find_conn,
+    output wire [10:0] sch_find_desc,
     output wire con_look_valid,
     output wire [3:0] con_look_conn,
     output wire [10:0] con_look_desc
@@ -130,6 +136,8 @@ module amb_oe_sched_tb (
   wire [10:0] sch_ev_len;
   wire [31:0] sch_ev_seq;
   wire sch_ev_skip;
+  wire sch_ev_jump;
+  wire [10:0] sch_ev_to;
   wire sch_ev_valid;
 
   amb_oe_conn u_conn (
@@ -185,6 +193,8 @@ module amb_oe_sched_tb (
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
       .sch_ev_skip(sch_ev_skip),
+      .sch_ev_jump(sch_ev_jump),
+      .sch_ev_to(sch_ev_to),
       .otx_end_valid(otx_end_valid),
       .otx_end_conn(otx_end_conn),
       .otx_end_kind(otx_end_kind),
@@ -278,6 +288,9 @@ module amb_oe_sched_tb (
       .acc_desc_row(acc_desc_row),
       .acc_desc_ready(acc_desc_ready),
       .acc_desc_sent(acc_desc_sent),
+      .acc_find_valid(acc_find_valid),
+      .acc_find_found(acc_find_found),
+      .acc_find_desc(acc_find_desc),
       .sch_frm_valid(sch_frm_valid),
       .sch_frm_kind(sch_frm_kind),
       .sch_frm_conn(sch_frm_conn),
@@ -292,13 +305,18 @@ module amb_oe_sched_tb (
       .sch_frm_first(sch_frm_first),
       .sch_desc_rd(sch_desc_rd),
       .sch_desc_idx(sch_desc_idx),
+      .sch_find_valid(sch_find_valid),
+      .sch_find_conn(sch_find_conn),
+      .sch_find_desc(sch_find_desc),
       .sch_ev_valid(sch_ev_valid),
       .sch_ev_conn(sch_ev_conn),
       .sch_ev_kind(sch_ev_kind),
       .sch_ev_seq(sch_ev_seq),
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
-      .sch_ev_skip(sch_ev_skip)
+      .sch_ev_skip(sch_ev_skip),
+      .sch_ev_jump(sch_ev_jump),
+      .sch_ev_to(sch_ev_to)
   );
 
 endmodule

@@ -13,6 +13,9 @@ RING = 64
 INDEX = 0x3FF
 WRAP = 0x400
 LOOK_LAT = 3
+# Late queue entries of the scheduler and its backlog candidate states
+WAIT_IW = 6
+PF_HOLD = 2
 
 CLOSED, SYN_SENT, ESTABLISHED, FIN_WAIT_1, FIN_WAIT_2 = 0, 1, 2, 3, 4
 TIME_WAIT, CLOSE_WAIT = 6, 7
@@ -78,6 +81,10 @@ class Env:
         self.descs = {}
         self.looks = []
         self.look_reqs = []
+        # Scheduler look-ups past removed descriptors, answered as the persist look-ups
+        self.finds = []
+        self.find_reqs = []
+        self.find_log = []
         self.group_open = [0] * CONNS
         # Gate queue hold as accept keeps it: the newest data frame's window and number
         self.gate_left = [0] * CONNS
@@ -113,6 +120,11 @@ class Env:
         self.raw_frames = 0
         self.admitted = 0
         self.skips = 0
+        self.jumps = []
+        # Per cycle, the connection of a late class 2 front: still looking, or holding
+        self.watch_front = False
+        self.looking = {}
+        self.holding = {}
         self.due_peer_data = []
 
     def con(self, name, c, width):
@@ -174,6 +186,18 @@ class Env:
             pos = self.ring_next(c, pos)
         return 0, 0
 
+    def late_front(self):
+        """The connection of a class 2 wait at the late queue's front, and whether its
+        candidate is held, or None."""
+        sched = self.dut.u_sched
+        if not int(sched.late_count.value):
+            return None
+        front = int(sched.late_queue.value) & ((1 << WAIT_IW) - 1)
+        if front >= CONNS or not int(sched.late.value) >> front & 1:
+            return None
+        held = int(sched.pf_state.value) == PF_HOLD and int(sched.pf_conn.value) == front
+        return front, held
+
     def outstanding(self, c):
         una = self.con("con_snd_una", c, 32)
         return sum(1 for d in self.descs.values() if d.conn == c and lt(una, d.end()))
@@ -207,6 +231,14 @@ class Env:
         dut.acc_look_valid.value = int(answer is not None)
         dut.acc_look_found.value = answer[1] if answer else 0
         dut.acc_look_desc.value = answer[2] if answer else 0
+        found = None
+        if self.finds and self.finds[0][0] == self.cycle:
+            found = self.finds.pop(0)
+            self.find_log.append({"cycle": self.cycle, "conn": found[1], "from": found[2],
+                                  "found": found[3], "desc": found[4]})
+        dut.acc_find_valid.value = int(found is not None)
+        dut.acc_find_found.value = found[3] if found else 0
+        dut.acc_find_desc.value = found[4] if found else 0
         ready = None
         if self.ready_q and self.ready_q[0][0] <= self.cycle:
             ready = self.ready_q.pop(0)[1]
@@ -282,6 +314,9 @@ class Env:
         for c, pos in self.look_reqs:
             self.looks.append((self.cycle + LOOK_LAT, *self.look_up(c, pos)))
         self.look_reqs = []
+        for c, pos in self.find_reqs:
+            self.finds.append((self.cycle + LOOK_LAT, c, pos, *self.look_up(c, pos)))
+        self.find_reqs = []
 
     def admit(self, c, length, ready=True, ready_after=10):
         """Admit a message in the coming cycle, as the accept unit would at its edge n + 1."""
@@ -311,10 +346,21 @@ class Env:
     def observe(self):
         """Outputs of the cycle that just started."""
         dut = self.dut
-        if int(dut.u_sched.sch_ev_valid.value) and int(dut.u_sched.sch_ev_skip.value):
+        sched = dut.u_sched
+        if int(sched.sch_ev_valid.value) and int(sched.sch_ev_skip.value):
             self.skips += 1
+            if int(sched.sch_ev_jump.value):
+                self.jumps.append({"cycle": self.cycle, "conn": int(sched.sch_ev_conn.value),
+                                   "from": int(sched.sch_ev_desc.value),
+                                   "to": int(sched.sch_ev_to.value)})
         if int(dut.con_look_valid.value):
             self.look_reqs.append((int(dut.con_look_conn.value), int(dut.con_look_desc.value)))
+        if int(dut.sch_find_valid.value):
+            self.find_reqs.append((int(dut.sch_find_conn.value), int(dut.sch_find_desc.value)))
+        if self.watch_front:
+            front = self.late_front()
+            if front:
+                (self.holding if front[1] else self.looking)[self.cycle] = front[0]
         if int(dut.sch_desc_rd.value):
             self.reads.append((self.cycle + 2, int(dut.sch_desc_idx.value)))
         if int(dut.sch_frm_valid.value):
@@ -599,7 +645,7 @@ async def gate_hold(dut):
 
 @cocotb.test()
 async def rewind_removes(dut):
-    """A cancel of the last messages: they never start after it and are stepped over."""
+    """A cancel of the last messages: they never start after it and are passed in one skip."""
     env = Env(dut, seed=9, peer_wnd=100)
     await env.start()
     await env.open(8)
@@ -627,7 +673,10 @@ async def rewind_removes(dut):
     await env.step()
     await env.settle()
     assert env.descs[more].sent
-    assert env.skips == 3, f"{env.skips} skips over the three removed descriptors"
+    # The three are passed in one skip, from the first of them to the new message
+    assert env.skips == 1, f"{env.skips} skips over the three removed descriptors"
+    assert [(j["from"], j["to"]) for j in env.jumps] == \
+        [(env.descs[idxs[2]].pos, env.descs[more].pos)], f"jumps {env.jumps}"
 
 
 def frame_cycles(frm):
@@ -912,9 +961,9 @@ async def wrap_only_read(dut):
 @cocotb.test()
 async def probe_behind_removed(dut):
     """A message that does not fit the window sits behind many removed descriptors, with
-    nothing in flight. While the persist timer runs, class 2 has nothing to send, so its
-    wait must not pass the bound and hold the wire while the reads step over the removed
-    descriptors. The probe leaves as soon as it is owed."""
+    nothing in flight. One look-up passes the removed descriptors, and while the persist
+    timer runs, class 2 has nothing to send, so its wait must not pass the bound and hold
+    the wire. The probe leaves as soon as it is owed."""
     env = Env(dut, seed=37, tick=1, rto=2000, wait_bound=40)
     c = 5
     await env.start()
@@ -922,9 +971,14 @@ async def probe_behind_removed(dut):
     await env.open(c)
     await env.settle()
 
-    # A first message that is not ready until the group of short messages behind it is
-    # cancelled, so the reads must step over the removed descriptors after it has left
+    # The peer's window shrinks to 100 before any message is admitted
     env.peer_wnds[c] = 100
+    env.segment(c, env.cycle, ack=env.con("con_snd_una", c, 32))
+    await env.idle(10)
+    assert env.con("con_snd_wnd", c, 16) == 100, "the window update was not taken"
+
+    # A first message that is not ready until the group of short messages behind it is
+    # cancelled, so the look-up must pass the removed descriptors after it has left
     env.admit(c, 40, ready=False, ready_after=120)
     await env.step()
     group = []
@@ -946,11 +1000,11 @@ async def probe_behind_removed(dut):
         await env.step()
         if owed is None and env.con("con_due_probe", 0, 16) >> c & 1:
             owed = env.cycle
-            behind = env.con("con_ptr_desc", c, 11) != second.pos
         if owed is not None and env.cycle > owed + 40:
             break
     assert owed is not None, "no probe was owed"
-    assert behind, "the reads had stepped over every removed descriptor before the probe"
+    assert [(j["from"], j["to"]) for j in env.jumps] == [(env.descs[group[0]].pos, second.pos)], \
+        f"the removed descriptors were not passed in one skip: {env.jumps}"
     probes = [f for f in env.frames if f["kind"] == K_PROBE and f["conn"] == c
               and f["cycle"] >= owed]
     assert probes and probes[0]["cycle"] <= owed + 4, \
@@ -1022,3 +1076,255 @@ async def control_not_first(dut):
                    if before["kind"] == K_DATA and before["first"]}
     for kind in (K_ACK, K_PROBE, K_FIN, K_RST, K_RAW):
         assert kind in after_first, f"no frame of kind {kind} right after a first transmission"
+
+
+async def removed_run(env, c, n):
+    """Leave PTR.DESC of connection c on the first of n removed descriptors, with nothing
+    to send. A message that is not ready holds SND.PTR while n short messages are admitted
+    behind it and cancelled, and then leaves. The peer stays quiet, so it stays unacknowledged
+    and its descriptor keeps the removed ones from being freed."""
+    env.peer_quiet = True
+    lead = env.descs[env.admit(c, 40, ready=False, ready_after=10**9)]
+    await env.step()
+    group = []
+    for _ in range(n):
+        await env.step()
+        group.append(env.descs[env.admit(c, 2, ready=False, ready_after=10**9)])
+        await env.step()
+    for desc in group:
+        desc.live = False
+    env.nxt[c] = group[0].seq
+    env.rewind = (c, group[0].seq, env.tail[c])
+    await env.step()
+    env.ready_q.insert(0, (env.cycle, lead.pos & INDEX))
+    for _ in range(200):
+        await env.step()
+        if lead.sent and not env.busy:
+            break
+    await env.idle(4)
+    assert lead.sent, "the message in front of the removed ones never left"
+    assert env.con("con_ptr_desc", c, 11) == group[0].pos, \
+        f"PTR.DESC {env.con('con_ptr_desc', c, 11):#x}, first removed {group[0].pos:#x}"
+    return lead, group
+
+
+async def until_sent(env, c, desc, kind=K_DATA, limit=400):
+    for _ in range(limit):
+        frames = [f for f in data_frames(env, c, desc.seq) if f["kind"] == kind]
+        if frames:
+            return frames[0]
+        await env.step()
+    raise AssertionError(f"message at {desc.seq:#x} on connection {c} never left as {kind}")
+
+
+# A message admitted ready behind removed descriptors, with the wire idle, fails its class 1
+# turn in its admission cycle a, and its connection is read at once. The read answers at
+# a + 3, the look-up leaves at a + 4 and answers at a + 7, the skip is applied at the edge
+# after a + 8, the second read leaves at a + 9 and answers at a + 12, and the held candidate
+# is chosen at a + 13, so the frame shows at a + 14. The number of removed descriptors does
+# not appear.
+LOOKUP_CYCLES = 14
+
+
+@cocotb.test()
+async def removed_run_lookup(dut):
+    """60 and then 400 removed descriptors lie between PTR.DESC and a ready message. One
+    look-up passes each run in a single skip, and the message is chosen in the same bounded
+    time for both."""
+    env = Env(dut, seed=43, rto=2000, peer_wnd=60000)
+    c = 8
+    env.log2[c] = 9
+    await env.start()
+    await env.open(c)
+    await env.settle()
+    latency = {}
+    for n in (60, 400):
+        lead, group = await removed_run(env, c, n)
+        finds, jumps, skips = len(env.find_log), len(env.jumps), env.skips
+        admitted = env.cycle
+        target = env.descs[env.admit(c, 8)]
+        frame = await until_sent(env, c, target)
+        latency[n] = frame["cycle"] - admitted
+        dut._log.info("%d removed descriptors: chosen %d cycles after its admission", n,
+                      latency[n])
+        assert frame["kind"] == K_DATA and frame["pos"] == target.pos, frame
+        assert [(j["from"], j["to"]) for j in env.jumps[jumps:]] == \
+            [(group[0].pos, target.pos)], f"jumps {env.jumps[jumps:]}"
+        assert env.skips - skips == 1, f"{env.skips - skips} skips over {n} removed descriptors"
+        assert len(env.find_log) - finds == 1, env.find_log[finds:]
+        assert latency[n] <= LOOKUP_CYCLES, \
+            f"{n} removed descriptors: chosen {latency[n]} cycles after its admission"
+        env.peer_quiet = False
+        env.segment(c, env.cycle, ack=target.end())
+        await env.settle()
+    assert latency[60] == latency[400], latency
+
+
+@cocotb.test()
+async def late_front_looking(dut):
+    """Connection 1's class 2 wait passes a bound of 2 while its read and look-up find its
+    message behind removed descriptors. While it looks, an ACK owed on connection 4 and then
+    a first transmission on connection 9 are chosen at once, and connection 1's frame follows
+    the frame then on the wire."""
+    env = Env(dut, seed=47, rto=2000, peer_wnd=60000)
+    env.watch_front = True
+    a, b, other = 1, 4, 9
+    await env.start()
+    for c in (a, b, other):
+        await env.open(c)
+    await env.settle()
+    dut.or_wait_bound.value = 2
+    for what in ("ACK", "first transmission"):
+        lead, group = await removed_run(env, a, 8)
+        target = env.descs[env.admit(a, 8)]
+        for _ in range(LOOKUP_CYCLES):
+            await env.step()
+            if env.looking.get(env.cycle) == a:
+                break
+        else:
+            raise AssertionError("connection 1 never became a late front still looking")
+        seen = env.cycle
+        if what == "ACK":
+            env.segment(b, env.cycle, ack=env.nxt[b], len=20, taken=20, data=1)
+            kind, conn = K_ACK, b
+        else:
+            env.admit(other, 8)
+            kind, conn = K_DATA, other
+        mine = await until_sent(env, a, target)
+        ahead = [f for f in env.frames if seen <= f["cycle"] < mine["cycle"]]
+        dut._log.info("%s: connection 1 looking from %d, frames ahead %s, its own at %d", what,
+                      seen, [(f["kind"], f["conn"], f["cycle"]) for f in ahead], mine["cycle"])
+        assert len(ahead) == 1 and (ahead[0]["kind"], ahead[0]["conn"]) == (kind, conn), \
+            f"{what}: frames chosen ahead of connection 1: {ahead}"
+        # The frame shows at the edge after its choice, which fell while connection 1 looked
+        assert env.looking.get(ahead[0]["cycle"] - 1) == a, \
+            f"{what}: chosen at {ahead[0]['cycle'] - 1}, not while connection 1 looked"
+        assert ahead[0]["cycle"] <= seen + 3, f"{what} waited for connection 1's frame"
+        assert mine["cycle"] <= ahead[0]["cycle"] + frame_cycles(ahead[0]), \
+            f"connection 1's frame at {mine['cycle']} did not follow the {what}"
+        env.peer_quiet = False
+        env.segment(a, env.cycle, ack=target.end())
+        env.segment(other, env.cycle, ack=env.nxt[other])
+        await env.settle()
+    assert env.looking and not [f for f in env.frames if f["conn"] == a
+                                and env.holding.get(f["cycle"] - 1) not in (None, a)]
+
+
+@cocotb.test()
+async def late_front_held(dut):
+    """Connection 1 is a late class 2 front. While a long frame of connection 9 is on the
+    wire its candidate becomes held, and an ACK owed on connection 4 and a first
+    transmission on connection 9 become due. At the boundary only connection 1's frame is
+    chosen, and the other two follow it."""
+    env = Env(dut, seed=53, rto=2000, peer_wnd=60000)
+    env.watch_front = True
+    a, b, other = 1, 4, 9
+    await env.start()
+    for c in (a, b, other):
+        await env.open(c)
+    await env.settle()
+    dut.or_wait_bound.value = 2
+    lead, group = await removed_run(env, a, 8)
+    target = env.descs[env.admit(a, 8)]
+    for _ in range(LOOKUP_CYCLES):
+        await env.step()
+        if env.looking.get(env.cycle) == a:
+            break
+    else:
+        raise AssertionError("connection 1 never became a late front still looking")
+    long_frame = env.descs[env.admit(other, 400)]
+    await env.step()
+    assert env.frames[-1]["seq"] == long_frame.seq, "the long frame did not start at once"
+    for _ in range(2 * LOOKUP_CYCLES):
+        await env.step()
+        if env.holding.get(env.cycle) == a:
+            break
+    else:
+        raise AssertionError("connection 1's candidate was never held")
+    assert env.busy, "the long frame ended before connection 1's candidate was held"
+    env.segment(b, env.cycle, ack=env.nxt[b], len=20, taken=20, data=1)
+    second = env.descs[env.admit(other, 8)]
+    start = len(env.frames)
+    await env.step()
+    assert env.con("con_due_ack", 0, 16) >> b & 1, "no ACK owed during the long frame"
+    assert len(env.frames) == start and env.busy, "a frame was chosen during the long one"
+    await until_sent(env, other, second)
+    await env.idle(40)
+    order = [(f["kind"], f["conn"]) for f in env.frames[start:]]
+    dut._log.info("after the long frame: %s", order)
+    assert order[:1] == [(K_DATA, a)], f"connection 1's held frame was not chosen first: {order}"
+    assert sorted(order[1:3]) == sorted([(K_ACK, b), (K_DATA, other)]), order
+    held = [f for f in env.frames if env.holding.get(f["cycle"] - 1) is not None]
+    assert held and all(f["conn"] == env.holding[f["cycle"] - 1] and f["kind"] == K_DATA
+                        for f in held), f"frames chosen while a late front held: {held}"
+    env.peer_quiet = False
+    env.segment(a, env.cycle, ack=target.end())
+    env.segment(other, env.cycle, ack=env.nxt[other])
+    await env.settle()
+
+
+@cocotb.test()
+async def lookup_answer_dropped(dut):
+    """PTR.DESC moves while a look-up is in flight, first by a fast retransmit and then by a
+    cancel of the message the look-up finds. Each answer comes back found, and no skip
+    follows it. After the go-back the message is found again and sent once."""
+    env = Env(dut, seed=59, rto=2000, peer_wnd=60000)
+    c = 6
+    await env.start()
+    await env.open(c)
+    await env.settle()
+
+    async def until_look_up():
+        for _ in range(LOOKUP_CYCLES):
+            await env.step()
+            if int(dut.sch_find_valid.value):
+                return env.cycle
+        raise AssertionError("no look-up left for the removed descriptors")
+
+    def answered(asked):
+        answer = [f for f in env.find_log if f["cycle"] == asked + LOOK_LAT]
+        assert answer and answer[0]["found"], f"look-up at {asked}: answer {answer}"
+        return answer[0]
+
+    # Fast retransmit: two duplicate acknowledgements first, the third in flight
+    lead, group = await removed_run(env, c, 6)
+    for k in range(2):
+        env.segment(c, env.cycle + 6 * k, ack=lead.seq)
+    await env.idle(20)
+    target = env.descs[env.admit(c, 8)]
+    asked = await until_look_up()
+    env.segment(c, env.cycle, ack=lead.seq)
+    await env.idle(LOOK_LAT + 1)
+    answer = answered(asked)
+    assert answer["desc"] == target.pos
+    assert env.con("con_ptr_desc", c, 11) == lead.pos, "no go-back while the look-up was out"
+    assert not [j for j in env.jumps if j["cycle"] > asked], f"jump after a go-back {env.jumps}"
+    resend = await until_sent(env, c, lead, K_RESEND)
+    frame = await until_sent(env, c, target)
+    assert frame["pos"] == target.pos and resend["cycle"] < frame["cycle"]
+    assert [(j["from"], j["to"]) for j in env.jumps if j["cycle"] > asked] == \
+        [(group[0].pos, target.pos)]
+    env.peer_quiet = False
+    env.segment(c, env.cycle, ack=target.end())
+    await env.settle()
+
+    # Cancel: the message found is removed and SND.NXT rewound in the cycle after the
+    # look-up searched, which moves PTR.DESC to the tail
+    lead, group = await removed_run(env, c, 6)
+    target = env.descs[env.admit(c, 8)]
+    asked = await until_look_up()
+    jumps = len(env.jumps)
+    await env.step()
+    target.live = False
+    env.nxt[c] = target.seq
+    env.rewind = (c, target.seq, env.tail[c])
+    await env.idle(LOOK_LAT)
+    answer = answered(asked)
+    assert answer["desc"] == target.pos
+    assert env.con("con_ptr_desc", c, 11) == env.tail[c], "the cancel did not move PTR.DESC"
+    await env.idle(40)
+    assert len(env.jumps) == jumps, f"jump after a cancel {env.jumps[jumps:]}"
+    assert not data_frames(env, c, target.seq), "the cancelled message left"
+    env.peer_quiet = False
+    env.segment(c, env.cycle, ack=lead.end())
+    await env.settle()

@@ -17,7 +17,8 @@ SOURCES = [ROOT / "rtl/common/amb_ram_sp.v", ROOT / "rtl/amb_oe_conn.v", ROOT / 
 CASES = ["cut_through_latency", "backlog_and_order", "losses_and_go_back", "control_segments",
          "wait_bound", "gate_hold", "rewind_removes", "starved_classes",
          "queued_first_transmissions", "ring_of_one", "full_ring", "wrap_only_read",
-         "probe_behind_removed", "control_not_first"]
+         "probe_behind_removed", "control_not_first", "removed_run_lookup",
+         "late_front_looking", "late_front_held", "lookup_answer_dropped"]
 
 
 @pytest.mark.parametrize("testcase", CASES)
