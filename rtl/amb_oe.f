@@ -6,6 +6,7 @@ rtl/amb_rx_mac.v
 rtl/amb_oe_parser.v
 rtl/amb_oe_receive.v
 rtl/amb_oe_deliver.v
+rtl/amb_oe_accept_find.v
 rtl/amb_oe_accept_desc.v
 rtl/amb_oe_accept_fill.v
 rtl/amb_oe_accept_store.v

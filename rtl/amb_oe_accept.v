@@ -103,6 +103,12 @@ module amb_oe_accept (
     // Scheduler
     input wire sch_desc_rd,
     input wire [9:0] sch_desc_idx,
+    input wire sch_find_valid,
+    input wire [3:0] sch_find_conn,
+    input wire [10:0] sch_find_desc,
+    output wire acc_find_valid,
+    output wire acc_find_found,
+    output wire [10:0] acc_find_desc,
     output wire acc_desc_valid,
     output wire acc_desc_live,
     output wire [31:0] acc_desc_seq,
@@ -624,19 +630,29 @@ module amb_oe_accept (
       .pad_overflow(pad_overflow)
   );
 
-  // Persist look-up requests, searched against the state after their own cycle
+  // Persist and scheduler look-up requests, searched against the state after their own
+  // cycle
   reg look_valid_q;
   reg [3:0] look_conn_q;
   reg [P-1:0] look_from_q;
+  reg find_valid_q;
+  reg [3:0] find_conn_q;
+  reg [P-1:0] find_from_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       look_valid_q <= 1'b0;
       look_conn_q  <= 4'd0;
       look_from_q  <= {P{1'b0}};
+      find_valid_q <= 1'b0;
+      find_conn_q  <= 4'd0;
+      find_from_q  <= {P{1'b0}};
     end else begin
       look_valid_q <= con_look_valid;
       look_conn_q  <= con_look_conn;
       look_from_q  <= con_look_desc;
+      find_valid_q <= sch_find_valid;
+      find_conn_q  <= sch_find_conn;
+      find_from_q  <= sch_find_desc;
     end
   end
 
@@ -716,6 +732,14 @@ module amb_oe_accept (
       .acc_look_valid(acc_look_valid),
       .acc_look_found(acc_look_found),
       .acc_look_desc(acc_look_desc),
+      .dfd_valid(find_valid_q),
+      .dfd_from(find_from_q),
+      .dfd_tail(tail_q[find_conn_q]),
+      .dfd_base(or_mdesc_base[find_conn_q*10+:10]),
+      .dfd_mask(pos_mask(or_mdesc_log2[find_conn_q*4+:4])),
+      .acc_find_valid(acc_find_valid),
+      .acc_find_found(acc_find_found),
+      .acc_find_desc(acc_find_desc),
       .dlive(desc_live)
   );
 

@@ -3,8 +3,8 @@
 // rewind, abort) is applied to all 1,024 descriptors in one cycle, in the order admission,
 // resolve, gate rewind, timeout, abort, so that the first event to end a message fixes its
 // reason. The lookups are plain multiplexers on the flops. The wire status for the
-// transmitter and the two-stage persist look-up search over the live flops are registered
-// here.
+// transmitter is registered here, and the persist and scheduler look-ups search the live
+// flops with one copy each of amb_oe_accept_find.
 module amb_oe_accept_desc (
     input wire clk,
     input wire rst_n,
@@ -86,9 +86,19 @@ module amb_oe_accept_desc (
     input wire [10:0] dlk_tail,
     input wire [9:0] dlk_base,
     input wire [9:0] dlk_mask,
-    output reg acc_look_valid,
-    output reg acc_look_found,
-    output reg [10:0] acc_look_desc,
+    output wire acc_look_valid,
+    output wire acc_look_found,
+    output wire [10:0] acc_look_desc,
+
+    // Scheduler look-up, the request registered in the cycle before
+    input wire dfd_valid,
+    input wire [10:0] dfd_from,
+    input wire [10:0] dfd_tail,
+    input wire [9:0] dfd_base,
+    input wire [9:0] dfd_mask,
+    output wire acc_find_valid,
+    output wire acc_find_found,
+    output wire [10:0] acc_find_desc,
 
     // Live flops, for the checker
     output wire [1023:0] dlive
@@ -360,126 +370,32 @@ module amb_oe_accept_desc (
     end
   end
 
-  // Persist look-up. The first live descriptor of the range [from, tail) in ring order is
-  // the first live one at or after from in the region, else the first live one in the
-  // region below the tail when the range wraps. Stage 1 registers the lowest live index of
-  // every group of 32 and of the start group's part at or after from, and stage 2 picks
-  // the group and compares with the tail. Only the start group needs its own search,
-  // because every later group is searched whole.
-  localparam integer GROUPS = N / 32;
+  // Look-ups of the first live descriptor from a position, persist and scheduler
+  amb_oe_accept_find u_look (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fd_live(live),
+      .fd_valid(dlk_valid),
+      .fd_from(dlk_from),
+      .fd_tail(dlk_tail),
+      .fd_base(dlk_base),
+      .fd_mask(dlk_mask),
+      .fd_answer_valid(acc_look_valid),
+      .fd_answer_found(acc_look_found),
+      .fd_answer_desc(acc_look_desc)
+  );
 
-  // Lowest set bit as a tree of halves, {any, index}
-  function [5:0] first_set;
-    input [31:0] bits;
-    reg [15:0] any2;
-    reg [15:0] idx2;
-    reg [7:0] any4;
-    reg [15:0] idx4;
-    reg [3:0] any8;
-    reg [11:0] idx8;
-    reg [1:0] any16;
-    reg [7:0] idx16;
-    integer i;
-    begin
-      for (i = 0; i < 16; i = i + 1) begin
-        any2[i] = bits[2*i] | bits[2*i+1];
-        idx2[i] = !bits[2*i];
-      end
-      for (i = 0; i < 8; i = i + 1) begin
-        any4[i] = any2[2*i] | any2[2*i+1];
-        idx4[2*i+:2] = any2[2*i] ? {1'b0, idx2[2*i]} : {1'b1, idx2[2*i+1]};
-      end
-      for (i = 0; i < 4; i = i + 1) begin
-        any8[i] = any4[2*i] | any4[2*i+1];
-        idx8[3*i+:3] = any4[2*i] ? {1'b0, idx4[4*i+:2]} : {1'b1, idx4[4*i+2+:2]};
-      end
-      for (i = 0; i < 2; i = i + 1) begin
-        any16[i] = any8[2*i] | any8[2*i+1];
-        idx16[4*i+:4] = any8[2*i] ? {1'b0, idx8[6*i+:3]} : {1'b1, idx8[6*i+3+:3]};
-      end
-      first_set = {any16[0] | any16[1], any16[0] ? {1'b0, idx16[3:0]} : {1'b1, idx16[7:4]}};
-    end
-  endfunction
-
-  // Live descriptors of the region, by group and by bit within a group
-  wire [9:0] look_rbase = dlk_base & ~dlk_mask;
-  wire [4:0] look_fgroup = dlk_from[9:5];
-  wire [31:0] look_bit_in;
-  wire [GROUPS-1:0] look_grp_in;
-  wire [N-1:0] look_in_region;
-  wire [GROUPS-1:0] look_any_all;
-  wire [GROUPS*5-1:0] look_idx_all;
-
-  genvar g;
-  generate
-    for (g = 0; g < 32; g = g + 1) begin : g_look_bit
-      wire [4:0] bit_index = g[4:0];
-      assign look_bit_in[g] = ((bit_index ^ look_rbase[4:0]) & ~dlk_mask[4:0]) == 5'd0;
-    end
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_look_group
-      wire [4:0] group_index = g[4:0];
-      wire [5:0] first_all;
-      assign look_grp_in[g] = ((group_index ^ look_rbase[9:5]) & ~dlk_mask[9:5]) == 5'd0;
-      assign look_in_region[g*32+:32] = live[g*32+:32] & look_bit_in & {32{look_grp_in[g]}};
-      assign first_all = first_set(look_in_region[g*32+:32]);
-      assign look_any_all[g] = first_all[5];
-      assign look_idx_all[g*5+:5] = first_all[4:0];
-    end
-  endgenerate
-
-  // Start group from its first descriptor at or after from
-  wire [31:0] look_start_bits = look_in_region[look_fgroup*32+:32] &
-      ({32{1'b1}} << dlk_from[4:0]);
-  wire [5:0] look_first_start = first_set(look_start_bits);
-
-  reg s1_valid_q;
-  reg [10:0] s1_from_q;
-  reg [10:0] s1_tail_q;
-  reg [GROUPS-1:0] s1_any_all_q;
-  reg [GROUPS*5-1:0] s1_idx_all_q;
-  reg s1_any_start_q;
-  reg [4:0] s1_idx_start_q;
-
-  // Stage 2: the group, then the range check against the tail
-  wire [GROUPS-1:0] s2_after = {GROUPS{1'b1}} << s1_from_q[9:5] << 1;
-  wire [5:0] s2_group_after = first_set(s1_any_all_q & s2_after);
-  wire [5:0] s2_group_all = first_set(s1_any_all_q);
-  wire [9:0] s2_from_desc = s1_any_start_q ? {s1_from_q[9:5], s1_idx_start_q} :
-      {s2_group_after[4:0], s1_idx_all_q[s2_group_after[4:0]*5+:5]};
-  wire [9:0] s2_all_desc = {s2_group_all[4:0], s1_idx_all_q[s2_group_all[4:0]*5+:5]};
-  wire s2_empty = s1_from_q == s1_tail_q;
-  wire s2_wraps = s1_from_q[9:0] >= s1_tail_q[9:0];
-  wire s2_from_ok = (s1_any_start_q || s2_group_after[5]) &&
-      (s2_wraps || s2_from_desc < s1_tail_q[9:0]);
-  wire s2_all_ok = s2_wraps && s2_group_all[5] && s2_all_desc < s1_tail_q[9:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_from_q <= 11'd0;
-      s1_tail_q <= 11'd0;
-      s1_any_all_q <= {GROUPS{1'b0}};
-      s1_idx_all_q <= {GROUPS * 5{1'b0}};
-      s1_any_start_q <= 1'b0;
-      s1_idx_start_q <= 5'd0;
-      acc_look_valid <= 1'b0;
-      acc_look_found <= 1'b0;
-      acc_look_desc <= 11'd0;
-    end else begin
-      s1_valid_q <= dlk_valid;
-      s1_from_q <= dlk_from;
-      s1_tail_q <= dlk_tail;
-      s1_any_all_q <= look_any_all;
-      s1_idx_all_q <= look_idx_all;
-      s1_any_start_q <= look_first_start[5];
-      s1_idx_start_q <= look_first_start[4:0];
-
-      // A descriptor below from lies past the region's end, so it takes the other wrap bit
-      acc_look_valid <= s1_valid_q;
-      acc_look_found <= !s2_empty && (s2_from_ok || s2_all_ok);
-      acc_look_desc <= s2_from_ok ? {s1_from_q[10], s2_from_desc} :
-          {!s1_from_q[10], s2_all_desc};
-    end
-  end
-
+  amb_oe_accept_find u_find (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fd_live(live),
+      .fd_valid(dfd_valid),
+      .fd_from(dfd_from),
+      .fd_tail(dfd_tail),
+      .fd_base(dfd_base),
+      .fd_mask(dfd_mask),
+      .fd_answer_valid(acc_find_valid),
+      .fd_answer_found(acc_find_found),
+      .fd_answer_desc(acc_find_desc)
+  );
 endmodule

@@ -33,7 +33,7 @@ design -stash gate_fill
 # Unit with the gold fill
 # The RAMs and the descriptor, store, walker and gate queue sub-modules are black boxes.
 # Their outputs become free inputs, which covers anything they can drive.
-read_slang -I rtl/include --keep-hierarchy --top amb_oe_accept gold.v rtl/amb_oe_accept.v rtl/amb_oe_accept_desc.v rtl/amb_oe_accept_store.v rtl/amb_oe_accept_walker.v rtl/amb_oe_gate_queue.v rtl/common/amb_ram_sp.v rtl/common/amb_fifo.v
+read_slang -I rtl/include --keep-hierarchy --top amb_oe_accept gold.v rtl/amb_oe_accept.v rtl/amb_oe_accept_find.v rtl/amb_oe_accept_desc.v rtl/amb_oe_accept_store.v rtl/amb_oe_accept_walker.v rtl/amb_oe_gate_queue.v rtl/common/amb_ram_sp.v rtl/common/amb_fifo.v
 blackbox amb_ram_sp* amb_oe_accept_desc* amb_oe_accept_store* amb_oe_accept_walker* amb_oe_gate_queue*
 hierarchy -top amb_oe_accept
 proc

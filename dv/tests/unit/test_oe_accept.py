@@ -20,9 +20,10 @@ TESTS = ["admission_drops", "payload_buffer", "deadline_and_early_end", "resolve
          "rows_during_host_copy"]
 
 SOURCES = [RTL / "common" / "amb_ram_sp.v", RTL / "common" / "amb_fifo.v",
-           RTL / "amb_oe_accept_desc.v", RTL / "amb_oe_accept_fill.v",
-           RTL / "amb_oe_accept_store.v", RTL / "amb_oe_gate_queue.v",
-           RTL / "amb_oe_accept_walker.v", RTL / "amb_oe_accept.v"]
+           RTL / "amb_oe_accept_find.v", RTL / "amb_oe_accept_desc.v",
+           RTL / "amb_oe_accept_fill.v", RTL / "amb_oe_accept_store.v",
+           RTL / "amb_oe_gate_queue.v", RTL / "amb_oe_accept_walker.v",
+           RTL / "amb_oe_accept.v"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)
