@@ -65,6 +65,12 @@ module amb_oe_accept_chk (
     input wire acc_look_valid,
     input wire acc_look_found,
     input wire [10:0] acc_look_desc,
+    input wire sch_find_valid,
+    input wire [3:0] sch_find_conn,
+    input wire [10:0] sch_find_desc,
+    input wire acc_find_valid,
+    input wire acc_find_found,
+    input wire [10:0] acc_find_desc,
     input wire otx_wire_valid,
     input wire [9:0] otx_wire_desc,
     input wire [2:0] acc_wire_poison,
@@ -261,6 +267,51 @@ module amb_oe_accept_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       acc_look_valid |-> acc_look_found == look_expect_q[1][11] &&
       (!acc_look_found || acc_look_desc == look_expect_q[1][10:0]));
+
+  // Scheduler look-up, checked the same way
+  logic find_req_q;
+  logic [3:0] find_conn_req_q;
+  logic [10:0] find_from_req_q;
+  logic [11:0] find_expect_q[2];
+  logic [10:0] find_from_q[2];
+  logic [1:0] find_expect_valid_q;
+  logic [1:0] find_with_look_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      find_req_q <= 1'b0;
+      find_expect_valid_q <= 2'b00;
+      find_with_look_q <= 2'b00;
+    end else begin
+      find_req_q <= sch_find_valid;
+      find_conn_req_q <= sch_find_conn;
+      find_from_req_q <= sch_find_desc;
+      find_expect_valid_q <= {find_expect_valid_q[0], find_req_q};
+      find_with_look_q <= {find_with_look_q[0], find_req_q && look_req_q};
+      if (find_req_q) begin
+        find_expect_q[0] <= look_reference(
+            desc_live, find_from_req_q, tail_q[find_conn_req_q],
+            or_mdesc_log2[find_conn_req_q*4+:4]
+        );
+      end
+      find_expect_q[1] <= find_expect_q[0];
+      find_from_q[0] <= find_from_req_q;
+      find_from_q[1] <= find_from_q[0];
+    end
+  end
+
+  ap_find_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_find_valid == find_expect_valid_q[1]);
+  ap_find_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      acc_find_valid |-> acc_find_found == find_expect_q[1][11] &&
+      (!acc_find_found || acc_find_desc == find_expect_q[1][10:0]));
+
+  // A skip over removed descriptors, and both look-ups answered together
+  c_find_past_removed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      acc_find_valid && acc_find_found && acc_find_desc != find_from_q[1]);
+  c_find_with_look :
+  cover property (@(posedge clk) disable iff (!rst_n) find_with_look_q[1] && acc_look_valid);
 
   // A frame on the wire whose descriptor is freed leaves poisoned, whatever takes the
   // descriptor afterwards. The poison shows from the edge after a source report is taken

@@ -293,6 +293,8 @@ class Env:
         self.report_edges = []
         self.look_expect = {}
         self.looks_seen = 0
+        self.find_expect = {}
+        self.finds_seen = 0
         self.wire_desc = None
         self.wire_seen = []
         self.wire_at = {}
@@ -310,7 +312,9 @@ class Env:
                      "gate_rej_tcp", "gate_rej_seq", "or_init_done", "or_hmsg_valid",
                      "or_hmsg_conn", "or_hmsg_len", "or_hmsg_tag", "or_hmsg_rdata",
                      "con_open_valid", "con_open_conn", "con_abort_valid", "con_abort_conn",
-                     "con_look_valid", "con_look_conn", "con_look_desc", "sch_desc_rd", "sch_desc_idx", "otx_txb_rd", "otx_txb_row",
+                     "con_look_valid", "con_look_conn", "con_look_desc", "sch_desc_rd",
+                     "sch_desc_idx", "sch_find_valid", "sch_find_conn", "sch_find_desc",
+                     "otx_txb_rd", "otx_txb_row",
                      "otx_wire_valid", "otx_wire_desc", "otx_end_valid", "otx_end_conn",
                      "otx_end_kind", "otx_end_desc", "otx_end_seq", "otx_end_poison",
                      "otx_end_first", "otx_timeout_valid", "otx_timeout_desc"]:
@@ -430,7 +434,8 @@ class Env:
         direct = self.direct
         self.direct = {}
         for name in ["con_abort_valid", "con_open_valid", "otx_timeout_valid", "otx_end_valid",
-                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd", "con_look_valid"]:
+                     "otx_wire_valid", "sch_desc_rd", "otx_txb_rd", "con_look_valid",
+                     "sch_find_valid"]:
             getattr(dut, name).value = 0
         if self.wire_desc is not None:
             dut.otx_wire_valid.value = 1
@@ -490,14 +495,18 @@ class Env:
 
         # A look-up sees the state after its own cycle, where the model still holds the
         # descriptor of a report taken in that cycle
+        taken = None
+        if rep_taken is not None and rep_taken[2] < 8:
+            ring = model.conns[rep_taken[0]].ring
+            if ring and ring[0].tag == rep_taken[1]:
+                taken = ring[0]
         if direct.get("con_look_valid"):
             conn, start = direct["con_look_conn"], direct["con_look_desc"]
-            taken = None
-            if rep_taken is not None and rep_taken[2] < 8:
-                ring = model.conns[rep_taken[0]].ring
-                if ring and ring[0].tag == rep_taken[1]:
-                    taken = ring[0]
             self.look_expect[self.edge + 2] = (conn, start,
+                                               self.look_reference(conn, start, taken))
+        if direct.get("sch_find_valid"):
+            conn, start = direct["sch_find_conn"], direct["sch_find_desc"]
+            self.find_expect[self.edge + 2] = (conn, start,
                                                self.look_reference(conn, start, taken))
 
         await FallingEdge(dut.clk)
@@ -533,6 +542,17 @@ class Env:
                        f"look-up of {conn} from {start:#x}: {got[0]}, {got[1]:#x}, "
                        f"expected {found}, {pos}")
             self.looks_seen += 1
+        expect = self.find_expect.pop(self.edge, None)
+        valid = int(dut.acc_find_valid.value)
+        self.check(valid == int(expect is not None), f"scheduler look-up answer valid {valid}, "
+                   f"expected for {expect}")
+        if valid and expect is not None:
+            conn, start, (found, pos) = expect
+            got = (int(dut.acc_find_found.value), int(dut.acc_find_desc.value))
+            self.check(got[0] == found and (not found or got[1] == pos),
+                       f"scheduler look-up of {conn} from {start:#x}: {got[0]}, {got[1]:#x}, "
+                       f"expected {found}, {pos}")
+            self.finds_seen += 1
         for name in EVENTS:
             self.events[name] += int(getattr(dut, f"acc_ev_{name}").value)
         if self.staging is not None and int(dut.acc_hmsg_rd_en.value):
@@ -694,6 +714,10 @@ class Env:
     def look(self, conn, start):
         """Ask for a persist look-up in the next cycle."""
         self.at_next(con_look_valid=1, con_look_conn=conn, con_look_desc=start)
+
+    def find(self, conn, start):
+        """Ask for a scheduler look-up in the next cycle."""
+        self.at_next(sch_find_valid=1, sch_find_conn=conn, sch_find_desc=start)
 
     def heads(self):
         value = int(self.dut.acc_head.value)
@@ -1221,15 +1245,19 @@ async def random_small_regions(dut):
 
 @cocotb.test()
 async def random_tiny_regions(dut):
-    """Regions of one, two and four descriptors, with look-ups asked in most cycles."""
+    """Regions of one, two and four descriptors, with look-ups of both ports asked in most
+    cycles."""
     await random_run(dut, seed=181, dlog2=[0, 1, 0, 2, 1, 0], rlog2=4, ready=0.5, steps=4000,
-                     look_rate=0.6)
+                     look_rate=0.6, find_rate=0.6)
 
 
-async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0):
+async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0, find_rate=0.0):
     seed = int(os.environ.get("OE_ACCEPT_SEED", seed))
     env = await setup(dut, seed=seed, window=60, rep_ready_rate=ready)
     rng = env.rng
+    # Scheduler look-ups draw from their own generator, so the rest of the stimulus is
+    # the same with or without them
+    find_rng = random.Random(seed + 1)
     model = env.model
     for c in range(6):
         model.conns[c].dlog2 = dlog2[c] if isinstance(dlog2, list) else dlog2
@@ -1240,6 +1268,10 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0):
             c = rng.randrange(6)
             con = model.conns[c]
             env.look(c, rng.choice([m.pos for m in con.ring] + [con.tail_pos]))
+        if find_rng.random() < find_rate:
+            c = find_rng.randrange(6)
+            con = model.conns[c]
+            env.find(c, find_rng.choice([m.pos for m in con.ring] + [con.tail_pos]))
         if rng.random() < 0.5 and len(env.beats) < 40:
             c = rng.randrange(6)
             con = model.conns[c]
@@ -1314,6 +1346,9 @@ async def random_run(dut, seed, dlog2, rlog2, ready, steps, look_rate=0.0):
     reasons = [m.reason for m in model.admitted]
     if look_rate:
         env.check(env.looks_seen > steps * look_rate / 2, f"{env.looks_seen} look-up answers")
+    if find_rate:
+        env.check(env.finds_seen > steps * find_rate / 2,
+                  f"{env.finds_seen} scheduler look-up answers")
     dut._log.info(f"admitted {len(model.admitted)}, drops {len(model.drops)}, reasons "
                   f"{dict((r, reasons.count(r)) for r in set(reasons))}, events {model.events}")
     env.check(len(model.admitted) > 60 and len(set(reasons)) >= 4, "too little variety")
@@ -1513,6 +1548,150 @@ async def persist_lookup(dut):
     env.check(not other.ring, "connection 6 not drained")
     env.check(env.looks_seen == 7 + 3 + 6 + 9 + 30, f"{env.looks_seen} look-up answers")
     env.ack_all(c)
+    await env.drain()
+    env.finish()
+
+
+async def finds(env, requests):
+    """Ask for scheduler look-ups in consecutive cycles and wait for the last answer."""
+    for conn, start in requests:
+        env.find(conn, start)
+        await env.cycle()
+    await env.run(4)
+
+
+async def cancelled(env, conn, count, group):
+    """Admit a speculative group of count messages and cancel it."""
+    run = [env.send(conn, 8, spec=1, group=group) for _ in range(count)]
+    await env.run()
+    await env.run(2)
+    await env.cycle(res=(group, 0))
+    await env.run(3)
+    env.check(all(m.reason == CANCELLED for m in run), f"model: group {group} not cancelled")
+    return run
+
+
+async def emptied(env, conn):
+    """Acknowledge the connection and take every report, leaving its ring empty."""
+    env.ack_all(conn)
+    env.rep_ready_rate = 1.0
+    await env.drain()
+    env.rep_ready_rate = 0.0
+
+
+@cocotb.test()
+async def sched_lookup(dut):
+    """Scheduler look-ups over a cancelled long group, across the ring's wrap, in a full ring
+    and in rings with nothing live, and beside persist look-ups in the same cycles."""
+    env = await setup(dut, seed=191, rep_ready_rate=0.0)
+    model = env.model
+    c = 3
+    con = model.conns[c]
+    con.dlog2 = 4
+    env.drive_config()
+    size = 1 << con.dlog2
+    asked = 0
+
+    # A live message, a cancelled group of ten, then a live one behind it
+    first = env.send(c, 8)
+    await env.run()
+    run = await cancelled(env, c, 10, group=1)
+    behind = env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    env.check(env.look_reference(c, run[0].pos) == (1, behind.pos) and
+              behind.pos == con.dbase + 11, f"model: live message at {behind.pos:#x}")
+    requests = [(c, first.pos)] + [(c, m.pos) for m in run] + \
+        [(c, behind.pos), (c, con.tail_pos), (c, con.tail_pos ^ 0x400)]
+    await finds(env, requests)
+    asked += len(requests)
+
+    # A look-up in the cycle a cancel is applied sees the cancel
+    spec = [env.send(c, 8, spec=1, group=2) for _ in range(3)]
+    await env.run()
+    await env.run(3)
+    await env.cycle(res=(2, 0))
+    for _ in range(3):
+        env.find(c, spec[0].pos)
+        await env.cycle()
+    await env.run(4)
+    asked += 3
+    env.check(all(m.reason == CANCELLED for m in spec), "model: second cancel")
+
+    # A cancelled group of eight across the region's end, two live messages behind it: the
+    # answer past the end has the other wrap bit
+    await emptied(env, c)
+    for _ in range((size - 4 - (con.tail - con.dbase)) % size):
+        env.send(c, 8)
+    await env.run()
+    await env.run(3)
+    await emptied(env, c)
+    env.check(con.tail == con.dbase + size - 4, f"model: tail at {con.tail:#x}")
+    wrapped = await cancelled(env, c, 8, group=3)
+    after = [env.send(c, 8) for _ in range(2)]
+    await env.run()
+    await env.run(3)
+    env.check(wrapped[0].pos >> 10 != after[0].pos >> 10 and
+              env.look_reference(c, wrapped[0].pos) == (1, after[0].pos),
+              f"model: group did not wrap ({wrapped[0].pos:#x} to {after[0].pos:#x})")
+    requests = [(c, m.pos) for m in wrapped + after] + [(c, con.tail_pos)]
+    await finds(env, requests)
+    asked += len(requests)
+
+    # A full ring, a cancelled group of five at its head. From the tail's position the range
+    # is empty, from the head's it is the whole ring.
+    await emptied(env, c)
+    head_run = await cancelled(env, c, 5, group=4)
+    full = [env.send(c, 8) for _ in range(size - 5)]
+    await env.run()
+    await env.run(3)
+    env.check(con.count == size and con.tail_pos == head_run[0].pos ^ 0x400,
+              f"model: ring not full ({con.count})")
+    requests = [(c, m.pos) for m in head_run + full] + [(c, con.tail_pos)]
+    await finds(env, requests)
+    asked += len(requests)
+
+    # Nothing live, in a full ring and in a part-filled one
+    for count, group in ((size, 5), (6, 6)):
+        await emptied(env, c)
+        dead = await cancelled(env, c, count, group=group)
+        env.check(con.count == count and env.look_reference(c, dead[0].pos) == (0, None),
+                  f"model: {con.count} removed descriptors")
+        requests = [(c, m.pos) for m in dead] + [(c, con.tail_pos)]
+        await finds(env, requests)
+        asked += len(requests)
+
+    # Both ports in one cycle: the same request, then two connections crossed, with the
+    # answers different
+    await emptied(env, c)
+    other = 7
+    mine = await cancelled(env, c, 4, group=8)
+    mine_live = [env.send(c, 8) for _ in range(2)]
+    theirs_live = env.send(other, 8)
+    theirs = await cancelled(env, other, 6, group=9)
+    theirs_behind = env.send(other, 8)
+    await env.run()
+    await env.run(3)
+    env.check(env.look_reference(other, theirs[0].pos) == (1, theirs_behind.pos) and
+              env.look_reference(c, mine[0].pos) == (1, mine_live[0].pos),
+              "model: runs for the crossed look-ups")
+    looks_before = env.looks_seen
+    pairs = [((c, m.pos), (c, m.pos)) for m in mine] + \
+        [((c, m.pos), (other, n.pos)) for m, n in zip(mine + mine_live, theirs)] + \
+        [((other, theirs_live.pos), (c, mine[1].pos)), ((other, theirs[2].pos), (c, con.tail_pos))]
+    for look, find in pairs:
+        env.look(*look)
+        env.find(*find)
+        await env.cycle()
+    await env.run(4)
+    asked += len(pairs)
+    env.check(env.looks_seen - looks_before == len(pairs),
+              f"{env.looks_seen - looks_before} persist answers beside the scheduler's")
+
+    env.check(env.finds_seen == asked, f"{env.finds_seen} scheduler look-up answers of {asked}")
+    env.ack_all(c)
+    env.ack_all(other)
+    env.rep_ready_rate = 1.0
     await env.drain()
     env.finish()
 

@@ -15,7 +15,7 @@ TESTS = ["admission_drops", "payload_buffer", "deadline_and_early_end", "resolve
          "gate_rejects", "abort_and_acks", "resolve_timeout", "host_messages", "random_mix",
          "open_and_bypass", "random_events", "random_small_regions",
          "report_rate", "one_descriptor_region", "full_region_of_two", "persist_lookup",
-         "freed_while_on_wire", "random_tiny_regions", "report_poison_edge",
+         "sched_lookup", "freed_while_on_wire", "random_tiny_regions", "report_poison_edge",
          "rewind_merge_equal", "gate_reject_full_two", "ready_while_filling",
          "rows_during_host_copy"]
 
