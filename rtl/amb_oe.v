@@ -238,6 +238,9 @@ module amb_oe (
   wire acc_look_valid;
   wire acc_look_found;
   wire [AMB_OE_DPOS_W-1:0] acc_look_desc;
+  wire acc_find_valid;
+  wire acc_find_found;
+  wire [AMB_OE_DPOS_W-1:0] acc_find_desc;
   wire [AMB_OE_CONNS-1:0] acc_gate_hold;
   wire [AMB_OE_CONNS*AMB_OE_SEQ_W-1:0] acc_gate_seq;
   wire [AMB_OE_CONNS-1:0] acc_group_open;
@@ -321,6 +324,9 @@ module amb_oe (
   wire sch_frm_first;
   wire sch_desc_rd;
   wire [AMB_OE_MDESC_AW-1:0] sch_desc_idx;
+  wire sch_find_valid;
+  wire [AMB_OE_CONN_W-1:0] sch_find_conn;
+  wire [AMB_OE_DPOS_W-1:0] sch_find_desc;
   wire sch_ev_valid;
   wire [AMB_OE_CONN_W-1:0] sch_ev_conn;
   wire [AMB_OE_KIND_W-1:0] sch_ev_kind;
@@ -328,6 +334,8 @@ module amb_oe (
   wire [AMB_OE_LEN_W-1:0] sch_ev_len;
   wire [AMB_OE_DPOS_W-1:0] sch_ev_desc;
   wire sch_ev_skip;
+  wire sch_ev_jump;
+  wire [AMB_OE_DPOS_W-1:0] sch_ev_to;
 
   // Transmitter outputs
   wire otx_idle;
@@ -646,6 +654,12 @@ module amb_oe (
       .acc_look_valid(acc_look_valid),
       .acc_look_found(acc_look_found),
       .acc_look_desc(acc_look_desc),
+      .sch_find_valid(sch_find_valid),
+      .sch_find_conn(sch_find_conn),
+      .sch_find_desc(sch_find_desc),
+      .acc_find_valid(acc_find_valid),
+      .acc_find_found(acc_find_found),
+      .acc_find_desc(acc_find_desc),
       .acc_gate_hold(acc_gate_hold),
       .acc_gate_seq(acc_gate_seq),
       .acc_group_open(acc_group_open),
@@ -743,6 +757,8 @@ module amb_oe (
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
       .sch_ev_skip(sch_ev_skip),
+      .sch_ev_jump(sch_ev_jump),
+      .sch_ev_to(sch_ev_to),
       .otx_end_valid(otx_end_valid),
       .otx_end_conn(otx_end_conn),
       .otx_end_kind(otx_end_kind),
@@ -837,6 +853,9 @@ module amb_oe (
       .acc_desc_row(acc_desc_row),
       .acc_desc_ready(acc_desc_ready),
       .acc_desc_sent(acc_desc_sent),
+      .acc_find_valid(acc_find_valid),
+      .acc_find_found(acc_find_found),
+      .acc_find_desc(acc_find_desc),
       .sch_frm_valid(sch_frm_valid),
       .sch_frm_kind(sch_frm_kind),
       .sch_frm_conn(sch_frm_conn),
@@ -851,13 +870,18 @@ module amb_oe (
       .sch_frm_first(sch_frm_first),
       .sch_desc_rd(sch_desc_rd),
       .sch_desc_idx(sch_desc_idx),
+      .sch_find_valid(sch_find_valid),
+      .sch_find_conn(sch_find_conn),
+      .sch_find_desc(sch_find_desc),
       .sch_ev_valid(sch_ev_valid),
       .sch_ev_conn(sch_ev_conn),
       .sch_ev_kind(sch_ev_kind),
       .sch_ev_seq(sch_ev_seq),
       .sch_ev_len(sch_ev_len),
       .sch_ev_desc(sch_ev_desc),
-      .sch_ev_skip(sch_ev_skip)
+      .sch_ev_skip(sch_ev_skip),
+      .sch_ev_jump(sch_ev_jump),
+      .sch_ev_to(sch_ev_to)
   );
 
   // Transmitter

@@ -198,7 +198,8 @@ module amb_oe_sched_chk (
       sch_find_conn == rd_conn && sch_find_desc == rd_pos);
   a_skip_live :
   assert property (@(posedge clk) disable iff (checks_off)
-      sch_ev_valid && sch_ev_skip && !sch_ev_jump |-> $past(acc_desc_valid) && $past(acc_desc_live));
+      sch_ev_valid && sch_ev_skip && !sch_ev_jump |->
+      $past(acc_desc_valid) && $past(acc_desc_live));
   a_jump_answer :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip && sch_ev_jump |->

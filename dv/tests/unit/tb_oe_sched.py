@@ -1206,8 +1206,9 @@ async def late_front_looking(dut):
         env.segment(a, env.cycle, ack=target.end())
         env.segment(other, env.cycle, ack=env.nxt[other])
         await env.settle()
-    assert env.looking and not [f for f in env.frames if f["conn"] == a
-                                and env.holding.get(f["cycle"] - 1) not in (None, a)]
+    held = [f for f in env.frames if env.holding.get(f["cycle"] - 1) is not None]
+    assert all(f["conn"] == env.holding[f["cycle"] - 1] and f["kind"] == K_DATA for f in held), \
+        f"frames chosen while a late front held: {held}"
 
 
 @cocotb.test()
