@@ -13,12 +13,16 @@ module amb_oe_conn_chk (
     input logic sch_ev_valid,
     input logic [3:0] sch_ev_conn,
     input logic sch_ev_skip,
+    input logic sch_ev_jump,
+    input logic [10:0] sch_ev_desc,
+    input logic [10:0] sch_ev_to,
     input logic [3:0] sch_ev_kind,
     input logic [31:0] sch_ev_seq,
     input logic [10:0] sch_ev_len,
     input logic acc_rewind_valid,
     input logic [3:0] acc_rewind_conn,
     input logic [15:0] acc_rewind_wait,
+    input logic [175:0] acc_head,
     input logic acc_reject_valid,
     input logic [3:0] acc_reject_conn,
     input logic [511:0] acc_snd_nxt,
@@ -36,6 +40,7 @@ module amb_oe_conn_chk (
     input logic [511:0] con_snd_ptr,
     input logic [511:0] con_snd_max,
     input logic [255:0] con_snd_wnd,
+    input logic [175:0] con_ptr_desc,
     input logic [175:0] con_send_limit,
     input logic [15:0] con_due_syn,
     input logic [15:0] con_due_fin,
@@ -55,6 +60,7 @@ module amb_oe_conn_chk (
     input logic [15:0] cn_abort_pend,
     input logic [31:0] cn_tmr_kind,
     input logic [15:0] cn_tmr_expired,
+    input logic [175:0] cn_head,
     input logic [15:0] cn_wire_ack,
     input logic [15:0] cn_wire_wupd,
     input logic [175:0] cn_rest_len,
@@ -295,6 +301,41 @@ module amb_oe_conn_chk (
     end
   end
 
+  // Skips with no other event of their connection in the cycle. A rewind, segment
+  // (fast retransmit, RST), frame end, timer expiry or host command can each move PTR.DESC
+  // too, and so can the walker freeing the descriptor at PTR.DESC.
+  logic [15:0] skip_alone;
+  logic [15:0] jump_met;
+  logic [15:0] skip_missed;
+  logic [15:0] jump_met_q;
+  logic [15:0] skip_missed_q;
+  logic [10:0] jump_to_q;
+  logic [175:0] con_ptr_desc_q;
+
+  always_comb begin
+    for (int c = 0; c < 16; c++) begin
+      skip_alone[c] = sch_ev_valid && sch_ev_skip && sch_ev_conn == c &&
+          !(acc_rewind_valid && acc_rewind_conn == c) && !(rcv_ev_valid && rcv_ev_conn == c) &&
+          !(otx_end_valid && otx_end_conn == c) && !(or_cmd_valid && or_cmd_conn == c) &&
+          !cn_tmr_expired[c] && !(con_ptr_desc[c*11+:11] == cn_head[c*11+:11] &&
+                                  acc_head[c*11+:11] != cn_head[c*11+:11]);
+      jump_met[c] = skip_alone[c] && sch_ev_jump && con_ptr_desc[c*11+:11] == sch_ev_desc;
+      skip_missed[c] = skip_alone[c] && con_ptr_desc[c*11+:11] != sch_ev_desc;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    jump_met_q <= checks_off ? 16'd0 : jump_met;
+    skip_missed_q <= checks_off ? 16'd0 : skip_missed;
+    jump_to_q <= sch_ev_to;
+    con_ptr_desc_q <= con_ptr_desc;
+  end
+
+  c_jump_skip_met :
+  cover property (@(posedge clk) disable iff (checks_off) |jump_met);
+  c_jump_skip_stale :
+  cover property (@(posedge clk) disable iff (checks_off) sch_ev_jump && |skip_missed);
+
   genvar g;
   generate
     for (g = 0; g < 16; g++) begin : g_conn
@@ -307,6 +348,15 @@ module amb_oe_conn_chk (
 
       a_state_legal :
       assert property (@(posedge clk) disable iff (checks_off) st <= 4'd8);
+
+      // A jump skip that still meets PTR.DESC moves it to sch_ev_to, and a skip of another
+      // position leaves it
+      a_jump_skip_target :
+      assert property (@(posedge clk) disable iff (checks_off)
+          ##1 jump_met_q[g] |-> con_ptr_desc[g*11+:11] == jump_to_q);
+      a_stale_skip_holds :
+      assert property (@(posedge clk) disable iff (checks_off)
+          ##1 skip_missed_q[g] |-> con_ptr_desc[g*11+:11] == con_ptr_desc_q[g*11+:11]);
 
       // Send variables in order
       a_una_le_max :
@@ -440,12 +490,16 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .sch_ev_valid(sch_ev_valid),
     .sch_ev_conn(sch_ev_conn),
     .sch_ev_skip(sch_ev_skip),
+    .sch_ev_jump(sch_ev_jump),
+    .sch_ev_desc(sch_ev_desc),
+    .sch_ev_to(sch_ev_to),
     .sch_ev_kind(sch_ev_kind),
     .sch_ev_seq(sch_ev_seq),
     .sch_ev_len(sch_ev_len),
     .acc_rewind_valid(acc_rewind_valid),
     .acc_rewind_conn(acc_rewind_conn),
     .acc_rewind_wait(acc_rewind_wait),
+    .acc_head(acc_head),
     .acc_reject_valid(acc_reject_valid),
     .acc_reject_conn(acc_reject_conn),
     .acc_snd_nxt(acc_snd_nxt),
@@ -463,6 +517,7 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .con_snd_ptr(con_snd_ptr),
     .con_snd_max(con_snd_max),
     .con_snd_wnd(con_snd_wnd),
+    .con_ptr_desc(con_ptr_desc),
     .con_send_limit(con_send_limit),
     .con_due_syn(con_due_syn),
     .con_due_fin(con_due_fin),
@@ -482,6 +537,7 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .cn_abort_pend(cn_abort_pend),
     .cn_tmr_kind(cn_tmr_kind),
     .cn_tmr_expired(cn_tmr_expired),
+    .cn_head(cn_head),
     .cn_wire_ack(cn_wire_ack),
     .cn_wire_wupd(cn_wire_wupd),
     .cn_rest_len(cn_rest_len),

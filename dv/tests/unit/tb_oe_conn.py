@@ -126,7 +126,7 @@ class Model:
         self.stats = {"reowed": 0, "reject_ack": 0, "length_admitted": 0, "length_read": 0,
                       "look_prio": 0, "look_rr": 0, "look_none": 0, "look_miss": 0,
                       "look_void": 0, "look_head": 0, "look_held": 0, "persist_held": 0,
-                      "look_wait": 0, "look_deferred": 0}
+                      "look_wait": 0, "look_deferred": 0, "jump": 0}
 
     @staticmethod
     def timer_want(state, una, ptr, snd_max, nxt, fits):
@@ -449,7 +449,10 @@ class Model:
             if tx and tx["conn"] == c and not aborted:
                 end = (tx["seq"] + tx["len"]) & MASK
                 if tx["skip"]:
-                    if s.pdesc == tx["desc"]:
+                    if s.pdesc == tx["desc"] and tx.get("jump"):
+                        s.pdesc = tx["to"]
+                        self.stats["jump"] += 1
+                    elif s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
                 elif tx["kind"] in (K_DATA, K_RESEND):
                     # A frame met by a rewind at or before its start is dropped and settles
@@ -731,6 +734,8 @@ class Bench:
         dut.sch_ev_len.value = tx.get("len", 0)
         dut.sch_ev_desc.value = tx.get("desc", 0)
         dut.sch_ev_skip.value = tx.get("skip", 0)
+        dut.sch_ev_jump.value = tx.get("jump", 0)
+        dut.sch_ev_to.value = tx.get("to", 0)
         rj = inp.get("reject")
         dut.acc_reject_valid.value = int(rj is not None)
         dut.acc_reject_conn.value = rj or 0
@@ -1367,6 +1372,102 @@ async def skips_and_ring_wrap(dut):
         await b.step({"tx": {"conn": 8, "kind": K_NONE, "seq": 0, "len": 0, "desc": other,
                              "skip": 1}})
         assert s.pdesc == 0x60D
+    await b.idle(5)
+
+
+def jump(c, desc, to):
+    """A skip of desc that takes PTR.DESC to the position to."""
+    return {"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": desc, "skip": 1, "jump": 1,
+            "to": to}
+
+
+@cocotb.test()
+async def jump_skip_moves_ptr_desc(dut):
+    """A jump skip that names PTR.DESC takes it to sch_ev_to, across the ring's end too. A
+    frame event and a plain skip leave sch_ev_to unread, and a jump that names another
+    position changes nothing."""
+    cfg = Config(tick=100, rto_init=100, rto_max=100)
+    cfg.log2 = [4] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[3] = 0x10C
+    await b.open(3)
+    s = b.conn(3)
+    assert s.pdesc == 0x10C
+
+    # Data frame with the jump fields set
+    seq = s.ptr
+    await b.step({"adm": {"conn": 3, "len": 20, "desc": s.pdesc},
+                  "tx": {"conn": 3, "kind": K_DATA, "seq": seq, "len": 20, "desc": 0x10C,
+                         "skip": 0, "jump": 1, "to": 0x508}})
+    assert s.pdesc == 0x10D and s.ptr == (seq + 20) & MASK
+
+    # Jump over the ring's end
+    await b.step({"tx": jump(3, 0x10D, 0x503)})
+    assert s.pdesc == 0x503 and b.model.stats["jump"] == 1
+
+    # Plain skip with a target
+    await b.step({"tx": {"conn": 3, "kind": K_NONE, "seq": 0, "len": 0, "desc": 0x503,
+                         "skip": 1, "jump": 0, "to": 0x10E}})
+    assert s.pdesc == 0x504
+
+    # The index with the other wrap bit, and positions PTR.DESC has left
+    for other in (0x104, 0x10D, 0x503):
+        await b.step({"tx": jump(3, other, 0x509)})
+        assert s.pdesc == 0x504
+    await b.idle(5)
+    assert s.pdesc == 0x504 and b.model.stats["jump"] == 1
+
+
+@cocotb.test()
+async def stale_jump_changes_nothing(dut):
+    """A jump skip of the position PTR.DESC held is dropped when the walker frees that
+    descriptor, a rewind moves PTR.DESC or a fast retransmit goes back in the same cycle."""
+    b = Bench(dut, Config(tick=50, rto_init=100, rto_max=200))
+    await b.start()
+
+    # Walker frees the descriptor at PTR.DESC
+    b.head[10] = 0x100
+    await b.open(10)
+    s = b.conn(10)
+    assert s.pdesc == 0x100
+    b.head[10] = 0x101
+    await b.step({"tx": jump(10, 0x100, 0x105)})
+    assert s.pdesc == 0x101
+
+    # Rewind to the first message at SND.PTR
+    b.head[6] = 0x200
+    await b.open(6)
+    s = b.conn(6)
+    await b.send(6, 100)
+    second = await b.admit_one(6, 50)
+    third = await b.admit_one(6, 50)
+    assert s.pdesc == second["desc"] == 0x201 and third["desc"] == 0x202
+    for m in (second, third):
+        b.rings[6][m["desc"] & INDEX].live = False
+    b.nxt[6] = second["seq"]
+    await b.step({"rewind": {"conn": 6, "seq": second["seq"], "desc": 0x203, "nxt_moved": True},
+                  "tx": jump(6, 0x201, 0x202)})
+    assert s.pdesc == 0x203 and s.ptr == second["seq"]
+
+    # Third duplicate acknowledgement
+    b.head[5] = 0x155
+    await b.open(5)
+    s = b.conn(5)
+    for _ in range(2):
+        await b.send(5, 20)
+    assert s.pdesc == 0x157
+    for _ in range(2):
+        await b.idle(4)
+        await b.step({"seg": b.segment(5)})
+    await b.idle(4)
+    await b.step({"seg": b.segment(5), "tx": jump(5, 0x157, 0x159)})
+    assert b.counts.get("fast") == 1 and s.pdesc == 0x155
+
+    # The next jump names the head and is taken
+    await b.step({"tx": jump(5, 0x155, 0x156)})
+    assert s.pdesc == 0x156
+    assert b.model.stats["jump"] == 1
     await b.idle(5)
 
 
@@ -2437,7 +2538,13 @@ class Accept:
         if m is None:
             return None
         if not m.live or not lt(s.una, m.end()):
-            return {"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc, "skip": 1}
+            skip = {"conn": c, "kind": K_NONE, "seq": 0, "len": 0, "desc": s.pdesc, "skip": 1}
+            # Half the removed ones are passed as after a look-up, with a jump to the first
+            # live descriptor
+            found = self.b.search(c, s.pdesc) if not m.live else None
+            if found is not None and self.rng.random() < 0.5:
+                skip.update(jump=1, to=found)
+            return skip
         return {"conn": c, "kind": self.rng.choice([K_DATA, K_RESEND]), "seq": m.seq,
                 "len": m.len, "desc": s.pdesc, "skip": 0}
 
