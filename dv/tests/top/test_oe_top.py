@@ -139,3 +139,11 @@ def test_oe_persist_removed(testcase, seed):
 ])
 def test_oe_persist_late(testcase, seed):
     run_oe_top("tb_oe_persist_late", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("message_behind_a_removed_run/n=60", 91),
+    ("message_behind_a_removed_run/n=400", 92),
+])
+def test_oe_removed_run(testcase, seed):
+    run_oe_top("tb_oe_removed_run", testcase, seed)
