@@ -647,3 +647,19 @@ OE-13) was reviewed the same way, and OE-15 to OE-18 are that review's rows.
      - A running persist timer holds the connection's class 2 wait at zero, because it has
        nothing to send.
      - random ``persist_behind_cancelled_groups``; unit ``probe_behind_removed``
+   * - OE-20
+     - A message at SND.PTR behind 60 removed descriptors, with the peer's acknowledgement
+       of the frame before it still out. The scheduler stepped over them one read every 5
+       cycles, the connection's class 2 wait passed ``WAIT_BOUND``, and as the late front
+       it held the whole transmitter. The message left 306 cycles after the frame before
+       it, a first transmission of another connection on the idle wire waited 160 cycles
+       and an acknowledgement 139. With 400 removed descriptors the figures were 2,006,
+       1,660 and 1,639.
+     - High
+     - A read that returns a descriptor that is not live starts a look-up of the live
+       flops, and one skip moves ``PTR.DESC`` to the first live descriptor, so the message
+       is found in about 14 cycles however many removed descriptors lie before it. A
+       class 2 front whose candidate is not held holds nothing back.
+     - ``message_behind_a_removed_run`` (60 and 400); unit ``removed_run_lookup``,
+       ``late_front_looking``, ``late_front_held``, ``lookup_answer_dropped``,
+       ``sched_lookup``, ``jump_skip_moves_ptr_desc``; the pipeline model

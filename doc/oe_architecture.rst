@@ -754,7 +754,7 @@ no class 2 candidate of another connection, since the reads serve the front. Onc
 candidate is held, only that frame can be chosen. So a connection still looking for its
 frame never holds the wire while other frames are due, and the frames that go ahead of it
 are those chosen while its reads and look-up are in flight, usually one, since they take
-about 13 cycles and the shortest frame 21. The front leaves the queue one cycle after its late flag clears, and nothing
+about 14 cycles and the shortest frame 21. The front leaves the queue one cycle after its late flag clears, and nothing
 is chosen in that cycle. A queued wait that is not at the front is not cleared when
 nothing is due, which keeps its place until its turn. The queue front, the late flags and the
 candidate's state are flops, so the choice gains only a mask ahead of each round robin pick
@@ -805,7 +805,7 @@ made the connection stale since the read left, it is in a state that sends data,
   ``sch_ev_to``, and no descriptor found counts as an answer that is not sendable.
 
 The connection's next read is then of the found descriptor, so the message at SND.PTR is
-found with two reads and one look-up, about 13 cycles, however many removed descriptors lie
+found with two reads and one look-up, about 14 cycles, however many removed descriptors lie
 before it. The descriptors that the skip passes were not live when the look-up searched, and
 none of them can be live again before the walker frees it, because admissions land only at
 the ring tail, beyond the found one. When the walker frees the descriptor at ``PTR.DESC``,

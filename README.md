@@ -516,6 +516,7 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Latency, first beat to /S/ | at most 4 cycles when the transmitter is idle, the connection has no backlog and the window admits the message | 4 cycles in all 216 cases of the sweep: lengths 1 to 1,460 bytes, connections 0, 5, 10 and 15, VLAN on and off, first beats 0 to 7 cycles after the previous frame's /T/ | `make test` (`test_oe_perf[latency_sweep]`) |
 | Throughput, send | back-to-back 8-byte messages on any mix of connections leave at line rate with the minimum gap while minimum-size frames arrive at line rate and every acknowledgement is processed | 240 messages on 6 connections at 100% of line rate with every gap 14 bytes, while 260 acknowledgement frames filled 99% of the receive port; every message ended `ACKED` | `make test` (`test_oe_perf[throughput_send]`) |
 | Throughput, receive | received data reaches a consumer that is always ready at line rate | 35,544 bytes in 108 segments of 6 and 1,460 bytes on one and three connections, with the receive port 97% busy, all delivered in order; the smallest window advertised was 2,504 bytes | `make test` (`test_oe_perf[throughput_receive]`) |
+| Message behind removed descriptors | found in a bounded time however many removed descriptors lie before it, and a connection still looking for its frame never holds the wire while other frames are due (Scheduling) | with 60 and with 400 cancelled descriptors before the message at SND.PTR: the message's /S/ 35 cycles after the previous frame's /S/ (its /T/ at 31, then the shortest gap), another connection's message 4 cycles from first beat to /S/, and an acknowledgement owed on that connection 34 cycles after its peer's segment began; the same figures for both | `make test` (`test_oe_removed_run`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,436 of 3,463) and 99.2% of branches (4,027 of 4,060); the engine has no cover points of its own yet | `make coverage` |
@@ -550,10 +551,10 @@ minutes in both models.
 | Full-size timing not measured | `make synth-oe` has not finished: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when it was stopped. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
 | First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
-| A late class 2 frame can leave the wire idle | While the front of the late queue is a class 2 wait, only that connection's descriptor read may start, so the wire can idle for up to about 8 cycles until its read returns, and 5 cycles more for each removed descriptor that the scheduler steps over before a message it can send. A connection whose persist timer runs holds its class 2 wait at zero, so removed descriptors in front of a message outside the window no longer hold the wire. Waits that pass the bound in the same cycle enter the queue lowest number first. |
 | The engine model leaves some rules out | The model does not refuse a FIN while every segment descriptor is in use, does not abort at `RETRY_LIMIT`, does not restart the duplicate acknowledgement row on a non-duplicate acknowledgement equal to SND.UNA, and has no rule for a gate reject that matches no queue entry. Owed acknowledgements and window updates are bounded in time only by the tests written for them, and a frame that started up to 16 cycles before an owed event is taken as settling it. |
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
+| Acknowledged descriptors are passed one read each | After a go-back, `PTR.DESC` starts at the walker's head, and each descriptor before SND.UNA whose report has not yet been taken is live, so the scheduler passes it with a read of its own, about 5 cycles each, before the resend. The walker frees such descriptors one a cycle as their reports are taken, and `PTR.DESC` follows the head, so the walk is short while the report port is taken promptly. The connection holds nothing back while it looks. This follows from the design and has not been measured. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
