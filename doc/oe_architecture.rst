@@ -152,8 +152,10 @@ live, so it is passed one position at a time.
 
 - A data frame of descriptor d moves SND.PTR to the message's end and ``PTR.DESC`` to d + 1,
   but SND.PTR only forward and ``PTR.DESC`` only while it still equals d. SND.MAX follows
-  every frame event. A skip moves ``PTR.DESC`` only while it still equals the skipped
-  position, to the next position, or to ``sch_ev_to`` when ``sch_ev_jump`` is set.
+  every frame event. A skip moves ``PTR.DESC`` to the next position only while it still
+  equals the skipped position. A jump (``sch_ev_jump``) moves it to ``sch_ev_to`` while it lies
+  in ring order at or after ``sch_ev_desc`` and before ``sch_ev_to``, because the walker may
+  have moved it forward over the removed descriptors since the look-up.
 - A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
   SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
   rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
@@ -797,20 +799,25 @@ made the connection stale since the read left, it is in a state that sends data,
   class 2 wait clears.
 - Live and ending at or before SND.UNA (acknowledged after a go-back): a skip to the next
   position.
-- Not live (removed, or freed in the return cycle): a look-up from that position on
-  ``sch_find_*``. ``amb_oe_accept`` answers exactly 3 cycles later on ``acc_find_*`` with the
-  first live descriptor from that position on and before the ring tail, found in the live
-  flops as the persist look-up finds its answer. If the look-up is still current when the
-  answer comes, a found descriptor gives a skip with ``sch_ev_jump`` set and its position in
-  ``sch_ev_to``, and no descriptor found counts as an answer that is not sendable.
+- Not live (removed, or freed meanwhile): a look-up from that position on ``sch_find_*``,
+  also when ``PTR.DESC`` no longer equals it. ``amb_oe_accept`` answers exactly 3 cycles
+  later on ``acc_find_*`` with the first live descriptor from that position on and before
+  the ring tail, found in the live flops as the persist look-up finds its answer. A found
+  descriptor gives a skip with ``sch_ev_jump`` set, the read position in ``sch_ev_desc`` and
+  the found one in ``sch_ev_to``, unless the connection went stale or left the states that
+  send data in the meantime. No descriptor found counts as an answer that is not sendable
+  while the look-up is current.
 
 The connection's next read is then of the found descriptor, so the message at SND.PTR is
 found with two reads and one look-up, about 14 cycles, however many removed descriptors lie
 before it. The descriptors that the skip passes were not live when the look-up searched, and
 none of them can be live again before the walker frees it, because admissions land only at
-the ring tail, beyond the found one. When the walker frees the descriptor at ``PTR.DESC``,
-``PTR.DESC`` follows the head and ``amb_oe_conn`` drops the skip. A skip is not sent in a
-cycle that chooses a frame, and the connection is then read again. Acknowledged
+the ring tail, beyond the found one. The walker frees removed descriptors one at a time as
+their reports are taken, and ``PTR.DESC`` follows its head, so over a long run it moves
+during nearly every read and look-up. ``amb_oe_conn`` therefore applies a jump wherever
+``PTR.DESC`` lies in the passed span, and drops it only when ``PTR.DESC`` has left the span
+(a rewind to the ring tail, a go-back behind it, or the head past the found descriptor).
+A skip is not sent in a cycle that chooses a frame, and the connection is then read again. Acknowledged
 descriptors are passed one read each, because they are live. The walker frees them as
 their reports are taken, and ``PTR.DESC`` then follows the head past them.
 

@@ -770,6 +770,20 @@ module amb_oe_conn (
   wire [SW-1:0] tx_conn_nxt = acc_snd_nxt[sch_ev_conn*SW+:SW];
   wire tx_end_before_nxt = seq_lt(tx_end, tx_conn_nxt);
 
+  // A jump passes positions from sch_ev_desc up to sch_ev_to, none of them live when the
+  // look-up searched. The walker may have moved PTR.DESC forward among them since, so a
+  // jump applies to any PTR.DESC inside that span.
+  wire [AMB_OE_LOG2_W-1:0] jump_log2 = or_mdesc_log2[sch_ev_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+  wire [PW-1:0] jump_span = pos_dist(sch_ev_desc, sch_ev_to, jump_log2);
+  wire [3:0] jump_over;
+
+  assign jump_over[PD_START] =
+      pos_dist(sch_ev_desc, con_ptr_desc[sch_ev_conn*PW+:PW], jump_log2) < jump_span;
+  assign jump_over[PD_HEAD] =
+      pos_dist(sch_ev_desc, acc_head[sch_ev_conn*PW+:PW], jump_log2) < jump_span;
+  assign jump_over[PD_REWIND] = pos_dist(sch_ev_desc, acc_rewind_desc, jump_log2) < jump_span;
+  assign jump_over[PD_LATE] = 1'b0;
+
   integer c;
 
   always @* begin
@@ -1121,7 +1135,7 @@ module amb_oe_conn (
       frame_dropped = rewound && tx_from_rewind;
       if (sch_ev_valid && sch_ev_conn == c[CW-1:0] && !aborted) begin
         if (sch_ev_skip) begin
-          if (pdesc_is_tx[pdesc_src]) begin
+          if (sch_ev_jump ? jump_over[pdesc_src] : pdesc_is_tx[pdesc_src]) begin
             pdesc = sch_ev_jump ? sch_ev_to : tx_desc_next;
             pdesc_src = PD_LATE;
           end

@@ -369,7 +369,11 @@ module amb_oe_sched (
   wire pf_current = !pf_killed && !stale[pf_conn] && data_state(pf_st) && pf_ptr_desc == pf_pos;
   wire pf_skip = pf_return && pf_current && acc_desc_live && !seq_lt(pf_una, rd_end);
   wire pf_open = pf_return && pf_current && acc_desc_live && seq_lt(pf_una, rd_end);
-  wire pf_find = pf_return && pf_current && !acc_desc_live;
+  // The walker frees removed descriptors one by one and PTR.DESC follows its head, which
+  // would void every read and look-up of a long run. A jump is therefore kept while
+  // PTR.DESC moved, and amb_oe_conn applies it wherever PTR.DESC now lies in the run.
+  wire pf_steady = !pf_killed && !stale[pf_conn] && data_state(pf_st);
+  wire pf_find = pf_return && pf_steady && !acc_desc_live;
   wire rd_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], acc_desc_seq);
   wire pf_sendable = acc_desc_ready && !rd_gate && fits_window(
       acc_desc_seq, acc_desc_len, pf_una, pf_wnd
@@ -379,7 +383,7 @@ module amb_oe_sched (
 
   // Look-up answer, current under the same terms as a read
   wire pf_answer = (pf_state == PF_FIND) && acc_find_valid;
-  wire pf_jump = pf_answer && pf_current && acc_find_found;
+  wire pf_jump = pf_answer && pf_steady && acc_find_found;
   wire pf_lost = pf_answer && pf_current && !acc_find_found;
 
   wire pf_gate = acc_gate_hold[pf_conn] && !seq_lt(acc_gate_seq[pf_conn*SW+:SW], pf_seq);

@@ -19,3 +19,21 @@ function [AMB_OE_DPOS_W-1:0] pos_next;
                 (index & ~mask) | ((index + 1'b1) & mask)};
   end
 endfunction
+
+// Steps from position a forward to position b in ring order, in a region of 2^log2
+function [AMB_OE_DPOS_W-1:0] pos_dist;
+  input [AMB_OE_DPOS_W-1:0] a;
+  input [AMB_OE_DPOS_W-1:0] b;
+  input [AMB_OE_LOG2_W-1:0] log2;
+  reg [AMB_OE_DPOS_W-1:0] lap;
+  reg [AMB_OE_DPOS_W-1:0] place_a;
+  reg [AMB_OE_DPOS_W-1:0] place_b;
+  begin
+    lap = {{(AMB_OE_DPOS_W - 1) {1'b0}}, 1'b1} << log2;
+    place_a = ({AMB_OE_DPOS_W{a[AMB_OE_MDESC_AW]}} & lap) |
+        ({1'b0, a[AMB_OE_MDESC_AW-1:0]} & (lap - 1'b1));
+    place_b = ({AMB_OE_DPOS_W{b[AMB_OE_MDESC_AW]}} & lap) |
+        ({1'b0, b[AMB_OE_MDESC_AW-1:0]} & (lap - 1'b1));
+    pos_dist = (place_b - place_a) & ((lap << 1) - 1'b1);
+  end
+endfunction
