@@ -86,6 +86,12 @@ GATE_QUEUE = DEFS["AMB_OE_GATE_QUEUE"]
 RAW_RX_BYTES = 2048
 HEADER_CYCLES = 16
 TIMER_SCAN = 40
+# Cycles from the model's edge of an event to the connection unit applying it: a received
+# segment after its /T/, a rewind from amb_oe_accept, and a frame event around its /S/
+SEGMENT_LAG = 16
+REWIND_LAG = 18
+FRAME_LEAD = 4
+FRAME_LAG = 2
 # The connection unit applies a segment some cycles after the model, and a probe owed on an
 # idle transmitter needs a few cycles to reach /S/
 PERSIST_LAG = 24
@@ -305,7 +311,10 @@ class Conn:
         self.state_edge = 0
         self.open_edge = 0
         self.abort_edge = None
-        self.fast_retransmit_due = False
+        self.timer = None
+        self.timer_stop = None
+        self.rto_high = 0
+        self.go_backs = []
         self.controls = []
         self.ack_owed = None
         self.update_owed = None
@@ -412,6 +421,28 @@ def parse_frame(data):
     return out
 
 
+class Timer:
+    """A running retransmission timer, loaded at some edge from low to high with a count of
+    ticks from ticks to ticks_high."""
+
+    def __init__(self, low, high, ticks, ticks_high):
+        self.low = low
+        self.high = high
+        self.ticks = ticks
+        self.ticks_high = ticks_high
+
+
+class GoBack:
+    """A timeout or fast retransmit that set SND.PTR back at some edge from low to high and
+    whose resend the model has not yet seen. sure is False for a timeout that may not have
+    happened, which is counted in possible["RTO"] until its resend shows it."""
+
+    def __init__(self, low, high, sure=True):
+        self.low = low
+        self.high = high
+        self.sure = sure
+
+
 class GateEntry:
     def __init__(self, session, seq, good, first_good, message, edge):
         self.conn = message.conn
@@ -444,6 +475,7 @@ class OeModel:
         self.conns = [Conn(c) for c in range(CONNS)]
         self.counters = dict.fromkeys(COUNTERS, 0)
         self.possible = dict.fromkeys(COUNTERS, 0)
+        self.read_doubt = {}
         self.irq_status = 0
         self.cmd_busy_until = None
         self.drop_queue = collections.deque()
@@ -485,8 +517,13 @@ class OeModel:
             self.stage[(addr - REG["CONN_STAGE"]) // 4] = value
             return 0
         if name == "CNT_CLEAR":
+            self._timers_to(edge)
             self.counters = dict.fromkeys(COUNTERS, 0)
             self.possible = dict.fromkeys(COUNTERS, 0)
+            # A timeout counted before the clear still explains its resend
+            for c in self.conns:
+                for go in c.go_backs:
+                    go.sure = True
             return 0
         if name == "CONN_CMD":
             return self.command(edge, value & 0xF, (value >> 8) & 7)
@@ -550,7 +587,11 @@ class OeModel:
             return self.live_word(edge, int(name[4:]))
         if name.startswith("CNT"):
             counter = COUNTERS[int(name[3:])]
-            if self.possible[counter]:
+            self._timers_to(edge)
+            # A timer in the middle of its expiry window may have expired
+            self.read_doubt = {"RTO": sum(1 for c in self.conns if c.timer is not None
+                                          and self._expiry(c.timer)[0] <= edge)}
+            if self.possible[counter] + self.read_doubt.get(counter, 0):
                 return self.counters[counter] & MASK32, 0, 0
             return self.counters[counter] & MASK32, 0, MASK32
         if name == "HMSG_STATUS":
@@ -614,6 +655,7 @@ class OeModel:
         if self.cmd_busy_until is not None and edge <= self.cmd_busy_until:
             return 1
         c = self.conns[conn]
+        self._timers_to(edge)
         refused = self._command(edge, c, cmd)
         if not refused:
             self.cmd_busy_until = edge + CMD_CYCLES
@@ -650,7 +692,7 @@ class OeModel:
             c.rx_segments = []
             c.snd_una = c.snd_max = c.iss
             c.snd_nxt = c.snd_ptr = seq_add(c.iss, 1)
-            c.rto = self.regs["RTO_INIT"]
+            c.rto = c.rto_high = self.regs["RTO_INIT"]
             c.open_edge = edge
             c.edge_history = [(edge, c.snd_una)]
             self.set_state(c, SYN_SENT, edge)
@@ -672,6 +714,7 @@ class OeModel:
         return True
 
     def abort(self, c, edge, send_rst):
+        self._timer_stop(c, edge, SEGMENT_LAG)
         for m in c.messages:
             if m.live:
                 self._end(m, ABORTED, edge)
@@ -735,6 +778,7 @@ class OeModel:
 
     # Resolves, timeouts and rewinds
     def resolve(self, edge, group, commit):
+        self._timers_to(edge)
         covered = []
         for c in self.conns:
             if c.group != group:
@@ -788,6 +832,7 @@ class OeModel:
                 c.snd_nxt = seq_add(c.snd_nxt, m.length)
             c.snd_ptr = seq_min(c.snd_ptr, first)
             c.snd_max = seq_min(c.snd_max, first)
+            self._timer_moved(c, edge, REWIND_LAG, restart=False)
             reopened = [m for m in later if m.spec and m.group == group and not m.resolved]
             if reopened:
                 c.group = group
@@ -814,6 +859,7 @@ class OeModel:
         c.snd_nxt = first
         c.snd_ptr = seq_min(c.snd_ptr, first)
         c.snd_max = seq_min(c.snd_max, first)
+        self._timer_moved(c, edge, REWIND_LAG, restart=False)
 
     def gate_reject(self, edge, session, seq, tcp=True):
         """Return 'rewind', 'ignored' or None for a reject beat taken at edge, and leave
@@ -821,6 +867,7 @@ class OeModel:
         self.last_match = None
         if not self.ready(edge) or not tcp or not self.regs["CTRL"] & 1:
             return None
+        self._timers_to(edge)
         window = self.regs["GATE_WINDOW"]
         while self.gate_queue and self.gate_queue[0].edge + window <= edge:
             self.gate_queue.popleft()
@@ -957,6 +1004,7 @@ class OeModel:
     def tx_frame(self, start, fcs_edge, end, body, good):
         """Check a frame seen on the transmit port and apply it. body is every byte from the
         destination address up to the FCS. Return a list of problems."""
+        self._timers_to(end + 1)
         first = self.reset_edge if self.last_tx_end is None else self.last_tx_end + 1
         problems = self._persist_gap(first, start - 1)
         self.last_tx_end = end
@@ -1198,23 +1246,11 @@ class OeModel:
         self.count("TX_DATA" if first else "TX_RESEND")
         if not good:
             self.count("TX_POISONED")
-        # A resend that does not continue from SND.PTR is a rewind, by a third duplicate
-        # acknowledgement when one is due and by a timeout otherwise
+        # A resend that does not continue from SND.PTR shows a go-back
         live_at_start = m.live or (m.reason == ACKED and m.end_edge > start)
-        continued, doubtful = self._continues(c, m, start)
-        rewound = not first and live_at_start and not m.resend_due and not continued
-        if not first and live_at_start and not m.resend_due and continued and doubtful:
-            self.possible["RTO"] += 1
-        if rewound:
-            if c.fast_retransmit_due:
-                c.fast_retransmit_due = False
-            elif c.maybe_fast is not None and c.maybe_fast <= start:
-                # Duplicates that met a frame on the wire may have made it either
-                self.possible["RTO"] += 1
-                self.possible["FAST_RETRANSMIT"] += 1
-                c.maybe_fast = None
-            else:
-                self.timeout_seen(c, start)
+        rewound = not first and live_at_start and not m.resend_due \
+            and not self._continues(c, m, start)
+        self._go_back_seen(c, start, rewound)
         if good:
             m.resend_due = False
             m.good_frames += 1
@@ -1222,6 +1258,8 @@ class OeModel:
             c.snd_ptr = m.end_seq
             if seq_lt(c.snd_max, m.end_seq):
                 c.snd_max = m.end_seq
+            if c.timer is None and seq_lt(c.snd_una, c.snd_max):
+                self._timer_armed(c, start)
         elif rewound and seq_lt(c.snd_una, c.snd_ptr):
             # The model learns of a go-back only now, so an acknowledgement of m that came
             # during the frame did not move SND.PTR, which the go-back had put behind it
@@ -1244,27 +1282,123 @@ class OeModel:
         """Whether a resend of m continues from SND.PTR as it stood when the frame was
         chosen, that is, m held SND.PTR then. The frame was chosen after the one before it
         on the port started. A partial acknowledgement can leave SND.PTR inside m, and m
-        then goes again whole. Such a resend that starts a timeout or more after the
-        acknowledgement may also have been a timeout, which the model cannot tell apart,
-        so the second value says the RTO count may be one higher."""
+        then goes again whole."""
         chosen = start - CHOICE_LAG
         if self.tx_log:
             chosen = max(chosen, self.tx_log[-1][0])
-        inside = [(edge, value) for edge, value in
-                  self.held_between(c.ptr_history, chosen, start)
-                  if seq_le(m.seq, value) and seq_lt(value, m.end_seq)]
-        if m.seq == c.snd_ptr or any(value == m.seq for _, value in inside):
-            return True, False
-        if not inside:
-            return False, False
-        rto = c.rto * self.regs["TICK_PERIOD"]
-        return True, start - max(edge for edge, _ in inside) >= rto
+        return m.seq == c.snd_ptr or any(
+            seq_le(m.seq, value) and seq_lt(value, m.end_seq)
+            for value in self.values_between(c.ptr_history, chosen, start))
 
-    def timeout_seen(self, c, edge):
-        """A resend of the message at SND.UNA with nothing else to explain it."""
+    # Retransmission timer and go-backs
+    def _expiry(self, timer):
+        """Earliest and latest edge of a timer's expiry."""
+        period = self.regs["TICK_PERIOD"]
+        return (timer.low + timer.ticks * period,
+                timer.high + (timer.ticks_high + 1) * period + TIMER_SCAN)
+
+    def _timers_to(self, edge):
+        """Take every timeout that has certainly happened before edge."""
+        for c in self.conns:
+            while c.timer is not None:
+                low, high = self._expiry(c.timer)
+                if high >= edge:
+                    break
+                self._expired(c, low, high)
+
+    def _expired(self, c, low, high):
+        """A retransmission timeout at some edge from low to high. Return whether it counted
+        and set SND.PTR back."""
+        c.timer = None
+        if c.retries >= self.regs["RETRY_LIMIT"]:
+            self.abort(c, low, send_rst=True)
+            return False
         self.count("RTO")
         c.retries += 1
         c.rto = min(2 * c.rto, self.regs["RTO_MAX"])
+        c.rto_high = min(2 * c.rto_high, self.regs["RTO_MAX"])
+        c.go_backs.append(GoBack(low, high))
+        c.timer = Timer(low, high, c.rto, c.rto_high)
+        return True
+
+    def _timer_armed(self, c, start):
+        """A frame that started at edge start moved SND.MAX past SND.UNA with no timer
+        running. An acknowledgement that the model saw stop the timer while the frame was
+        on its way restarted it in the engine instead. A rewind does not, because it
+        leaves that frame's message in flight."""
+        low, high = start - FRAME_LEAD, start + FRAME_LAG
+        if c.timer_stop is not None and c.timer_stop[1] > low:
+            low, high = max(low, c.timer_stop[0]), max(high, c.timer_stop[1])
+        c.timer = Timer(low, high, c.rto, c.rto_high)
+
+    def _timer_moved(self, c, edge, lag, restart=True):
+        """SND.UNA or SND.MAX moved at edge, and the connection unit applies it within lag
+        cycles. An acknowledgement that moves SND.UNA restarts the timer, and the timer
+        stops when nothing is left in flight."""
+        running = c.state != CLOSED and seq_lt(c.snd_una, c.snd_max)
+        if running and not restart:
+            return
+        self._timer_stop(c, edge, lag, doubled=not restart)
+        if restart:
+            c.timer_stop = (edge, edge + lag)
+        if running:
+            c.timer = Timer(edge, edge + lag, c.rto, c.rto_high)
+
+    def _timer_stop(self, c, edge, lag, doubled=True):
+        """The timer stops within lag cycles of edge. doubled says that a timeout just
+        before would leave the timeout doubled, which an acknowledgement resets."""
+        if c.timer is not None:
+            low, high = self._expiry(c.timer)
+            if low <= edge + lag:
+                # It may have expired first, and only a resend can tell
+                self.possible["RTO"] += 1
+                c.go_backs.append(GoBack(low, min(high, edge + lag), sure=False))
+                if doubled:
+                    c.rto_high = min(2 * c.rto_high, self.regs["RTO_MAX"])
+        c.timer = None
+        c.timer_stop = None
+
+    def _go_back_seen(self, c, start, rewound):
+        """A data frame, SYN or FIN of c started at edge start. A rewound one is the resend
+        of a go-back, and any one chosen after a go-back settles it."""
+        after = [go for go in c.go_backs if start <= go.high + FRAME_LEAD + FRAME_LAG]
+        if not rewound:
+            c.go_backs = after
+            return
+        # A go-back that may have come after the frame was chosen needs a resend of its own,
+        # unless none came before
+        before = [go for go in c.go_backs if go not in after]
+        if not before:
+            before = [go for go in after if go.low <= start][:1]
+        c.go_backs = [go for go in c.go_backs if go not in before]
+        if any(go.sure for go in before):
+            return
+        if c.timer is not None and self._expiry(c.timer)[0] <= start:
+            low, high = self._expiry(c.timer)
+            if self._expired(c, low, min(high, start)):
+                c.go_backs.pop()
+        elif before:
+            # A timeout that may have happened before an acknowledgement did
+            self.possible["RTO"] = max(0, self.possible["RTO"] - 1)
+            self.count("RTO")
+            c.retries += 1
+        elif c.maybe_fast is not None and c.maybe_fast <= start:
+            # Duplicates that met a frame on the wire may have made it either
+            self.possible["RTO"] += 1
+            self.possible["FAST_RETRANSMIT"] += 1
+            c.maybe_fast = None
+        else:
+            self.timeout_seen(c, start)
+
+    def timeout_seen(self, c, edge):
+        """A go-back shown by a resend at edge that no timeout or fast retransmit the model
+        knows of explains, so a timeout the model did not see coming."""
+        self.count("RTO")
+        c.retries += 1
+        c.rto = min(2 * c.rto, self.regs["RTO_MAX"])
+        c.rto_high = min(2 * c.rto_high, self.regs["RTO_MAX"])
+        if c.timer is not None:
+            c.timer = Timer(edge - CHOICE_LAG, edge, c.rto, c.rto_high)
 
     def tx_control_frame(self, c, kind, seq, start):
         problems = []
@@ -1275,10 +1409,11 @@ class OeModel:
             if seq != c.iss:
                 problems.append("SYN seq 0x%x, ISS 0x%x" % (seq, c.iss))
             c.syn_frames += 1
-            if c.syn_frames > 1:
-                self.timeout_seen(c, start)
+            self._go_back_seen(c, start, c.syn_frames > 1)
             if c.state == SYN_SENT:
                 c.snd_max = seq_add(c.iss, 1)
+                if c.timer is None:
+                    self._timer_armed(c, start)
         elif kind == "FIN":
             if not c.fin_wanted:
                 problems.append("FIN on conn %d without CLOSE" % c.index)
@@ -1288,10 +1423,12 @@ class OeModel:
                 problems.append("FIN seq 0x%x, end of the admitted data 0x%x" % (
                     seq, c.fin_seq))
             c.fin_frames += 1
-            if c.fin_frames > 1:
-                self.timeout_seen(c, start)
+            # A FIN that follows resent data continues from SND.PTR
+            self._go_back_seen(c, start, c.fin_frames > 1 and c.snd_ptr != c.fin_seq)
             c.snd_max = seq_add(c.fin_seq, 1)
             c.snd_ptr = c.snd_max
+            if c.timer is None and seq_lt(c.snd_una, c.snd_max):
+                self._timer_armed(c, start)
         elif kind == "RST":
             if c.rst_seq is not None and seq != c.rst_seq:
                 problems.append("RST seq 0x%x, SND.MAX 0x%x" % (seq, c.rst_seq))
@@ -1408,7 +1545,7 @@ class OeModel:
     def counter_range(self, name):
         """Lowest and highest value a counter may read."""
         low = self.counters[name]
-        return low, (low + self.possible[name]) & MASK32
+        return low, (low + self.possible[name] + self.read_doubt.get(name, 0)) & MASK32
 
     def rx_frame(self, edge, data, mac_ok=True, airborne=()):
         """Apply a received frame at the edge of its last word. Return what happened.
@@ -1491,6 +1628,7 @@ class OeModel:
 
     def segment(self, edge, c, seq, ack, flags, window, payload, mss=None, airborne=False):
         """Apply a segment that passed every check to its connection."""
+        self._timers_to(edge)
         if c.state == SYN_SENT:
             if {"S", "A"} <= flags and "R" not in flags and ack == seq_add(c.iss, 1):
                 c.irs = seq
@@ -1498,6 +1636,7 @@ class OeModel:
                 c.snd_una = ack
                 c.snd_ptr = seq_add(c.iss, 1) if seq_lt(c.snd_ptr, ack) else c.snd_ptr
                 c.snd_wnd, c.wl1, c.wl2 = window, seq, ack
+                self._timer_moved(c, edge, SEGMENT_LAG)
                 c.peer_mss = mss if mss is not None else DEFAULT_PEER_MSS
                 c.rcv_history.append((edge, c.rcv_nxt))
                 c.edge_history.append((edge, seq_add(c.snd_una, c.snd_wnd)))
@@ -1534,8 +1673,9 @@ class OeModel:
             if seq_lt(c.snd_una, ack):
                 c.snd_una = ack
                 c.una_edge = edge
-                c.rto = self.regs["RTO_INIT"]
+                c.rto = c.rto_high = self.regs["RTO_INIT"]
                 c.retries = 0
+                self._timer_moved(c, edge, SEGMENT_LAG)
                 c.dup_count = 0
                 c.airborne_dups = 0
                 if not airborne:
@@ -1553,7 +1693,7 @@ class OeModel:
                     c.dup_count += 1
                     if c.dup_count == 3:
                         self.count("FAST_RETRANSMIT")
-                        c.fast_retransmit_due = True
+                        c.go_backs.append(GoBack(edge, edge + SEGMENT_LAG))
                 elif plain and airborne:
                     # The engine counts it if the frame on the wire already moved its SND.MAX
                     self.possible["DUP_ACKS"] += 1
@@ -1561,6 +1701,7 @@ class OeModel:
                     if c.dup_count + c.airborne_dups == 3:
                         c.maybe_fast = edge
                 else:
+                    c.dup_count = 0
                     c.airborne_dups = 0
             if seq_le(c.snd_una, ack) and (seq_lt(c.wl1, seq) or
                                            (c.wl1 == seq and seq_le(c.wl2, ack))):
