@@ -139,3 +139,12 @@ def test_oe_persist_removed(testcase, seed):
 ])
 def test_oe_persist_late(testcase, seed):
     run_oe_top("tb_oe_persist_late", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("removed_run_stress", 100),
+    ("removed_run_stress", 102),
+    ("removed_run_stress", 104),
+])
+def test_oe_removed_stress(testcase, seed):
+    run_oe_top("tb_oe_removed_stress", testcase, seed)
