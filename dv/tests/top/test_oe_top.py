@@ -147,3 +147,12 @@ def test_oe_persist_late(testcase, seed):
 ])
 def test_oe_removed_run(testcase, seed):
     run_oe_top("tb_oe_removed_run", testcase, seed)
+
+
+@pytest.mark.parametrize("testcase,seed", [
+    ("removed_run_stress", 100),
+    ("removed_run_stress", 102),
+    ("removed_run_stress", 104),
+])
+def test_oe_removed_stress(testcase, seed):
+    run_oe_top("tb_oe_removed_stress", testcase, seed)
