@@ -33,7 +33,6 @@ LONG_WALK = 10
 # A group's first message goes out and holds the wire until the resolve, so a batch must
 # resolve well before the frame reaches MAX_FRAME (about 370 cycles)
 BATCH = 90
-UNCHECKED = ("RTO", "FAST_RETRANSMIT")
 
 # Timing of the engine as seen from the ports, in cycles
 # The connection unit applies a received segment a few cycles after its /T/
@@ -578,10 +577,11 @@ async def removed_run_stress(dut):
     counters = env.model.counters
     longest = max((length for _, length, _ in stress.runs), default=0)
     env.log.info("WAIT_BOUND %d, %d messages, reasons %s, runs %d (longest %d), lost %d, "
-                 "late spells %d, RTO %d, FAST_RETRANSMIT %d, worst acknowledgement %s, "
+                 "late spells %d, RTO %d to %d, FAST_RETRANSMIT %d, worst acknowledgement %s, "
                  "idle failures %d, receive queue up to %d frames" % (
                      wait_bound, len(msgs), dict(reasons), len(stress.runs), longest,
                      stress.lost, stress.late_spells, counters["RTO"],
+                     counters["RTO"] + env.model.possible["RTO"],
                      counters["FAST_RETRANSMIT"], worst, len(stress.idle_failures),
                      stress.rx_queue))
     for needed in ("ACKED", "CANCELLED"):
@@ -592,17 +592,7 @@ async def removed_run_stress(dut):
     if not counters["RTO"] + counters["FAST_RETRANSMIT"]:
         env.error("no go-back, so SND.PTR never went back in front of a run")
 
-    # Counters. The model infers a timeout only from a resend it cannot explain otherwise,
-    # and it keeps its row of duplicate acknowledgements across a window update, which the
-    # specification says starts the row again. Under these losses and late acknowledgements
-    # it cannot predict RTO and FAST_RETRANSMIT, so those two are logged, not checked.
-    unchecked = {}
-    for name in M.COUNTERS:
-        if name in UNCHECKED:
-            address = REG["CNT_BASE"] + 4 * M.CNT_INDEX[name]
-            unchecked[name] = (await env.apb._transfer(address, False, 0))[0]
-        else:
-            await env.counter(name)
-    env.log.info("not checked: %s read %s, model %s" % (
-        ", ".join(UNCHECKED), unchecked, {name: counters[name] for name in UNCHECKED}))
-    await env.finish(counters=False)
+    # Counters. A timeout that may have fallen just before the acknowledgement that stopped
+    # its timer shows at the ports only if a resend follows, so RTO is checked against the
+    # range of the model's sure and possible timeouts.
+    await env.finish()
