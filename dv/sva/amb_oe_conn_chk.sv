@@ -8,6 +8,7 @@ module amb_oe_conn_chk (
     input logic or_cmd_valid,
     input logic [2:0] or_cmd,
     input logic [3:0] or_cmd_conn,
+    input logic [63:0] or_mdesc_log2,
     input logic rcv_ev_valid,
     input logic [3:0] rcv_ev_conn,
     input logic sch_ev_valid,
@@ -312,6 +313,25 @@ module amb_oe_conn_chk (
   logic [10:0] jump_to_q;
   logic [175:0] con_ptr_desc_q;
 
+  // Ring steps from position a to position b, in a region of 2^log2 descriptors
+  function automatic int ring_steps(logic [10:0] a, logic [10:0] b, logic [3:0] log2);
+    int lap;
+    int place_a;
+    int place_b;
+    lap = 1 << ((log2 > 4'd10) ? 10 : log2);
+    place_a = (a[10] ? lap : 0) + (a[9:0] % lap);
+    place_b = (b[10] ? lap : 0) + (b[9:0] % lap);
+    return (place_b - place_a + 2 * lap) % (2 * lap);
+  endfunction
+
+  // PTR.DESC inside the run a jump passes, from sch_ev_desc up to sch_ev_to
+  function automatic logic in_run(int c);
+    logic [3:0] log2;
+    log2 = or_mdesc_log2[c*4+:4];
+    return ring_steps(sch_ev_desc, con_ptr_desc[c*11+:11], log2) <
+        ring_steps(sch_ev_desc, sch_ev_to, log2);
+  endfunction
+
   always_comb begin
     for (int c = 0; c < 16; c++) begin
       skip_alone[c] = sch_ev_valid && sch_ev_skip && sch_ev_conn == c &&
@@ -319,8 +339,9 @@ module amb_oe_conn_chk (
           !(otx_end_valid && otx_end_conn == c) && !(or_cmd_valid && or_cmd_conn == c) &&
           !cn_tmr_expired[c] && !(con_ptr_desc[c*11+:11] == cn_head[c*11+:11] &&
                                   acc_head[c*11+:11] != cn_head[c*11+:11]);
-      jump_met[c] = skip_alone[c] && sch_ev_jump && con_ptr_desc[c*11+:11] == sch_ev_desc;
-      skip_missed[c] = skip_alone[c] && con_ptr_desc[c*11+:11] != sch_ev_desc;
+      jump_met[c] = skip_alone[c] && sch_ev_jump && in_run(c);
+      skip_missed[c] = skip_alone[c] &&
+          (sch_ev_jump ? !in_run(c) : con_ptr_desc[c*11+:11] != sch_ev_desc);
     end
   end
 
@@ -349,8 +370,8 @@ module amb_oe_conn_chk (
       a_state_legal :
       assert property (@(posedge clk) disable iff (checks_off) st <= 4'd8);
 
-      // A jump skip that still meets PTR.DESC moves it to sch_ev_to, and a skip of another
-      // position leaves it
+      // A jump skip whose run holds PTR.DESC moves it to sch_ev_to, and any other skip that
+      // misses PTR.DESC leaves it
       a_jump_skip_target :
       assert property (@(posedge clk) disable iff (checks_off)
           ##1 jump_met_q[g] |-> con_ptr_desc[g*11+:11] == jump_to_q);
@@ -485,6 +506,7 @@ bind amb_oe_conn amb_oe_conn_chk u_amb_oe_conn_chk (
     .or_cmd_valid(or_cmd_valid),
     .or_cmd(or_cmd),
     .or_cmd_conn(or_cmd_conn),
+    .or_mdesc_log2(or_mdesc_log2),
     .rcv_ev_valid(rcv_ev_valid),
     .rcv_ev_conn(rcv_ev_conn),
     .sch_ev_valid(sch_ev_valid),

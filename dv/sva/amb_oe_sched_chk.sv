@@ -159,8 +159,8 @@ module amb_oe_sched_chk (
 
   // A skip names the position its read was issued for, and that read was issued while the
   // connection had unsent data, so PTR.DESC lay inside the ring then. A jump names it too,
-  // because its look-up starts at the position read. A descriptor the walker frees in the
-  // return cycle starts a look-up, and the connection unit drops the skip that follows.
+  // because its look-up starts at the position read. A descriptor the walker frees while
+  // the read is out starts a look-up too.
   logic rd_unsent;
   logic [3:0] rd_conn;
   logic [10:0] rd_pos;
@@ -267,9 +267,11 @@ module amb_oe_sched_chk (
   a_skip_alone :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && sch_ev_skip |-> !sch_frm_valid);
+  // A jump may find PTR.DESC moved on by the walker, and amb_oe_conn places it in the run
   a_skip_at_pointer :
   assert property (@(posedge clk) disable iff (checks_off)
-      sch_ev_valid && sch_ev_skip |-> sch_ev_desc == con_ptr_desc_q[sch_ev_conn*11+:11]);
+      sch_ev_valid && sch_ev_skip && !sch_ev_jump |->
+      sch_ev_desc == con_ptr_desc_q[sch_ev_conn*11+:11]);
   a_no_event_alone :
   assert property (@(posedge clk) disable iff (checks_off)
       sch_ev_valid && !sch_ev_skip |-> sch_frm_valid);

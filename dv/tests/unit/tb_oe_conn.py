@@ -147,6 +147,15 @@ class Model:
         wrap = (pos & mask) == mask
         return (pos & 0x400) ^ (0x400 if wrap else 0) | (pos & ~mask & INDEX) | ((pos + 1) & mask)
 
+    def ring_dist(self, c, a, b):
+        """Steps from position a forward to position b around the connection's ring."""
+        lap = 1 << min(self.cfg.log2[c], 10)
+
+        def place(pos):
+            return (lap if pos & 0x400 else 0) | (pos & (lap - 1))
+
+        return (place(b) - place(a)) % (2 * lap)
+
     @staticmethod
     def ring_place(index, head):
         """Position of an index at or after the head."""
@@ -449,9 +458,12 @@ class Model:
             if tx and tx["conn"] == c and not aborted:
                 end = (tx["seq"] + tx["len"]) & MASK
                 if tx["skip"]:
-                    if s.pdesc == tx["desc"] and tx.get("jump"):
-                        s.pdesc = tx["to"]
-                        self.stats["jump"] += 1
+                    if tx.get("jump"):
+                        # The walker may have moved PTR.DESC into the passed run
+                        if self.ring_dist(c, tx["desc"], s.pdesc) < \
+                                self.ring_dist(c, tx["desc"], tx["to"]):
+                            s.pdesc = tx["to"]
+                            self.stats["jump"] += 1
                     elif s.pdesc == tx["desc"]:
                         s.pdesc = self.ring_next(c, s.pdesc)
                 elif tx["kind"] in (K_DATA, K_RESEND):
@@ -1383,9 +1395,9 @@ def jump(c, desc, to):
 
 @cocotb.test()
 async def jump_skip_moves_ptr_desc(dut):
-    """A jump skip that names PTR.DESC takes it to sch_ev_to, across the ring's end too. A
-    frame event and a plain skip leave sch_ev_to unread, and a jump that names another
-    position changes nothing."""
+    """A jump skip takes PTR.DESC to sch_ev_to, across the ring's end too, when PTR.DESC lies
+    in the run from sch_ev_desc up to sch_ev_to. A frame event and a plain skip leave
+    sch_ev_to unread, and a jump whose run PTR.DESC is not in changes nothing."""
     cfg = Config(tick=100, rto_init=100, rto_max=100)
     cfg.log2 = [4] * CONNS
     b = Bench(dut, cfg)
@@ -1411,18 +1423,24 @@ async def jump_skip_moves_ptr_desc(dut):
                          "skip": 1, "jump": 0, "to": 0x10E}})
     assert s.pdesc == 0x504
 
-    # The index with the other wrap bit, and positions PTR.DESC has left
-    for other in (0x104, 0x10D, 0x503):
-        await b.step({"tx": jump(3, other, 0x509)})
+    # PTR.DESC before the passed run, at its end, and past it
+    for other, to in ((0x505, 0x509), (0x500, 0x504), (0x104, 0x503)):
+        await b.step({"tx": jump(3, other, to)})
         assert s.pdesc == 0x504
+    assert b.model.stats["jump"] == 1
+
+    # PTR.DESC moved into the run, as when the walker frees its first descriptors
+    await b.step({"tx": jump(3, 0x502, 0x507)})
+    assert s.pdesc == 0x507
     await b.idle(5)
-    assert s.pdesc == 0x504 and b.model.stats["jump"] == 1
+    assert s.pdesc == 0x507 and b.model.stats["jump"] == 2
 
 
 @cocotb.test()
 async def stale_jump_changes_nothing(dut):
-    """A jump skip of the position PTR.DESC held is dropped when the walker frees that
-    descriptor, a rewind moves PTR.DESC or a fast retransmit goes back in the same cycle."""
+    """A jump skip of the position PTR.DESC held still lands when the walker frees that
+    descriptor in the same cycle, and is dropped when a rewind moves PTR.DESC to the tail or
+    a fast retransmit goes back behind the run."""
     b = Bench(dut, Config(tick=50, rto_init=100, rto_max=200))
     await b.start()
 
@@ -1433,7 +1451,7 @@ async def stale_jump_changes_nothing(dut):
     assert s.pdesc == 0x100
     b.head[10] = 0x101
     await b.step({"tx": jump(10, 0x100, 0x105)})
-    assert s.pdesc == 0x101
+    assert s.pdesc == 0x105
 
     # Rewind to the first message at SND.PTR
     b.head[6] = 0x200
@@ -1467,7 +1485,7 @@ async def stale_jump_changes_nothing(dut):
     # The next jump names the head and is taken
     await b.step({"tx": jump(5, 0x155, 0x156)})
     assert s.pdesc == 0x156
-    assert b.model.stats["jump"] == 1
+    assert b.model.stats["jump"] == 2
     await b.idle(5)
 
 

@@ -1268,7 +1268,9 @@ async def late_front_held(dut):
 async def lookup_answer_dropped(dut):
     """PTR.DESC moves while a look-up is in flight, first by a fast retransmit and then by a
     cancel of the message the look-up finds. Each answer comes back found, and no skip
-    follows it. After the go-back the message is found again and sent once."""
+    moves PTR.DESC. A jump that lands behind the go-back's head is sent and dropped by the
+    connection unit, and one met by the cancel is not sent. After the go-back the message
+    is found again and sent once."""
     env = Env(dut, seed=59, rto=2000, peer_wnd=60000)
     c = 6
     await env.start()
@@ -1299,12 +1301,11 @@ async def lookup_answer_dropped(dut):
     answer = answered(asked)
     assert answer["desc"] == target.pos
     assert env.con("con_ptr_desc", c, 11) == lead.pos, "no go-back while the look-up was out"
-    assert not [j for j in env.jumps if j["cycle"] > asked], f"jump after a go-back {env.jumps}"
     resend = await until_sent(env, c, lead, K_RESEND)
     frame = await until_sent(env, c, target)
     assert frame["pos"] == target.pos and resend["cycle"] < frame["cycle"]
-    assert [(j["from"], j["to"]) for j in env.jumps if j["cycle"] > asked] == \
-        [(group[0].pos, target.pos)]
+    late = [(j["from"], j["to"]) for j in env.jumps if j["cycle"] > asked]
+    assert late and set(late) == {(group[0].pos, target.pos)}, f"jumps {late}"
     env.peer_quiet = False
     env.segment(c, env.cycle, ack=target.end())
     await env.settle()
