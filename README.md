@@ -555,6 +555,7 @@ minutes in both models.
 | Gate hold can last to the end of the window | A connection's hold ends when its newest queued frame leaves the gate frame queue. When a reject closes that entry early, or a full queue drops a push, frames wait the rest of `GATE_WINDOW`, longer than the rule needs. They never start too early. |
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Acknowledged descriptors are passed one read each | After a go-back, `PTR.DESC` starts at the walker's head, and each descriptor before SND.UNA whose report has not yet been taken is live, so the scheduler passes it with a read of its own, about 5 cycles each, before the resend. The walker frees such descriptors one a cycle as their reports are taken, and `PTR.DESC` follows the head, so the walk is short while the report port is taken promptly. The connection holds nothing back while it looks. This follows from the design and has not been measured. |
+| An acknowledgement owed by a segment can be cleared unsent | When a segment event is applied in the cycle in which a frame of its connection is chosen, the frame's header carries RCV.NXT from before the segment, but the frame's transmit event, one cycle later, clears the acknowledgement that the segment made owed. The segment then stays unacknowledged until another event of the connection owes one. `test_oe_removed_stress` seed 100 shows it on connection 14: an ACK chosen at edge 42292, in the cycle its peer's segment was applied, and the next ACK about 700 cycles later. Seen for an ACK frame only. The test is listed in `dv/tests/known_issues.txt`, and the fault is not mended. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
