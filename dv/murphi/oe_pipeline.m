@@ -305,7 +305,8 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     p_rd_stale: boolean; p_look_found: boolean; p_look_to: pos_t; p_ev_to: pos_t;
     d: pos_t; s: seq_t; hit: queue0_t; una_moved: boolean; chosen: boolean;
     good: boolean; e: queue0_t; frame_end: boolean; self_poison: boolean;
-    gate_rejects: boolean; a: seq_t; stale: boolean; current: boolean; look: boolean;
+    gate_rejects: boolean; a: seq_t; stale: boolean; steady: boolean; current: boolean;
+    look: boolean;
   begin
     frame_end := finish != F_NONE;
     self_poison := finish = F_SELF;
@@ -490,7 +491,10 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
         if con_max < p_ev_seq + 1 then con_max := p_ev_seq + 1; end;
       elsif p_ev_kind = E_SKIP & con_pdesc = p_ev_desc then
         con_pdesc := (p_ev_desc + 1) % NPOS;
-      elsif p_ev_kind = E_JUMP & con_pdesc = p_ev_desc then
+      -- The walker may have moved PTR.DESC forward among the removed descriptors since the
+      -- look-up, so a jump applies wherever PTR.DESC now lies in the span it passes.
+      elsif p_ev_kind = E_JUMP
+            & (con_pdesc + NPOS - p_ev_desc) % NPOS < (p_ev_to + NPOS - p_ev_desc) % NPOS then
         for j: 0..NDESC - 1 do
           if j < (p_ev_to + NPOS - p_ev_desc) % NPOS then
             assert !(desc[(p_ev_desc + j) % NDESC].state = LIVE
@@ -530,26 +534,30 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       d := p_adm_desc;
     end;
 
-    -- A read or look-up answer is used only while current. A transmit event or a rewind on
-    -- its way to conn makes the connection stale for that cycle.
+    -- A read is used only while current. A transmit event or a rewind on its way to conn
+    -- makes the connection stale for that cycle. A look-up and its jump need only a steady
+    -- connection, because the walker moves PTR.DESC during nearly every read over a run of
+    -- removed descriptors.
     stale := p_ev_kind != E_NONE | p_rw_valid;
+    steady := false;
     current := false;
     if p_stage != S_IDLE then
-      current := p_alive & p_rd_desc = p_pdesc & !p_rd_stale & !stale;
+      steady := p_alive & !p_rd_stale & !stale;
+      current := steady & p_rd_desc = p_pdesc;
     end;
     look := false;
-    if !chosen & p_stage = S_DATA & current then
-      if p_rd_live & p_rd_seq < p_una then
+    if !chosen & p_stage = S_DATA & steady then
+      if !p_rd_live then
+        look := true;
+      elsif current & p_rd_seq < p_una then
         ev_kind := E_SKIP;
         ev_desc := p_rd_desc;
-      elsif !p_rd_live then
-        look := true;
-      elsif p_rd_seq = p_ptr & !p_wire_busy & !queue_holds(p_rd_seq) then
+      elsif current & p_rd_seq = p_ptr & !p_wire_busy & !queue_holds(p_rd_seq) then
         chosen := true;
         d := p_rd_desc;
       end;
     end;
-    if !chosen & p_stage = S_ANSWER & current & p_look_found then
+    if !chosen & p_stage = S_ANSWER & steady & p_look_found then
       ev_kind := E_JUMP;
       ev_desc := p_rd_desc;
       ev_to := p_look_to;
