@@ -663,3 +663,16 @@ OE-13) was reviewed the same way, and OE-15 to OE-18 are that review's rows.
      - ``message_behind_a_removed_run`` (60 and 400); unit ``removed_run_lookup``,
        ``late_front_looking``, ``late_front_held``, ``lookup_answer_dropped``,
        ``sched_lookup``, ``jump_skip_moves_ptr_desc``; the pipeline model
+   * - OE-21
+     - Review of OE-20. Over a long run the walker frees the removed descriptors one by
+       one as their reports are taken, and ``PTR.DESC`` follows its head, so a jump that
+       needed ``PTR.DESC`` still at the read position was dropped nearly every time. The
+       wire idled about 160 cycles in a random stress. Allowing the jump wherever
+       ``PTR.DESC`` lies in the passed span then failed the pipeline model in a ring of 2,
+       where a rewind's ring tail two laps on passed the span test.
+     - Medium
+     - A jump applies wherever ``PTR.DESC`` lies in the passed span in a region of 8 or
+       more, needs ``PTR.DESC`` at the read position in a smaller one, and never applies
+       after a rewind of its cycle moved ``PTR.DESC``.
+     - ``removed_run_stress`` (seeds 102 and 104); unit ``jump_skip_moves_ptr_desc``,
+       ``jump_in_small_region``, ``stale_jump_changes_nothing``; the pipeline model

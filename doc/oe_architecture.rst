@@ -155,7 +155,9 @@ live, so it is passed one position at a time.
   every frame event. A skip moves ``PTR.DESC`` to the next position only while it still
   equals the skipped position. A jump (``sch_ev_jump``) moves it to ``sch_ev_to`` while it lies
   in ring order at or after ``sch_ev_desc`` and before ``sch_ev_to``, because the walker may
-  have moved it forward over the removed descriptors since the look-up.
+  have moved it forward over the removed descriptors since the look-up. In a region of
+  fewer than 8 descriptors a jump needs ``PTR.DESC`` still at ``sch_ev_desc``, and a jump
+  never applies after a rewind of the same cycle has moved ``PTR.DESC``.
 - A rewind moves SND.PTR back to the new SND.NXT, and ``PTR.DESC`` to the ring tail, when
   SND.PTR is at or beyond the new SND.NXT. ``amb_oe_conn`` drops a frame event that meets a
   rewind it applies in the same cycle at or after the new SND.NXT, and that frame leaves
@@ -817,6 +819,13 @@ their reports are taken, and ``PTR.DESC`` follows its head, so over a long run i
 during nearly every read and look-up. ``amb_oe_conn`` therefore applies a jump wherever
 ``PTR.DESC`` lies in the passed span, and drops it only when ``PTR.DESC`` has left the span
 (a rewind to the ring tail, a go-back behind it, or the head past the found descriptor).
+The span test compares positions, which repeat every two laps of the region. The walker
+frees at most one descriptor of a connection every 2 cycles, about 4 between a read and its
+jump, so from a region of 8 descriptors up the read position, ``PTR.DESC`` and the found
+descriptor lie within one lap and the test is exact. A smaller region keeps the rule that
+``PTR.DESC`` must still be at the read position, and its runs are short. A rewind puts
+``PTR.DESC`` at the ring tail, beyond every run, so a jump never applies in a cycle whose
+rewind moved ``PTR.DESC``.
 A skip is not sent in a cycle that chooses a frame, and the connection is then read again. Acknowledged
 descriptors are passed one read each, because they are live. The walker frees them as
 their reports are taken, and ``PTR.DESC`` then follows the head past them.

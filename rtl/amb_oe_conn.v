@@ -772,16 +772,22 @@ module amb_oe_conn (
 
   // A jump passes positions from sch_ev_desc up to sch_ev_to, none of them live when the
   // look-up searched. The walker may have moved PTR.DESC forward among them since, so a
-  // jump applies to any PTR.DESC inside that span.
+  // jump applies to any PTR.DESC inside that span. The walker frees at most one
+  // descriptor every 2 cycles of one connection, so from a region of 8 up the span and
+  // PTR.DESC stay within a lap of positions. A smaller region needs PTR.DESC still at
+  // sch_ev_desc, and a rewind's ring tail always lies past the span.
   wire [AMB_OE_LOG2_W-1:0] jump_log2 = or_mdesc_log2[sch_ev_conn*AMB_OE_LOG2_W+:AMB_OE_LOG2_W];
+  wire jump_wide = jump_log2 >= 4'd3;
   wire [PW-1:0] jump_span = pos_dist(sch_ev_desc, sch_ev_to, jump_log2);
+  wire [PW-1:0] jump_ptr_desc = con_ptr_desc[sch_ev_conn*PW+:PW];
+  wire [PW-1:0] jump_head = acc_head[sch_ev_conn*PW+:PW];
   wire [3:0] jump_over;
 
-  assign jump_over[PD_START] =
-      pos_dist(sch_ev_desc, con_ptr_desc[sch_ev_conn*PW+:PW], jump_log2) < jump_span;
-  assign jump_over[PD_HEAD] =
-      pos_dist(sch_ev_desc, acc_head[sch_ev_conn*PW+:PW], jump_log2) < jump_span;
-  assign jump_over[PD_REWIND] = pos_dist(sch_ev_desc, acc_rewind_desc, jump_log2) < jump_span;
+  assign jump_over[PD_START] = jump_wide ?
+      pos_dist(sch_ev_desc, jump_ptr_desc, jump_log2) < jump_span : jump_ptr_desc == sch_ev_desc;
+  assign jump_over[PD_HEAD] = jump_wide ?
+      pos_dist(sch_ev_desc, jump_head, jump_log2) < jump_span : jump_head == sch_ev_desc;
+  assign jump_over[PD_REWIND] = 1'b0;
   assign jump_over[PD_LATE] = 1'b0;
 
   integer c;

@@ -306,7 +306,7 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
     d: pos_t; s: seq_t; hit: queue0_t; una_moved: boolean; chosen: boolean;
     good: boolean; e: queue0_t; frame_end: boolean; self_poison: boolean;
     gate_rejects: boolean; a: seq_t; stale: boolean; steady: boolean; current: boolean;
-    look: boolean;
+    look: boolean; rewound: boolean;
   begin
     frame_end := finish != F_NONE;
     self_poison := finish = F_SELF;
@@ -463,9 +463,11 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
 
       -- Move PTR.DESC to the tail also when SND.PTR is at the new SND.NXT. It may sit on a
       -- removed descriptor there, which the walker can free and an admission reuse.
+      rewound := false;
       if p_rw_valid & con_ptr >= p_rw_seq then
         con_ptr := p_rw_seq;
         con_pdesc := p_rw_desc;
+        rewound := true;
       end;
       if p_rw_valid & con_max > p_rw_seq then con_max := p_rw_seq; end;
 
@@ -492,8 +494,10 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       elsif p_ev_kind = E_SKIP & con_pdesc = p_ev_desc then
         con_pdesc := (p_ev_desc + 1) % NPOS;
       -- The walker may have moved PTR.DESC forward among the removed descriptors since the
-      -- look-up, so a jump applies wherever PTR.DESC now lies in the span it passes.
-      elsif p_ev_kind = E_JUMP
+      -- look-up, so a jump applies wherever PTR.DESC now lies in the span it passes. A
+      -- rewind of this cycle has put PTR.DESC at the ring tail, past the span, and in a
+      -- small ring the tail can alias the span's start, so a jump then never applies.
+      elsif p_ev_kind = E_JUMP & !rewound
             & (con_pdesc + NPOS - p_ev_desc) % NPOS < (p_ev_to + NPOS - p_ev_desc) % NPOS then
         for j: 0..NDESC - 1 do
           if j < (p_ev_to + NPOS - p_ev_desc) % NPOS then
@@ -534,10 +538,10 @@ ruleset finish: finish_t; ack: ack_t; go_back: boolean; abort: boolean do
       d := p_adm_desc;
     end;
 
-    -- A read is used only while current. A transmit event or a rewind on its way to conn
-    -- makes the connection stale for that cycle. A look-up and its jump need only a steady
-    -- connection, because the walker moves PTR.DESC during nearly every read over a run of
-    -- removed descriptors.
+    -- A read or look-up answer is used only while current. A transmit event or a rewind on
+    -- its way to conn makes the connection stale for that cycle. A look-up and its jump
+    -- need no PTR.DESC equal to the position read, because the walker moves PTR.DESC
+    -- during nearly every read over a run of removed descriptors.
     stale := p_ev_kind != E_NONE | p_rw_valid;
     steady := false;
     current := false;

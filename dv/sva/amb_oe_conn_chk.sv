@@ -324,10 +324,12 @@ module amb_oe_conn_chk (
     return (place_b - place_a + 2 * lap) % (2 * lap);
   endfunction
 
-  // PTR.DESC inside the run a jump passes, from sch_ev_desc up to sch_ev_to
+  // PTR.DESC inside the run a jump passes, from sch_ev_desc up to sch_ev_to, in a region of
+  // 8 or more, else still at sch_ev_desc
   function automatic logic in_run(int c);
     logic [3:0] log2;
     log2 = or_mdesc_log2[c*4+:4];
+    if (log2 < 4'd3) return con_ptr_desc[c*11+:11] == sch_ev_desc;
     return ring_steps(sch_ev_desc, con_ptr_desc[c*11+:11], log2) <
         ring_steps(sch_ev_desc, sch_ev_to, log2);
   endfunction

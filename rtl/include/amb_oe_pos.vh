@@ -30,7 +30,7 @@ function [AMB_OE_DPOS_W-1:0] pos_dist;
   reg [AMB_OE_DPOS_W-1:0] place_b;
   begin
     lap = {{(AMB_OE_DPOS_W - 1) {1'b0}}, 1'b1} <<
-        ((log2 > AMB_OE_MDESC_AW) ? AMB_OE_MDESC_AW[AMB_OE_LOG2_W-1:0] : log2);
+        ((log2 > AMB_OE_MDESC_AW[AMB_OE_LOG2_W-1:0]) ? AMB_OE_MDESC_AW[AMB_OE_LOG2_W-1:0] : log2);
     place_a = ({AMB_OE_DPOS_W{a[AMB_OE_MDESC_AW]}} & lap) |
         ({1'b0, a[AMB_OE_MDESC_AW-1:0]} & (lap - 1'b1));
     place_b = ({AMB_OE_DPOS_W{b[AMB_OE_MDESC_AW]}} & lap) |

@@ -345,10 +345,12 @@ class Model:
             # belongs to the connection before the last OPEN and is ignored.
             rewound = bool(rw and rw["conn"] == c and s.state not in (CLOSED, SYN_SENT))
             rewound_max = rewound and not lt(s.max, rw["seq"])
+            rewound_pdesc = False
             if rewound:
                 if not lt(s.ptr, rw["seq"]):
                     s.ptr = rw["seq"]
                     s.pdesc = rw["desc"]
+                    rewound_pdesc = True
                 if lt(rw["seq"], s.max):
                     s.max = rw["seq"]
                     max_set = True
@@ -424,6 +426,7 @@ class Model:
                                     ev["fast"] = 1
                                     s.ptr = s.una
                                     s.pdesc = head
+                                    rewound_pdesc = False
                                     if s.state in FIN_STATES and s.fsent:
                                         sets.add("fin")
                                 s.dup = min(3, s.dup + 1)
@@ -459,8 +462,15 @@ class Model:
                 end = (tx["seq"] + tx["len"]) & MASK
                 if tx["skip"]:
                     if tx.get("jump"):
-                        # The walker may have moved PTR.DESC into the passed run
-                        if self.ring_dist(c, tx["desc"], s.pdesc) < \
+                        # The walker may have moved PTR.DESC into the passed run of a
+                        # region of 8 or more. A rewind's tail is past the run.
+                        if rewound_pdesc:
+                            pass
+                        elif self.cfg.log2[c] < 3:
+                            if s.pdesc == tx["desc"]:
+                                s.pdesc = tx["to"]
+                                self.stats["jump"] += 1
+                        elif self.ring_dist(c, tx["desc"], s.pdesc) < \
                                 self.ring_dist(c, tx["desc"], tx["to"]):
                             s.pdesc = tx["to"]
                             self.stats["jump"] += 1
@@ -1434,6 +1444,30 @@ async def jump_skip_moves_ptr_desc(dut):
     assert s.pdesc == 0x507
     await b.idle(5)
     assert s.pdesc == 0x507 and b.model.stats["jump"] == 2
+
+
+@cocotb.test()
+async def jump_in_small_region(dut):
+    """In a region of fewer than 8 descriptors a jump lands only while PTR.DESC is still
+    the position it names, since a lap of positions there is shorter than the walker's
+    frees during a look-up."""
+    cfg = Config()
+    cfg.log2 = [2] * CONNS
+    b = Bench(dut, cfg)
+    await b.start()
+    b.head[4] = 0x110
+    await b.open(4)
+    s = b.conn(4)
+    assert s.pdesc == 0x110
+
+    # PTR.DESC inside the run but not at its start
+    await b.step({"tx": jump(4, 0x513, 0x112)})
+    assert s.pdesc == 0x110 and b.model.stats["jump"] == 0
+
+    # PTR.DESC at the run's start
+    await b.step({"tx": jump(4, 0x110, 0x112)})
+    assert s.pdesc == 0x112 and b.model.stats["jump"] == 1
+    await b.idle(5)
 
 
 @cocotb.test()

@@ -30,6 +30,7 @@ CASES = [
     ("ring_of_one", 1), ("rto_registers_lowered", 1), ("poisoned_end_across_ring_end", 1),
     ("lookup_waits_for_rewind", 1), ("rewind_after_open", 1),
     ("take_back_in_wrapped_ring_of_two", 1), ("jump_skip_moves_ptr_desc", 1),
+    ("jump_in_small_region", 1),
     ("stale_jump_changes_nothing", 1),
     ("random_mix", 1), ("random_mix", 2), ("random_mix", 3),
 ]

@@ -395,7 +395,18 @@ seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes
 
 `amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
 stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
-edges). It is the unit's first attempt, and one repair in floorplan or RTL is still open.
+edges) on its first attempt. For the second, `syn/config.mk` gives it a core utilization
+of 20% and routability-driven global placement. That run (72 minutes, 19.3 GB at the peak
+of detailed routing) routes every net with no DRC violation and no hold violation, but
+misses WC setup by 61.78 ps (TNS -1,092.29 ps, 40 endpoints). The worst path runs from the
+input `rp_pl_data[13]` through about 3.1 ns of logic to the field capture flop
+`u_fields.rx_cx_value[2][16]`. The unit also has 265 max slew violations:
+
+```
+design          WC setup WS     WNS       TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rg_extract       -61.78  -61.78  -1092.29       17.30  0.00  0.00        93.73  0.00  0.00        7.51  0.00  0.00   31988         0    0  35968       6
+```
+
 So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs` and the gate's
 `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
 with every net routed, no DRC violation and no negative slack at either corner (times in
@@ -443,8 +454,9 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` is routed with a setup miss (next row), `amb_rg_extract` has not been routed to the end, and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
+| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` and `amb_rg_extract` are routed with setup misses (next rows), and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
 | Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget, and its flop's clock arrives 62 ps later in the routed clock tree than the latency the output is required against; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
+| Gate extract unit misses WC setup | After two attempts (`make -C syn amb_rg_extract`: congestion in global routing, then with a sparser die and routability-driven placement) the unit routes with no DRC or hold violation but -61.78 ps WC setup (TNS -1,092.29 ps, 40 endpoints), the best figure so far. The worst path runs from the input `rp_pl_data[13]` to the field capture flop `u_fields.rx_cx_value[2][16]` through about 3.1 ns of logic. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
@@ -532,7 +544,7 @@ installs the `rumur` package when it is missing):
 | Model | Sizes | States | Run time |
 | --- | --- | --- | --- |
 | message model (`oe_messages.m`) | 1 connection, 3 messages, 2 descriptors, 2 groups, 3 gate queue entries, a lossy and reordering peer, a gate with late rejects | 3,001,589 | 140 to 170 s |
-| pipeline model (`oe_pipeline.m`) | 1 connection, 4 admissions, 2 descriptors, 2 gate queue entries, cycle by cycle | 3,874,203 | 170 to 205 s |
+| pipeline model (`oe_pipeline.m`) | 1 connection, 4 admissions, 2 descriptors, 2 gate queue entries, cycle by cycle | 5,805,435 | 130 to 150 s |
 
 The message model found that the plan's reject match (the oldest open queue entry with
 the sequence number) lets a rejected retransmission remove a message the peer already
@@ -556,6 +568,7 @@ minutes in both models.
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Acknowledged descriptors are passed one read each | After a go-back, `PTR.DESC` starts at the walker's head, and each descriptor before SND.UNA whose report has not yet been taken is live, so the scheduler passes it with a read of its own, about 5 cycles each, before the resend. The walker frees such descriptors one a cycle as their reports are taken, and `PTR.DESC` follows the head, so the walk is short while the report port is taken promptly. The connection holds nothing back while it looks. This follows from the design and has not been measured. |
 | An acknowledgement owed by a segment can be cleared unsent | When a segment event is applied in the cycle in which a frame of its connection is chosen, the frame's header carries RCV.NXT from before the segment, but the frame's transmit event, one cycle later, clears the acknowledgement that the segment made owed. The segment then stays unacknowledged until another event of the connection owes one. `test_oe_removed_stress` seed 100 shows it on connection 14: an ACK chosen at edge 42292, in the cycle its peer's segment was applied, and the next ACK about 700 cycles later. Seen for an ACK frame only. The test is listed in `dv/tests/known_issues.txt`, and the fault is not mended. |
+| Engine reference model misses two counter rules | The reference model in `dv/model/` does not reset its duplicate count on an acknowledgement equal to SND.UNA that is not a duplicate, and infers retransmission timeouts only from the resends it sees, so its `RTO` and `FAST_RETRANSMIT` counts can differ from the engine's. `test_oe_removed_stress` therefore logs those two counters without checking them. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
