@@ -568,7 +568,7 @@ minutes in both models.
 | A retransmitted peer FIN does not restart TIME_WAIT | The timer keeps its first count. |
 | Acknowledged descriptors are passed one read each | After a go-back, `PTR.DESC` starts at the walker's head, and each descriptor before SND.UNA whose report has not yet been taken is live, so the scheduler passes it with a read of its own, about 5 cycles each, before the resend. The walker frees such descriptors one a cycle as their reports are taken, and `PTR.DESC` follows the head, so the walk is short while the report port is taken promptly. The connection holds nothing back while it looks. This follows from the design and has not been measured. |
 | An acknowledgement owed by a segment can be cleared unsent | When a segment event is applied in the cycle in which a frame of its connection is chosen, the frame's header carries RCV.NXT from before the segment, but the frame's transmit event, one cycle later, clears the acknowledgement that the segment made owed. The segment then stays unacknowledged until another event of the connection owes one. `test_oe_removed_stress` seed 100 shows it on connection 14: an ACK chosen at edge 42292, in the cycle its peer's segment was applied, and the next ACK about 700 cycles later. Seen for an ACK frame only. The test is listed in `dv/tests/known_issues.txt`, and the fault is not mended. |
-| Engine reference model misses two counter rules | The reference model in `dv/model/` does not reset its duplicate count on an acknowledgement equal to SND.UNA that is not a duplicate, and infers retransmission timeouts only from the resends it sees, so its `RTO` and `FAST_RETRANSMIT` counts can differ from the engine's. `test_oe_removed_stress` therefore logs those two counters without checking them. |
+| Timeouts are checked within a range | A retransmission timeout that expires next to the acknowledgement that stops its timer shows nothing at the ports unless a resend follows, so the reference model in `dv/model/` counts such timeouts as possible. `test_oe_removed_stress` checks `FAST_RETRANSMIT` exactly and `RTO` between the model's certain count and its certain and possible count together. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
 | CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
