@@ -118,11 +118,12 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-19 minutes with `JOBS=8` on this otherwise idle machine: 8 minutes of lint, elaboration and
-tests (743 passed, no known issue listed), 3 of mutants (all 113 rows as the table says:
-106 killed, 7 equivalent, none waived or survived), 2 of formal tasks (68 of 68), then the
-mutants' equivalence proofs (7 of 7, 7 minutes). Its stages used about 5,470
-processor-seconds, so on two idle cores the run would take about 46 minutes, inside CI's limit of 120 minutes.
+18 minutes with `JOBS=8` on this otherwise idle machine: 8 minutes of lint, elaboration and
+tests (755 passed, and the one listed known issue failing as listed), 4 of mutants (all 113
+rows as the table says: 106 killed, 7 equivalent, none waived or survived), 2 of formal
+tasks (68 of 68), then the mutants' equivalence proofs (7 of 7, 7 minutes). Its stages used
+about 5,360 processor-seconds, so on two idle cores the run would take about 45 minutes,
+inside CI's limit of 120 minutes.
 
 ## Layout
 
