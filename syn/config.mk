@@ -55,6 +55,13 @@ export CORE_UTILIZATION = 20
 export GPL_ROUTABILITY_DRIVEN = 1
 endif
 
+# The extractor's first complete layout routed with a BC hold slack of -2.06 ps, because
+# detailed routing parasitics differ a little from the estimates that hold repair sees, so
+# its hold repair after clock tree synthesis and global routing aims 20 ps past zero
+ifeq ($(DESIGN_NAME),amb_field_extract)
+export HOLD_SLACK_MARGIN = 20
+endif
+
 # Setup and hold per corner and the routed net count, written beside the final report
 export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl
 
