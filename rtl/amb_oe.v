@@ -56,7 +56,7 @@ module amb_oe (
   `include "amb_oe_defs.vh"
 
   // Segment descriptor: first row, byte count and FIN flag
-  localparam integer RSEG_DESC_W = 25;
+  localparam integer RSEG_DESC_W = AMB_OE_RXB_AW + AMB_OE_LEN_W + 1;
   localparam [AMB_FOFF_W-1:0] RX_MAX_FRAME = AMB_OE_MAX_FRAME_LIMIT[AMB_FOFF_W-1:0];
 
   input wire clk;

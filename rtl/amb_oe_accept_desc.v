@@ -1,112 +1,191 @@
 // Per-descriptor state of the accept unit, held in flops.
 // Every event that ends or changes many messages at once (resolve, resolve timeout, gate
-// rewind, abort) is applied to all 1,024 descriptors in one cycle, in the order admission,
+// rewind, abort) is applied to every descriptor in one cycle, in the order admission,
 // resolve, gate rewind, timeout, abort, so that the first event to end a message fixes its
 // reason. The lookups are plain multiplexers on the flops. The wire status for the
 // transmitter is registered here, and the persist and scheduler look-ups search the live
 // flops with one copy each of amb_oe_accept_find.
 module amb_oe_accept_desc (
-    input wire clk,
-    input wire rst_n,
-
-    // Admission
-    input wire dadm_valid,
-    input wire [9:0] dadm_desc,
-    input wire dadm_spec,
-    input wire [3:0] dadm_group,
-    input wire dadm_cut,
-
-    // Resolve
-    input wire drs_valid,
-    input wire [3:0] drs_group,
-    input wire drs_commit,
-
-    // Resolve timeout, decided here
-    input wire otx_timeout_valid,
-    input wire [9:0] otx_timeout_desc,
-    output wire dto_hit,
-    output wire [3:0] dto_group,
-
-    // Gate rewind of [dgr_desc, dgr_tail) in one region
-    input wire dgr_valid,
-    input wire [9:0] dgr_desc,
-    input wire [9:0] dgr_tail,
-    input wire [9:0] dgr_base,
-    input wire [9:0] dgr_mask,
-
-    // Abort of one region
-    input wire dab_valid,
-    input wire [9:0] dab_base,
-    input wire [9:0] dab_mask,
-
-    // Frees, a taken report and a host report
-    input wire dfr_valid,
-    input wire [9:0] dfr_desc,
-    input wire dhf_valid,
-    input wire [9:0] dhf_desc,
-
-    // Payload events
-    input wire dlt_valid,
-    input wire [9:0] dlt_desc,
-    input wire dsb_valid,
-    input wire [9:0] dsb_desc,
-    input wire ddn_valid,
-    input wire [9:0] ddn_desc,
-
-    // Transmitter
-    input wire otx_end_valid,
-    input wire [3:0] otx_end_kind,
-    input wire [9:0] otx_end_desc,
-    input wire [2:0] otx_end_poison,
-    input wire otx_wire_valid,
-    input wire [9:0] otx_wire_desc,
-    output reg acc_wire_hold,
-    output reg [2:0] acc_wire_poison,
-
-    // Lookups
-    input wire [9:0] lk_gate_desc,
-    output wire lk_gate_live,
-    output wire lk_end_good,
-    output wire lk_end_live,
-    input wire [9:0] lk_walk_desc,
-    output wire lk_walk_live,
-    output wire [3:0] lk_walk_reason,
-    input wire [9:0] lk_sched_desc,
-    output wire lk_sched_live,
-    output wire lk_sched_ready,
-    output wire lk_sched_sent,
-    output wire lk_sched_done,
-    input wire [9:0] lk_ready_desc,
-    output wire lk_ready_live,
-    output wire lk_ready_cut,
-
-    // Persist look-up, the request registered in the cycle before
-    input wire dlk_valid,
-    input wire [10:0] dlk_from,
-    input wire [10:0] dlk_tail,
-    input wire [9:0] dlk_base,
-    input wire [9:0] dlk_mask,
-    output wire acc_look_valid,
-    output wire acc_look_found,
-    output wire [10:0] acc_look_desc,
-
-    // Scheduler look-up, the request registered in the cycle before
-    input wire dfd_valid,
-    input wire [10:0] dfd_from,
-    input wire [10:0] dfd_tail,
-    input wire [9:0] dfd_base,
-    input wire [9:0] dfd_mask,
-    output wire acc_find_valid,
-    output wire acc_find_found,
-    output wire [10:0] acc_find_desc,
-
-    // Live flops, for the checker
-    output wire [1023:0] dlive
+    clk,
+    rst_n,
+    dadm_valid,
+    dadm_desc,
+    dadm_spec,
+    dadm_group,
+    dadm_cut,
+    drs_valid,
+    drs_group,
+    drs_commit,
+    otx_timeout_valid,
+    otx_timeout_desc,
+    dto_hit,
+    dto_group,
+    dgr_valid,
+    dgr_desc,
+    dgr_tail,
+    dgr_base,
+    dgr_mask,
+    dab_valid,
+    dab_base,
+    dab_mask,
+    dfr_valid,
+    dfr_desc,
+    dhf_valid,
+    dhf_desc,
+    dlt_valid,
+    dlt_desc,
+    dsb_valid,
+    dsb_desc,
+    ddn_valid,
+    ddn_desc,
+    otx_end_valid,
+    otx_end_kind,
+    otx_end_desc,
+    otx_end_poison,
+    otx_wire_valid,
+    otx_wire_desc,
+    acc_wire_hold,
+    acc_wire_poison,
+    lk_gate_desc,
+    lk_gate_live,
+    lk_end_good,
+    lk_end_live,
+    lk_walk_desc,
+    lk_walk_live,
+    lk_walk_reason,
+    lk_sched_desc,
+    lk_sched_live,
+    lk_sched_ready,
+    lk_sched_sent,
+    lk_sched_done,
+    lk_ready_desc,
+    lk_ready_live,
+    lk_ready_cut,
+    dlk_valid,
+    dlk_from,
+    dlk_tail,
+    dlk_base,
+    dlk_mask,
+    acc_look_valid,
+    acc_look_found,
+    acc_look_desc,
+    dfd_valid,
+    dfd_from,
+    dfd_tail,
+    dfd_base,
+    dfd_mask,
+    acc_find_valid,
+    acc_find_found,
+    acc_find_desc,
+    dlive
 );
 
   `include "amb_oe_defs.vh"
 
   localparam integer N = AMB_OE_MDESC;
+  localparam integer AW = AMB_OE_MDESC_AW;
+  localparam integer P = AMB_OE_DPOS_W;
+  localparam integer GROUP_W = AMB_OE_GROUP_W;
+  localparam integer KIND_W = AMB_OE_KIND_W;
+  localparam integer POISON_W = AMB_OE_POISON_W;
+  localparam integer REASON_W = AMB_OE_REASON_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Admission
+  input wire dadm_valid;
+  input wire [AW-1:0] dadm_desc;
+  input wire dadm_spec;
+  input wire [GROUP_W-1:0] dadm_group;
+  input wire dadm_cut;
+
+  // Resolve
+  input wire drs_valid;
+  input wire [GROUP_W-1:0] drs_group;
+  input wire drs_commit;
+
+  // Resolve timeout, decided here
+  input wire otx_timeout_valid;
+  input wire [AW-1:0] otx_timeout_desc;
+  output wire dto_hit;
+  output wire [GROUP_W-1:0] dto_group;
+
+  // Gate rewind of [dgr_desc, dgr_tail) in one region
+  input wire dgr_valid;
+  input wire [AW-1:0] dgr_desc;
+  input wire [AW-1:0] dgr_tail;
+  input wire [AW-1:0] dgr_base;
+  input wire [AW-1:0] dgr_mask;
+
+  // Abort of one region
+  input wire dab_valid;
+  input wire [AW-1:0] dab_base;
+  input wire [AW-1:0] dab_mask;
+
+  // Frees, a taken report and a host report
+  input wire dfr_valid;
+  input wire [AW-1:0] dfr_desc;
+  input wire dhf_valid;
+  input wire [AW-1:0] dhf_desc;
+
+  // Payload events
+  input wire dlt_valid;
+  input wire [AW-1:0] dlt_desc;
+  input wire dsb_valid;
+  input wire [AW-1:0] dsb_desc;
+  input wire ddn_valid;
+  input wire [AW-1:0] ddn_desc;
+
+  // Transmitter
+  input wire otx_end_valid;
+  input wire [KIND_W-1:0] otx_end_kind;
+  input wire [AW-1:0] otx_end_desc;
+  input wire [POISON_W-1:0] otx_end_poison;
+  input wire otx_wire_valid;
+  input wire [AW-1:0] otx_wire_desc;
+  output reg acc_wire_hold;
+  output reg [POISON_W-1:0] acc_wire_poison;
+
+  // Lookups
+  input wire [AW-1:0] lk_gate_desc;
+  output wire lk_gate_live;
+  output wire lk_end_good;
+  output wire lk_end_live;
+  input wire [AW-1:0] lk_walk_desc;
+  output wire lk_walk_live;
+  output wire [REASON_W-1:0] lk_walk_reason;
+  input wire [AW-1:0] lk_sched_desc;
+  output wire lk_sched_live;
+  output wire lk_sched_ready;
+  output wire lk_sched_sent;
+  output wire lk_sched_done;
+  input wire [AW-1:0] lk_ready_desc;
+  output wire lk_ready_live;
+  output wire lk_ready_cut;
+
+  // Persist look-up, the request registered in the cycle before
+  input wire dlk_valid;
+  input wire [P-1:0] dlk_from;
+  input wire [P-1:0] dlk_tail;
+  input wire [AW-1:0] dlk_base;
+  input wire [AW-1:0] dlk_mask;
+  output wire acc_look_valid;
+  output wire acc_look_found;
+  output wire [P-1:0] acc_look_desc;
+
+  // Scheduler look-up, the request registered in the cycle before
+  input wire dfd_valid;
+  input wire [P-1:0] dfd_from;
+  input wire [P-1:0] dfd_tail;
+  input wire [AW-1:0] dfd_base;
+  input wire [AW-1:0] dfd_mask;
+  output wire acc_find_valid;
+  output wire acc_find_found;
+  output wire [P-1:0] acc_find_desc;
+
+  // Live flops, for the checker
+  output wire [N-1:0] dlive;
 
   // Final reasons as stored, 0 while live
   localparam [2:0] END_CANCELLED = 3'd1;
@@ -119,7 +198,7 @@ module amb_oe_accept_desc (
   localparam [N-1:0] ONE = {{(N - 1) {1'b0}}, 1'b1};
 
   function [N-1:0] decode;
-    input [9:0] index;
+    input [AW-1:0] index;
     input enable;
     begin
       decode = enable ? (ONE << index) : {N{1'b0}};
@@ -128,13 +207,13 @@ module amb_oe_accept_desc (
 
   // Descriptors [base, base + mask]
   function [N-1:0] region;
-    input [9:0] base;
-    input [9:0] mask;
-    reg [10:0] first;
-    reg [10:0] past;
+    input [AW-1:0] base;
+    input [AW-1:0] mask;
+    reg [P-1:0] first;
+    reg [P-1:0] past;
     begin
       first  = {1'b0, base & ~mask};
-      past   = first + {1'b0, mask} + 11'd1;
+      past   = first + {1'b0, mask} + {{AW{1'b0}}, 1'b1};
       region = (ONES << first) & ~(ONES << past);
     end
   endfunction
@@ -149,7 +228,7 @@ module amb_oe_accept_desc (
   reg [N-1:0] sent_q;
   reg [N-1:0] cut_q;
   reg [N-1:0] reason_q[0:2];
-  reg [N-1:0] group_q[0:3];
+  reg [N-1:0] group_q[0:GROUP_W-1];
 
   wire [N-1:0] live = occ_q & ~(reason_q[0] | reason_q[1] | reason_q[2]);
   assign dlive = live;
@@ -163,19 +242,14 @@ module amb_oe_accept_desc (
   wire [N-1:0] cut = cut_q;
 
   function [2:0] reason_at;
-    input [9:0] index;
+    input [AW-1:0] index;
     begin
       reason_at = {reason_q[2][index], reason_q[1][index], reason_q[0][index]};
     end
   endfunction
 
   // Timeout: a live unresolved message whose group is not resolved in this cycle
-  wire [3:0] to_group = {
-    group_q[3][otx_timeout_desc],
-    group_q[2][otx_timeout_desc],
-    group_q[1][otx_timeout_desc],
-    group_q[0][otx_timeout_desc]
-  };
+  wire [GROUP_W-1:0] to_group;
   assign dto_hit = otx_timeout_valid && live[otx_timeout_desc] && spec[otx_timeout_desc] &&
       !(drs_valid && drs_group == to_group);
   assign dto_group = to_group;
@@ -187,22 +261,30 @@ module amb_oe_accept_desc (
   wire [N-1:0] adm = decode(dadm_desc, dadm_valid);
   wire [N-1:0] occ_a = occ_q | adm;
   wire [N-1:0] reason_a[0:2];
-  wire [N-1:0] group_a[0:3];
+  wire [N-1:0] group_a[0:GROUP_W-1];
   assign reason_a[0] = reason_q[0] & ~adm;
   assign reason_a[1] = reason_q[1] & ~adm;
   assign reason_a[2] = reason_q[2] & ~adm;
-  assign group_a[0]  = (group_q[0] & ~adm) | (adm & {N{dadm_group[0]}});
-  assign group_a[1]  = (group_q[1] & ~adm) | (adm & {N{dadm_group[1]}});
-  assign group_a[2]  = (group_q[2] & ~adm) | (adm & {N{dadm_group[2]}});
-  assign group_a[3]  = (group_q[3] & ~adm) | (adm & {N{dadm_group[3]}});
+
+  // Group bit planes
+  genvar b;
+  generate
+    for (b = 0; b < GROUP_W; b = b + 1) begin : g_group
+      assign group_a[b] = (group_q[b] & ~adm) | (adm & {N{dadm_group[b]}});
+      assign to_group[b] = group_q[b][otx_timeout_desc];
+    end
+  endgenerate
   wire [N-1:0] spec_a = (spec_q & ~adm) | (adm & {N{dadm_spec}});
   wire [N-1:0] live_a = occ_a & ~(reason_a[0] | reason_a[1] | reason_a[2]);
 
   function [N-1:0] in_group;
-    input [3:0] group;
+    input [GROUP_W-1:0] group;
+    integer plane;
     begin
-      in_group = ~(group_a[0] ^ {N{group[0]}}) & ~(group_a[1] ^ {N{group[1]}}) &
-          ~(group_a[2] ^ {N{group[2]}}) & ~(group_a[3] ^ {N{group[3]}});
+      in_group = ONES;
+      for (plane = 0; plane < GROUP_W; plane = plane + 1) begin
+        in_group = in_group & ~(group_a[plane] ^ {N{group[plane]}});
+      end
     end
   endfunction
 
@@ -238,10 +320,11 @@ module amb_oe_accept_desc (
 
   // A frame starts where otx_wire_valid rises or names another descriptor
   reg wire_valid_q;
-  reg [9:0] wire_desc_q;
+  reg [AW-1:0] wire_desc_q;
   wire wire_new = otx_wire_valid && (!wire_valid_q || otx_wire_desc != wire_desc_q);
 
   // Every hit needs the descriptor live after the events before it, so at most one is set
+  integer plane;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occ_q <= {N{1'b0}};
@@ -255,20 +338,18 @@ module amb_oe_accept_desc (
       reason_q[0] <= {N{1'b0}};
       reason_q[1] <= {N{1'b0}};
       reason_q[2] <= {N{1'b0}};
-      group_q[0] <= {N{1'b0}};
-      group_q[1] <= {N{1'b0}};
-      group_q[2] <= {N{1'b0}};
-      group_q[3] <= {N{1'b0}};
+      for (plane = 0; plane < GROUP_W; plane = plane + 1) begin
+        group_q[plane] <= {N{1'b0}};
+      end
     end else begin
       occ_q <= occ_a & ~freed;
       reason_q[0] <= reason_a[0] | rs_cancel | (gr_hit & gr_first) | ab_hit;
       reason_q[1] <= reason_a[1] | to_hit | (gr_hit & gr_first);
       reason_q[2] <= reason_a[2] | (gr_hit & ~gr_first) | ab_hit;
       spec_q <= spec_r & ~gr_hit & ~to_hit & ~ab_hit;
-      group_q[0] <= group_a[0];
-      group_q[1] <= group_a[1];
-      group_q[2] <= group_a[2];
-      group_q[3] <= group_a[3];
+      for (plane = 0; plane < GROUP_W; plane = plane + 1) begin
+        group_q[plane] <= group_a[plane];
+      end
       good_q <= (good_q | good_set) & ~adm;
       late_q <= (late_q | decode(dlt_desc, dlt_valid)) & ~adm;
       sumbad_q <= (sumbad_q | decode(dsb_desc, dsb_valid)) & ~adm;
@@ -279,7 +360,7 @@ module amb_oe_accept_desc (
   end
 
   // Lookups
-  function [3:0] port_reason;
+  function [REASON_W-1:0] port_reason;
     input [2:0] stored;
     begin
       case (stored)
@@ -325,7 +406,7 @@ module amb_oe_accept_desc (
   wire wire_freed = (dfr_valid && dfr_desc == otx_wire_desc) || (wire_hfree_q && !wire_new);
   wire wire_gone = wire_new ? !occ[otx_wire_desc] : wire_gone_q;
 
-  reg [2:0] wire_poison_d;
+  reg [POISON_W-1:0] wire_poison_d;
   always @(*) begin
     wire_poison_d = AMB_OE_POISON_NONE;
     if (wire_gone) begin
@@ -350,7 +431,7 @@ module amb_oe_accept_desc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wire_valid_q <= 1'b0;
-      wire_desc_q <= 10'd0;
+      wire_desc_q <= {AW{1'b0}};
       wire_early_q <= 1'b0;
       wire_first_q <= 1'b0;
       wire_gone_q <= 1'b0;

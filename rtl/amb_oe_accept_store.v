@@ -3,57 +3,92 @@
 // scheduler's read takes the port in the cycle it is asked for, so writes wait in short
 // queues, and a read of a descriptor whose write still waits is served from the queue.
 module amb_oe_accept_store (
-    input wire clk,
-    input wire rst_n,
-
-    // Admission fields
-    input wire dw_valid,
-    input wire [9:0] dw_desc,
-    input wire [31:0] dw_seq,
-    input wire [10:0] dw_len,
-    input wire [12:0] dw_row,
-    input wire [15:0] dw_sum,
-
-    // Computed sums
-    input wire sw_valid,
-    input wire [9:0] sw_desc,
-    input wire [15:0] sw_sum,
-
-    // Scheduler read
-    input wire sch_desc_rd,
-    input wire [9:0] sch_desc_idx,
-    output wire [9:0] lk_sched_desc,
-    input wire lk_sched_live,
-    input wire lk_sched_ready,
-    input wire lk_sched_sent,
-    input wire lk_sched_done,
-    output reg acc_desc_valid,
-    output reg acc_desc_live,
-    output reg [31:0] acc_desc_seq,
-    output reg [10:0] acc_desc_len,
-    output reg [15:0] acc_desc_sum,
-    output reg [12:0] acc_desc_row,
-    output reg acc_desc_ready,
-    output reg acc_desc_sent,
-
-    // For the checker
-    output wire [2:0] dq_count,
-    output wire [2:0] sq_count,
-    output wire store_overflow
+    clk,
+    rst_n,
+    dw_valid,
+    dw_desc,
+    dw_seq,
+    dw_len,
+    dw_row,
+    dw_sum,
+    sw_valid,
+    sw_desc,
+    sw_sum,
+    sch_desc_rd,
+    sch_desc_idx,
+    lk_sched_desc,
+    lk_sched_live,
+    lk_sched_ready,
+    lk_sched_sent,
+    lk_sched_done,
+    acc_desc_valid,
+    acc_desc_live,
+    acc_desc_seq,
+    acc_desc_len,
+    acc_desc_sum,
+    acc_desc_row,
+    acc_desc_ready,
+    acc_desc_sent,
+    dq_count,
+    sq_count,
+    store_overflow
 );
 
   `include "amb_oe_defs.vh"
 
+  localparam integer AW = AMB_OE_MDESC_AW;
+  localparam integer SEQ_W = AMB_OE_SEQ_W;
+  localparam integer LEN_W = AMB_OE_LEN_W;
+  localparam integer ROW_AW = AMB_OE_TXB_AW;
+  localparam integer SUM_W = AMB_OE_SUM_W;
   localparam integer DEPTH = 4;
-  localparam integer DW = 32 + 11 + 13 + 16;
+  localparam integer DW = SEQ_W + LEN_W + ROW_AW + SUM_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Admission fields
+  input wire dw_valid;
+  input wire [AW-1:0] dw_desc;
+  input wire [SEQ_W-1:0] dw_seq;
+  input wire [LEN_W-1:0] dw_len;
+  input wire [ROW_AW-1:0] dw_row;
+  input wire [SUM_W-1:0] dw_sum;
+
+  // Computed sums
+  input wire sw_valid;
+  input wire [AW-1:0] sw_desc;
+  input wire [SUM_W-1:0] sw_sum;
+
+  // Scheduler read
+  input wire sch_desc_rd;
+  input wire [AW-1:0] sch_desc_idx;
+  output wire [AW-1:0] lk_sched_desc;
+  input wire lk_sched_live;
+  input wire lk_sched_ready;
+  input wire lk_sched_sent;
+  input wire lk_sched_done;
+  output reg acc_desc_valid;
+  output reg acc_desc_live;
+  output reg [SEQ_W-1:0] acc_desc_seq;
+  output reg [LEN_W-1:0] acc_desc_len;
+  output reg [SUM_W-1:0] acc_desc_sum;
+  output reg [ROW_AW-1:0] acc_desc_row;
+  output reg acc_desc_ready;
+  output reg acc_desc_sent;
+
+  // For the checker
+  output wire [2:0] dq_count;
+  output wire [2:0] sq_count;
+  output wire store_overflow;
 
   // Write queues, oldest in entry 0
   reg [2:0] dq_count_q;
-  reg [9:0] dq_desc_q[0:DEPTH-1];
+  reg [AW-1:0] dq_desc_q[0:DEPTH-1];
   reg [DW-1:0] dq_data_q[0:DEPTH-1];
   reg [2:0] sq_count_q;
-  reg [9:0] sq_desc_q[0:DEPTH-1];
-  reg [15:0] sq_data_q[0:DEPTH-1];
+  reg [AW-1:0] sq_desc_q[0:DEPTH-1];
+  reg [SUM_W-1:0] sq_data_q[0:DEPTH-1];
 
   wire [DW-1:0] dw_data = {dw_seq, dw_len, dw_row, dw_sum};
   wire dq_pop = !sch_desc_rd && dq_count_q != 3'd0;
@@ -68,7 +103,7 @@ module amb_oe_accept_store (
   assign store_overflow = dq_over || sq_over;
 
   wire [DW-1:0] dram_rdata;
-  wire [  15:0] sram_rdata;
+  wire [SUM_W-1:0] sram_rdata;
 
   amb_ram_sp #(
       .WIDTH(DW),
@@ -100,7 +135,7 @@ module amb_oe_accept_store (
   reg d_hit;
   reg [DW-1:0] d_snap;
   reg s_hit;
-  reg [15:0] s_snap;
+  reg [SUM_W-1:0] s_snap;
   integer k;
   always @(*) begin
     d_hit  = 1'b0;
@@ -128,38 +163,38 @@ module amb_oe_accept_store (
   end
 
   reg rd_q;
-  reg [9:0] rd_desc_q;
+  reg [AW-1:0] rd_desc_q;
   reg d_hit_q;
   reg [DW-1:0] d_snap_q;
   reg s_hit_q;
-  reg [15:0] s_snap_q;
+  reg [SUM_W-1:0] s_snap_q;
 
   assign lk_sched_desc = rd_desc_q;
   wire [DW-1:0] d_data = d_hit_q ? d_snap_q : dram_rdata;
-  wire [  15:0] s_data = s_hit_q ? s_snap_q : sram_rdata;
+  wire [SUM_W-1:0] s_data = s_hit_q ? s_snap_q : sram_rdata;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dq_count_q <= 3'd0;
       sq_count_q <= 3'd0;
       for (k = 0; k < DEPTH; k = k + 1) begin
-        dq_desc_q[k] <= 10'd0;
+        dq_desc_q[k] <= {AW{1'b0}};
         dq_data_q[k] <= {DW{1'b0}};
-        sq_desc_q[k] <= 10'd0;
-        sq_data_q[k] <= 16'd0;
+        sq_desc_q[k] <= {AW{1'b0}};
+        sq_data_q[k] <= {SUM_W{1'b0}};
       end
       rd_q <= 1'b0;
-      rd_desc_q <= 10'd0;
+      rd_desc_q <= {AW{1'b0}};
       d_hit_q <= 1'b0;
       d_snap_q <= {DW{1'b0}};
       s_hit_q <= 1'b0;
-      s_snap_q <= 16'd0;
+      s_snap_q <= {SUM_W{1'b0}};
       acc_desc_valid <= 1'b0;
       acc_desc_live <= 1'b0;
-      acc_desc_seq <= 32'd0;
-      acc_desc_len <= 11'd0;
-      acc_desc_sum <= 16'd0;
-      acc_desc_row <= 13'd0;
+      acc_desc_seq <= {SEQ_W{1'b0}};
+      acc_desc_len <= {LEN_W{1'b0}};
+      acc_desc_sum <= {SUM_W{1'b0}};
+      acc_desc_row <= {ROW_AW{1'b0}};
       acc_desc_ready <= 1'b0;
       acc_desc_sent <= 1'b0;
     end else begin
@@ -197,8 +232,8 @@ module amb_oe_accept_store (
       acc_desc_valid <= rd_q;
       if (rd_q) begin
         acc_desc_live <= lk_sched_live;
-        {acc_desc_seq, acc_desc_len, acc_desc_row} <= d_data[DW-1:16];
-        acc_desc_sum <= lk_sched_done ? s_data : d_data[15:0];
+        {acc_desc_seq, acc_desc_len, acc_desc_row} <= d_data[DW-1:SUM_W];
+        acc_desc_sum <= lk_sched_done ? s_data : d_data[SUM_W-1:0];
         acc_desc_ready <= lk_sched_ready;
         acc_desc_sent <= lk_sched_sent;
       end

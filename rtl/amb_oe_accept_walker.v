@@ -5,93 +5,149 @@
 // issued, connections taken round robin. Drop reports go first. A source descriptor is
 // freed when its report is taken, a host descriptor when its report is issued.
 module amb_oe_accept_walker (
-    input wire clk,
-    input wire rst_n,
-
-    input wire [159:0] or_mdesc_base,
-    input wire [63:0] or_mdesc_log2,
-    input wire [175:0] wk_tail,
-    input wire [511:0] con_snd_una,
-    input wire con_abort_valid,
-    input wire [3:0] con_abort_conn,
-    input wire [15:0] wk_dirty,
-
-    // Admission record
-    input wire ww_valid,
-    input wire [9:0] ww_desc,
-    input wire [15:0] ww_tag,
-    input wire ww_host,
-    input wire [31:0] ww_end,
-    input wire [7:0] ww_rows,
-
-    // Descriptor state lookup
-    output wire [9:0] lk_walk_desc,
-    input wire lk_walk_live,
-    input wire [3:0] lk_walk_reason,
-
-    // Drop reports
-    input wire dq_push,
-    input wire [3:0] dq_conn,
-    input wire [15:0] dq_tag,
-    input wire [3:0] dq_reason,
-    input wire dq_host,
-    output wire [2:0] dq_count,
-    output wire [2:0] dq_held,
-
-    // Report ports
-    output reg rep_valid,
-    input wire rep_ready,
-    output reg [3:0] rep_conn,
-    output reg [15:0] rep_tag,
-    output reg [3:0] rep_reason,
-    output reg acc_hrep_valid,
-    output reg [3:0] acc_hrep_conn,
-    output reg [15:0] acc_hrep_tag,
-    output reg [3:0] acc_hrep_reason,
-    output reg acc_ev_cancelled,
-    output reg acc_ev_resolve_timeout,
-
-    // Heads and frees
-    output wire [175:0] acc_head,
-    output wire fr_valid,
-    output wire [3:0] fr_conn,
-    output wire [9:0] fr_desc,
-    output wire [7:0] fr_rows,
-    output wire hf_valid,
-    output wire [3:0] hf_conn,
-    output wire [9:0] hf_desc,
-    output wire [7:0] hf_rows
+    clk,
+    rst_n,
+    or_mdesc_base,
+    or_mdesc_log2,
+    wk_tail,
+    con_snd_una,
+    con_abort_valid,
+    con_abort_conn,
+    wk_dirty,
+    ww_valid,
+    ww_desc,
+    ww_tag,
+    ww_host,
+    ww_end,
+    ww_rows,
+    lk_walk_desc,
+    lk_walk_live,
+    lk_walk_reason,
+    dq_push,
+    dq_conn,
+    dq_tag,
+    dq_reason,
+    dq_host,
+    dq_count,
+    dq_held,
+    rep_valid,
+    rep_ready,
+    rep_conn,
+    rep_tag,
+    rep_reason,
+    acc_hrep_valid,
+    acc_hrep_conn,
+    acc_hrep_tag,
+    acc_hrep_reason,
+    acc_ev_cancelled,
+    acc_ev_resolve_timeout,
+    acc_head,
+    fr_valid,
+    fr_conn,
+    fr_desc,
+    fr_rows,
+    hf_valid,
+    hf_conn,
+    hf_desc,
+    hf_rows
 );
 
   `include "amb_oe_defs.vh"
   `include "amb_oe_seq.vh"
   `include "amb_oe_pos.vh"
 
+  // Round robin steps the connection index modulo 2^CONN_W, so AMB_OE_CONNS must be
+  // exactly 2^AMB_OE_CONN_W
   localparam integer C = AMB_OE_CONNS;
-  localparam integer WW = 16 + 1 + 32 + 8;
-  localparam integer DQ_W = 4 + 16 + 4 + 1;
-
+  localparam integer CONN_W = AMB_OE_CONN_W;
+  localparam integer AW = AMB_OE_MDESC_AW;
   localparam integer P = AMB_OE_DPOS_W;
+  localparam integer LOG2_W = AMB_OE_LOG2_W;
+  localparam integer SEQ_W = AMB_OE_SEQ_W;
+  localparam integer TAG_W = AMB_OE_TAG_W;
+  localparam integer REASON_W = AMB_OE_REASON_W;
+  localparam integer ROWS_W = AMB_OE_LEN_W - 3;
+  localparam integer WW = TAG_W + 1 + SEQ_W + ROWS_W;
+  localparam integer DQ_W = CONN_W + TAG_W + REASON_W + 1;
+  localparam integer DQ_AW = AMB_OE_DROP_REP_AW;
+  localparam [CONN_W-1:0] CONN_STEP = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [C*AW-1:0] or_mdesc_base;
+  input wire [C*LOG2_W-1:0] or_mdesc_log2;
+  input wire [C*P-1:0] wk_tail;
+  input wire [C*SEQ_W-1:0] con_snd_una;
+  input wire con_abort_valid;
+  input wire [CONN_W-1:0] con_abort_conn;
+  input wire [C-1:0] wk_dirty;
+
+  // Admission record
+  input wire ww_valid;
+  input wire [AW-1:0] ww_desc;
+  input wire [TAG_W-1:0] ww_tag;
+  input wire ww_host;
+  input wire [SEQ_W-1:0] ww_end;
+  input wire [ROWS_W-1:0] ww_rows;
+
+  // Descriptor state lookup
+  output wire [AW-1:0] lk_walk_desc;
+  input wire lk_walk_live;
+  input wire [REASON_W-1:0] lk_walk_reason;
+
+  // Drop reports
+  input wire dq_push;
+  input wire [CONN_W-1:0] dq_conn;
+  input wire [TAG_W-1:0] dq_tag;
+  input wire [REASON_W-1:0] dq_reason;
+  input wire dq_host;
+  output wire [DQ_AW:0] dq_count;
+  output wire [DQ_AW:0] dq_held;
+
+  // Report ports
+  output reg rep_valid;
+  input wire rep_ready;
+  output reg [CONN_W-1:0] rep_conn;
+  output reg [TAG_W-1:0] rep_tag;
+  output reg [REASON_W-1:0] rep_reason;
+  output reg acc_hrep_valid;
+  output reg [CONN_W-1:0] acc_hrep_conn;
+  output reg [TAG_W-1:0] acc_hrep_tag;
+  output reg [REASON_W-1:0] acc_hrep_reason;
+  output reg acc_ev_cancelled;
+  output reg acc_ev_resolve_timeout;
+
+  // Heads and frees
+  output wire [C*P-1:0] acc_head;
+  output wire fr_valid;
+  output wire [CONN_W-1:0] fr_conn;
+  output wire [AW-1:0] fr_desc;
+  output wire [ROWS_W-1:0] fr_rows;
+  output wire hf_valid;
+  output wire [CONN_W-1:0] hf_conn;
+  output wire [AW-1:0] hf_desc;
+  output wire [ROWS_W-1:0] hf_rows;
 
   // Per-connection walk state
   reg [P-1:0] head_q[0:C-1];
   reg [P-1:0] wk_q[0:C-1];
   reg cv_q[0:C-1];
   reg dirty_q[0:C-1];
-  reg [15:0] ctag_q[0:C-1];
+  reg [TAG_W-1:0] ctag_q[0:C-1];
   reg chost_q[0:C-1];
-  reg [31:0] cend_q[0:C-1];
-  reg [7:0] crows_q[0:C-1];
-  reg [31:0] abort_una_q[0:C-1];
-  reg [3:0] rr_q;
-  reg [3:0] ld_rr_q;
+  reg [SEQ_W-1:0] cend_q[0:C-1];
+  reg [ROWS_W-1:0] crows_q[0:C-1];
+  reg [SEQ_W-1:0] abort_una_q[0:C-1];
+  reg [CONN_W-1:0] rr_q;
+  reg [CONN_W-1:0] ld_rr_q;
   reg ld_q;
-  reg [3:0] ld_conn_q;
-  reg [9:0] rep_desc_q;
-  reg [7:0] rep_rows_q;
+  reg [CONN_W-1:0] ld_conn_q;
+  reg [AW-1:0] rep_desc_q;
+  reg [ROWS_W-1:0] rep_rows_q;
   reg rep_drop_q;
 
-  wire [9:0] mask[0:C-1];
+  wire [AW-1:0] mask[0:C-1];
   wire [C-1:0] elig;
   wire [C-1:0] need;
   wire [C-1:0] acked;
@@ -99,26 +155,27 @@ module amb_oe_accept_walker (
   genvar g;
   generate
     for (g = 0; g < C; g = g + 1) begin : g_conn
-      assign mask[g] = pos_mask(or_mdesc_log2[g*4+:4]);
-      assign acked[g] = seq_le(cend_q[g], con_snd_una[g*32+:32]);
+      assign mask[g] = pos_mask(or_mdesc_log2[g*LOG2_W+:LOG2_W]);
+      assign acked[g] = seq_le(cend_q[g], con_snd_una[g*SEQ_W+:SEQ_W]);
       // A source report may follow its connection's report that is taken in this cycle
       assign elig[g] = cv_q[g] && (dirty_q[g] || acked[g]) &&
-          !(rep_valid && rep_conn == g[3:0] && !(rep_ready && !chost_q[g]));
-      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*P+:P] && !(ld_q && ld_conn_q == g[3:0]);
+          !(rep_valid && rep_conn == g[CONN_W-1:0] && !(rep_ready && !chost_q[g]));
+      assign need[g] = !cv_q[g] && wk_q[g] != wk_tail[g*P+:P] &&
+          !(ld_q && ld_conn_q == g[CONN_W-1:0]);
       assign acc_head[g*P+:P] = head_q[g];
     end
   endgenerate
 
   // Round robin from a pointer
-  function [4:0] pick;
-    input [15:0] req;
-    input [3:0] from;
+  function [CONN_W:0] pick;
+    input [C-1:0] req;
+    input [CONN_W-1:0] from;
     integer n;
-    reg [3:0] idx;
+    reg [CONN_W-1:0] idx;
     begin
-      pick = 5'd0;
-      for (n = 15; n >= 0; n = n - 1) begin
-        idx = from + n[3:0];
+      pick = {(CONN_W + 1) {1'b0}};
+      for (n = C - 1; n >= 0; n = n - 1) begin
+        idx = from + n[CONN_W-1:0];
         if (req[idx]) begin
           pick = {1'b1, idx};
         end
@@ -139,17 +196,17 @@ module amb_oe_accept_walker (
   wire dq_go = !dq_empty && (dq_host_head || rep_free);
 
   // Walker choice
-  wire [4:0] wk_pick = pick(elig, rr_q);
-  wire wk_any = dq_empty && rep_free && wk_pick[4];
-  wire [3:0] wk_c = wk_pick[3:0];
+  wire [CONN_W:0] wk_pick = pick(elig, rr_q);
+  wire wk_any = dq_empty && rep_free && wk_pick[CONN_W];
+  wire [CONN_W-1:0] wk_c = wk_pick[CONN_W-1:0];
   wire [P-1:0] wk_next = pos_next(wk_q[wk_c], mask[wk_c]);
 
   // Walker RAM: tag, host flag, end and rows of every descriptor. The next descriptor of
   // the connection being looked at is read at once, and kept only if a report was issued.
   wire pf_go = wk_any && !ww_valid && wk_next != wk_tail[wk_c*P+:P];
-  wire [4:0] ld_pick = pick(need, ld_rr_q);
-  wire ld_go = !ww_valid && !pf_go && ld_pick[4];
-  wire [3:0] ld_c = ld_pick[3:0];
+  wire [CONN_W:0] ld_pick = pick(need, ld_rr_q);
+  wire ld_go = !ww_valid && !pf_go && ld_pick[CONN_W];
+  wire [CONN_W-1:0] ld_c = ld_pick[CONN_W-1:0];
   wire [WW-1:0] wram_rdata;
 
   amb_ram_sp #(
@@ -160,7 +217,7 @@ module amb_oe_accept_walker (
       .clk(clk),
       .ram_en(ww_valid || pf_go || ld_go),
       .ram_we(ww_valid),
-      .ram_addr(ww_valid ? ww_desc : pf_go ? wk_next[9:0] : wk_q[ld_c][9:0]),
+      .ram_addr(ww_valid ? ww_desc : pf_go ? wk_next[AW-1:0] : wk_q[ld_c][AW-1:0]),
       .ram_wdata({ww_tag, ww_host, ww_end, ww_rows}),
       .ram_rdata(wram_rdata)
   );
@@ -168,7 +225,7 @@ module amb_oe_accept_walker (
   amb_fifo #(
       .WIDTH(DQ_W),
       .DEPTH(AMB_OE_DROP_REP_DEPTH),
-      .AW(AMB_OE_DROP_REP_AW)
+      .AW(DQ_AW)
   ) u_dq (
       .clk(clk),
       .rst_n(rst_n),
@@ -182,16 +239,17 @@ module amb_oe_accept_walker (
   );
 
   // Decision
-  assign lk_walk_desc = wk_q[wk_c][9:0];
+  assign lk_walk_desc = wk_q[wk_c][AW-1:0];
   wire wk_abort_acked = lk_walk_reason == AMB_OE_RSN_ABORTED && seq_le(
       cend_q[wk_c], abort_una_q[wk_c]
   );
   wire wk_report = wk_any && (!lk_walk_live || acked[wk_c]);
-  wire [3:0] wk_reason = (lk_walk_live || wk_abort_acked) ? AMB_OE_RSN_ACKED : lk_walk_reason;
+  wire [REASON_W-1:0] wk_reason = (lk_walk_live || wk_abort_acked) ? AMB_OE_RSN_ACKED :
+      lk_walk_reason;
   wire wk_host = chost_q[wk_c];
 
   // A drop report on the port keeps its place until it is taken
-  assign dq_held  = dq_count + {2'd0, rep_valid && rep_drop_q};
+  assign dq_held  = dq_count + {{DQ_AW{1'b0}}, rep_valid && rep_drop_q};
 
   assign fr_valid = rep_valid && rep_ready && !rep_drop_q;
   assign fr_conn  = rep_conn;
@@ -199,7 +257,7 @@ module amb_oe_accept_walker (
   assign fr_rows  = rep_rows_q;
   assign hf_valid = wk_report && wk_host;
   assign hf_conn  = wk_c;
-  assign hf_desc  = wk_q[wk_c][9:0];
+  assign hf_desc  = wk_q[wk_c][AW-1:0];
   assign hf_rows  = crows_q[wk_c];
 
   integer c;
@@ -210,27 +268,27 @@ module amb_oe_accept_walker (
         wk_q[c] <= {P{1'b0}};
         cv_q[c] <= 1'b0;
         dirty_q[c] <= 1'b0;
-        ctag_q[c] <= 16'd0;
+        ctag_q[c] <= {TAG_W{1'b0}};
         chost_q[c] <= 1'b0;
-        cend_q[c] <= 32'd0;
-        crows_q[c] <= 8'd0;
-        abort_una_q[c] <= 32'd0;
+        cend_q[c] <= {SEQ_W{1'b0}};
+        crows_q[c] <= {ROWS_W{1'b0}};
+        abort_una_q[c] <= {SEQ_W{1'b0}};
       end
-      rr_q <= 4'd0;
-      ld_rr_q <= 4'd0;
+      rr_q <= {CONN_W{1'b0}};
+      ld_rr_q <= {CONN_W{1'b0}};
       ld_q <= 1'b0;
-      ld_conn_q <= 4'd0;
+      ld_conn_q <= {CONN_W{1'b0}};
       rep_valid <= 1'b0;
-      rep_conn <= 4'd0;
-      rep_tag <= 16'd0;
-      rep_reason <= 4'd0;
-      rep_desc_q <= 10'd0;
-      rep_rows_q <= 8'd0;
+      rep_conn <= {CONN_W{1'b0}};
+      rep_tag <= {TAG_W{1'b0}};
+      rep_reason <= {REASON_W{1'b0}};
+      rep_desc_q <= {AW{1'b0}};
+      rep_rows_q <= {ROWS_W{1'b0}};
       rep_drop_q <= 1'b0;
       acc_hrep_valid <= 1'b0;
-      acc_hrep_conn <= 4'd0;
-      acc_hrep_tag <= 16'd0;
-      acc_hrep_reason <= 4'd0;
+      acc_hrep_conn <= {CONN_W{1'b0}};
+      acc_hrep_tag <= {TAG_W{1'b0}};
+      acc_hrep_reason <= {REASON_W{1'b0}};
       acc_ev_cancelled <= 1'b0;
       acc_ev_resolve_timeout <= 1'b0;
     end else begin
@@ -239,12 +297,12 @@ module amb_oe_accept_walker (
         if (wk_dirty[c]) begin
           dirty_q[c] <= 1'b1;
         end
-        if (con_abort_valid && con_abort_conn == c[3:0]) begin
-          abort_una_q[c] <= con_snd_una[c*32+:32];
+        if (con_abort_valid && con_abort_conn == c[CONN_W-1:0]) begin
+          abort_una_q[c] <= con_snd_una[c*SEQ_W+:SEQ_W];
         end
-        if (((head_q[c][9:0] ^ or_mdesc_base[c*10+:10]) & ~mask[c]) != 10'd0) begin
-          head_q[c] <= {1'b0, or_mdesc_base[c*10+:10]};
-          wk_q[c]   <= {1'b0, or_mdesc_base[c*10+:10]};
+        if (((head_q[c][AW-1:0] ^ or_mdesc_base[c*AW+:AW]) & ~mask[c]) != {AW{1'b0}}) begin
+          head_q[c] <= {1'b0, or_mdesc_base[c*AW+:AW]};
+          wk_q[c]   <= {1'b0, or_mdesc_base[c*AW+:AW]};
         end
       end
 
@@ -254,7 +312,7 @@ module amb_oe_accept_walker (
         ld_conn_q <= wk_c;
       end else if (ld_go) begin
         ld_conn_q <= ld_c;
-        ld_rr_q   <= ld_c + 4'd1;
+        ld_rr_q   <= ld_c + CONN_STEP;
       end
       if (ld_q && !cv_q[ld_conn_q]) begin
         cv_q[ld_conn_q] <= 1'b1;
@@ -288,7 +346,7 @@ module amb_oe_accept_walker (
           {rep_conn, rep_tag, rep_reason} <= dq_head[DQ_W-1:1];
         end
       end else if (wk_any) begin
-        rr_q <= wk_c + 4'd1;
+        rr_q <= wk_c + CONN_STEP;
         dirty_q[wk_c] <= wk_dirty[wk_c];
         if (wk_report) begin
           cv_q[wk_c] <= 1'b0;
@@ -306,7 +364,7 @@ module amb_oe_accept_walker (
             rep_conn <= wk_c;
             rep_tag <= ctag_q[wk_c];
             rep_reason <= wk_reason;
-            rep_desc_q <= wk_q[wk_c][9:0];
+            rep_desc_q <= wk_q[wk_c][AW-1:0];
             rep_rows_q <= crows_q[wk_c];
           end
         end

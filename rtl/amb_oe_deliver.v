@@ -111,7 +111,7 @@ module amb_oe_deliver (
     reg found;
     integer index;
     begin
-      upper   = requests & ({CONNS{1'b1}} << ({1'b0, last} + 5'd1));
+      upper   = requests & ({CONNS{1'b1}} << ({1'b0, last} + 1'b1));
       rr_pick = {CONN_W{1'b0}};
       found   = 1'b0;
       for (index = 0; index < CONNS; index = index + 1) begin

@@ -91,7 +91,9 @@ module amb_oe_receive (
   localparam [1:0] CM_FLUSH = 2'd1;
   localparam [1:0] CM_DESC = 2'd2;
 
-  localparam [WND_W-1:0] WND_MAX = 16'hFFFF;
+  localparam [WND_W-1:0] WND_MAX = {WND_W{1'b1}};
+  // Byte counts of a ring, at least one bit wider than a window
+  localparam integer BYTES_W = (ROW_CTR_W + 3 > WND_W) ? ROW_CTR_W + 3 : WND_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -630,8 +632,11 @@ module amb_oe_receive (
   reg [SEG_CTR_W-1:0] size_segs;
   reg [SEG_CTR_W-1:0] used_segs;
   reg [ROW_CTR_W-1:0] free_rows;
+  reg [BYTES_W-1:0] free_bytes;
+  reg [BYTES_W-1:0] half_bytes;
   reg [WND_W-1:0] wnd_now;
   reg [WND_W-1:0] wnd_sent;
+  reg [BYTES_W-1:0] wnd_wide;
   reg [LIMIT_W-1:0] limit;
   reg [AMB_OE_STATE_W-1:0] state;
 
@@ -643,22 +648,29 @@ module amb_oe_receive (
       used_segs = rcv_seg_res[conn*SEG_CTR_W+:SEG_CTR_W] - dlv_seg_head[conn*SEG_CTR_W+:SEG_CTR_W];
       free_rows = size_rows - used_rows;
       full_next[conn] = used_segs >= size_segs;
+      free_bytes = {BYTES_W{1'b0}};
+      free_bytes[ROW_CTR_W+2:0] = {free_rows, 3'b000};
 
       if (full_next[conn]) begin
         wnd_now = {WND_W{1'b0}};
-      end else if (free_rows[ROW_CTR_W-1]) begin
+      end else if (free_bytes[BYTES_W-1:WND_W] != {(BYTES_W - WND_W) {1'b0}}) begin
         wnd_now = WND_MAX;
       end else begin
-        wnd_now = {free_rows[ROW_AW-1:0], 3'b000};
+        wnd_now = free_bytes[WND_W-1:0];
       end
       wnd_next[conn*WND_W+:WND_W] = wnd_now;
 
       // The update threshold is the smaller of the send limit and half the region's bytes.
       // We compare with both rather than with their minimum, to keep a mux off this path.
       wnd_sent = rcv_wnd[conn*WND_W+:WND_W];
+      wnd_wide = {BYTES_W{1'b0}};
+      wnd_wide[WND_W-1:0] = wnd_sent;
+      half_bytes = {BYTES_W{1'b0}};
+      half_bytes[ROW_CTR_W+1:0] = {size_rows, 2'b00};
       limit = con_send_limit[conn*LIMIT_W+:LIMIT_W];
       state = con_state[conn*AMB_OE_STATE_W+:AMB_OE_STATE_W];
-      below_now[conn] = (wnd_sent < {5'd0, limit}) && (wnd_sent < {size_rows, 2'b00});
+      below_now[conn] = (wnd_sent < {{(WND_W - LIMIT_W) {1'b0}}, limit}) &&
+          (wnd_wide < half_bytes);
       open_new[conn] = (state != AMB_OE_ST_CLOSED) && (state != AMB_OE_ST_SYN_SENT) &&
           rcv_below[conn] && !below_now[conn];
     end
