@@ -49,10 +49,25 @@ export CORE_UTILIZATION = 7
 endif
 
 # The gate's extract unit ran out of routing tracks around its six RAM tiles at the default
-# density, so its die is larger and its global placement spreads for routability
+# density, so its die is larger and its global placement spreads for routability. Its
+# payload inputs reach the field capture flops through deep logic, so its placement is
+# timing-driven as well. The pin placer put most ports on the bottom edge, below the row of
+# RAM tiles, so every payload bit crossed the tiles. The tiles fill the bottom 52 um of the
+# die, and the pins are kept off that part of the edges.
 ifeq ($(DESIGN_NAME),amb_rg_extract)
 export CORE_UTILIZATION = 20
 export GPL_ROUTABILITY_DRIVEN = 1
+export GPL_TIMING_DRIVEN = 1
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-56 -exclude right:0-56
+endif
+
+# The gate's state unit has two rows of RAM tiles along the bottom of its die, 93 um high.
+# With ports allowed on every edge, the pin placer put outputs such as rs_position below the
+# tiles, so their flops sat above the tiles with a long wire to the port, and the clock tree
+# ran a branch down under the tiles to reach the port buffers. The pins are kept off that
+# part of the edges.
+ifeq ($(DESIGN_NAME),amb_rg_state)
+export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-97 -exclude right:0-97
 endif
 
 # The extractor's first complete layout routed with a BC hold slack of -2.06 ps, because
