@@ -277,9 +277,11 @@ def sweep_desc(role, width, le, shift, last, signed=None):
         offset += REFERENCE[name]
     at = offset + shift if last else 2 + shift
     roles[role] = T.RoleField(at, width, le=le, signed=signed)
-    label = "%s w%d %s +%d %s" % (role, width, "LE" if le else "BE", at,
-                                  "last" if last else "first")
-    return Desc(label, roles)
+    # REPLACE takes its fields as NEW does
+    cls = T.REPLACE if (width + shift) % 4 == 0 else T.NEW
+    label = "%s %s w%d %s +%d %s" % (("NEW", "REPLACE")[cls], role, width, "LE" if le else "BE",
+                                     at, "last" if last else "first")
+    return Desc(label, roles, cls=cls)
 
 
 def sweep_value(role, width):
