@@ -37,18 +37,31 @@ LIB_FILES_OF = $$($(ORFS) WORK_HOME=$(1) print-LIB_FILES | sed -n 's/^LIB_FILES:
 
 .PHONY: synth sta synth-rg sta-rg synth-oe sta-oe synth-reduced budgets place-block place-block-run pnr units $(UNITS) clean
 
-# Full size, timed before placement
+# Every block at full size, each timed before placement. The blocks run one after the
+# other, and the first one whose synthesis or timing fails stops the run.
 synth:
+	$(MAKE) synth-t2t
+	$(MAKE) synth-rg
+	$(MAKE) synth-oe
+
+# The timing log must give a worst setup slack and a TNS that parse, a path for every unit
+# named, and no negative slack
+SYNTH_CHECK = python3 $(ROOT)/scripts/synth_check.py
+
+.PHONY: synth-t2t
+
+synth-t2t:
 	$(ORFS) WORK_HOME=$(ROOT)/build/syn/full synth synth-report
 	$(MAKE) sta
 
 # Data-path timing of the synthesized netlist, see sta_synth.tcl
 sta:
 	mkdir -p $(ROOT)/build/sta
+	rm -f $(ROOT)/build/sta/synth.log
 	LIB_FILES="$(call LIB_FILES_OF,$(ROOT)/build/syn/full)" \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(SYNTH_RESULT) \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth.log
-	grep -q "^worst slack max" $(ROOT)/build/sta/synth.log
+	$(SYNTH_CHECK) $(ROOT)/build/sta/synth.log
 
 # The risk gate at full size, with its own file list and top-level constraints, timed the
 # same way as Amber-T2T
@@ -67,12 +80,12 @@ synth-rg:
 
 sta-rg:
 	mkdir -p $(ROOT)/build/sta
+	rm -f $(ROOT)/build/sta/synth_rg.log
 	LIB_FILES="$(call LIB_FILES_OF,$(RG_WORK))" \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(RG_RESULT) \
 	  STA_UNITS="$(RG_STA_UNITS)" \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_rg.log
-	grep -q "^worst slack max" $(ROOT)/build/sta/synth_rg.log
-	test "$$(grep -c '^unit u_.*:$$' $(ROOT)/build/sta/synth_rg.log)" = $(words $(RG_STA_UNITS))
+	$(SYNTH_CHECK) $(ROOT)/build/sta/synth_rg.log $(RG_STA_UNITS)
 
 # The order-entry engine at full size, timed the same way, with the worst path of each unit
 OE_WORK = $(ROOT)/build/syn/oe
@@ -88,12 +101,12 @@ synth-oe:
 
 sta-oe:
 	mkdir -p $(ROOT)/build/sta
+	rm -f $(ROOT)/build/sta/synth_oe.log
 	LIB_FILES="$(call LIB_FILES_OF,$(OE_WORK))" \
 	  PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 SYNTH_RESULT=$(OE_RESULT) \
 	  STA_UNITS="$(OE_STA_UNITS)" \
 	  openroad -exit -no_init sta_synth.tcl | tee $(ROOT)/build/sta/synth_oe.log
-	grep -q "^worst slack max" $(ROOT)/build/sta/synth_oe.log
-	test "$$(grep -c '^unit u_.*:$$' $(ROOT)/build/sta/synth_oe.log)" = $(words $(OE_STA_UNITS))
+	$(SYNTH_CHECK) $(ROOT)/build/sta/synth_oe.log $(OE_STA_UNITS)
 
 # Whole block at the layout sizes, flat, for the gate-level checks
 synth-reduced:

@@ -13,6 +13,12 @@ export SDC_FILE = $(AMB_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Yosys's resource sharing ran for over an hour on the accept unit's 1,024-wide descriptor
+# vectors without ending, so the engine is synthesized without it
+ifeq ($(DESIGN_NAME),amb_oe)
+export SYNTH_ARGS = -noabc -noshare
+endif
 export ADDER_MAP_FILE :=
 
 # Macros

@@ -29,6 +29,6 @@ if {[info exists ::env(STA_UNITS)]} {
       exit 1
     }
     puts "unit $unit:"
-    report_checks -path_delay max -to $ends -format end -digits 1
+    report_checks -path_delay max -to $ends -digits 1
   }
 }
