@@ -15,10 +15,23 @@ report_worst_slack -max -digits 1
 report_tns -digits 1
 report_checks -path_delay max -group_path_count 3 -digits 1
 
-# Worst path ending in each unit named in STA_UNITS, at its flops or its RAM macros
+# Worst path ending in each unit named in STA_UNITS, at its flops or its RAM macros. The
+# flops are matched on their full names, so that a module kept whole in synthesis counts
+# with its unit.
 if {[info exists ::env(STA_UNITS)]} {
+  set data_pins {}
+  foreach pin [all_registers -edge_triggered -data_pins] {
+    if {[get_property $pin lib_pin_name] eq "D"} {
+      lappend data_pins $pin
+    }
+  }
   foreach unit $::env(STA_UNITS) {
-    set ends [get_pins -quiet "$unit.*/D"]
+    set ends {}
+    foreach pin $data_pins {
+      if {[string match "$unit.*" [get_full_name $pin]]} {
+        lappend ends $pin
+      }
+    }
     foreach macro [get_cells -quiet "$unit.*"] {
       if {[string match "fakeram*" [get_property $macro ref_name]]} {
         set ends [concat $ends [get_pins -quiet -of_objects $macro -filter "direction == input"]]
