@@ -33,4 +33,64 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "nets routed $routed unrouted $unrouted"
+
+# Data ports need a minimum and a maximum delay at both edges. The delays in effect are
+# read back from write_sdc, which gives each port on a line of its own.
+proc port_delay_keys {direction args} {
+  set edges {rise fall}
+  set limits {min max}
+  foreach arg [lrange $args 0 end-1] {
+    switch -- $arg {
+      -rise { set edges rise }
+      -fall { set edges fall }
+      -min { set limits min }
+      -max { set limits max }
+    }
+  }
+  set keys {}
+  foreach object [lindex $args end] {
+    foreach edge $edges {
+      foreach limit $limits {
+        lappend keys [list $direction [get_full_name $object] $edge $limit]
+      }
+    }
+  }
+  return $keys
+}
+
+set port_sdc [file join $::env(REPORTS_DIR) 6_finish_ports.sdc]
+write_sdc -no_timestamp $port_sdc
+set file [open $port_sdc]
+set text [string map [list "\\\n" " "] [read $file]]
+close $file
+file delete $port_sdc
+
+set delays [dict create]
+foreach line [split $text "\n"] {
+  if {[regexp {^set_(input|output)_delay (.*)$} $line -> direction rest]} {
+    foreach key [eval [list port_delay_keys $direction] $rest] {
+      dict set delays $key 1
+    }
+  }
+}
+
+set missing 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    set lacks {}
+    foreach limit {min max} {
+      foreach edge {rise fall} {
+        if {![dict exists $delays [list $direction $name $edge $limit]]} {
+          lappend lacks "$edge $limit"
+        }
+      }
+    }
+    if {[llength $lacks] > 0} {
+      puts $report "port $name $direction delay lacks [join $lacks {, }]"
+      incr missing
+    }
+  }
+}
+puts $report "ports without min and max delay $missing"
 close $report

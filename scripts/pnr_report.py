@@ -12,6 +12,10 @@ CORNER_LINE = re.compile(
     r"corner (\S+) (setup|hold) ws (-?\d+(?:\.\d+)?) wns (-?\d+(?:\.\d+)?) tns (-?\d+(?:\.\d+)?)$")
 NETS_LINE = re.compile(r"nets routed (\d+) unrouted (\d+)$")
 DRC_LINE = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$")
+PORT_LINE = re.compile(r"port (\S+) (input|output) delay lacks (.+)$")
+PORT_COUNT_LINE = re.compile(r"ports without min and max delay (\d+)$")
+STAGE_LOG = re.compile(r"([1-5]_.*|6_1_fill)\.log$")
+FINAL_TIME_LINE = re.compile(r"^6_report\s+\d+\s+\d+\s", re.MULTILINE)
 
 
 class ReportError(Exception):
@@ -25,9 +29,12 @@ def read_text(path):
 
 
 def read_corners(path, corners):
-    """Timing per corner and net counts from the final-report hook's file."""
+    """Timing per corner, net counts and ports short of a delay, from the final-report
+    hook's file."""
     timing = {}
     nets = None
+    ports = []
+    port_count = None
     for number, line in enumerate(read_text(path).splitlines(), 1):
         line = line.strip()
         if not line:
@@ -41,6 +48,14 @@ def read_corners(path, corners):
         if match:
             nets = (int(match.group(1)), int(match.group(2)))
             continue
+        match = PORT_LINE.match(line)
+        if match:
+            ports.append(match.group(1))
+            continue
+        match = PORT_COUNT_LINE.match(line)
+        if match:
+            port_count = int(match.group(1))
+            continue
         raise ReportError("%s:%d does not parse: %s" % (path, number, line))
     for corner in corners:
         for check in CHECKS:
@@ -48,7 +63,36 @@ def read_corners(path, corners):
                 raise ReportError("%s has no %s %s line" % (path, corner, check))
     if nets is None:
         raise ReportError("%s has no nets line" % path)
-    return timing, nets
+    if port_count is None:
+        raise ReportError("%s has no count of ports without min and max delay" % path)
+    if port_count != len(ports):
+        raise ReportError("%s counts %d ports without min and max delay but names %d"
+                          % (path, port_count, len(ports)))
+    return timing, nets, ports
+
+
+def check_finished(reports, logs):
+    """Fail when the final report is not the last step run, so that no figure is left from
+    an earlier run that a later one did not finish. The GDS merge runs after the report."""
+    final_log = logs / "6_report.log"
+    if not final_log.is_file():
+        raise ReportError("flow did not finish, no %s" % final_log)
+    # flow.sh keeps the log of a failed step too, but adds the step's time only on success
+    if not FINAL_TIME_LINE.search(final_log.read_text(errors="replace")):
+        raise ReportError("flow did not finish, %s has no run time line" % final_log)
+    running = sorted(path.name for path in logs.glob("*.tmp.log"))
+    if running:
+        raise ReportError("flow did not finish, %s in %s" % (", ".join(running), logs))
+    corner_report = reports / "6_finish_corners.rpt"
+    if not corner_report.is_file():
+        raise ReportError("missing %s, written when the flow runs with "
+                          "POST_FINAL_REPORT_TCL=scripts/pnr_corners.tcl" % corner_report)
+    written = corner_report.stat().st_mtime
+    later = sorted(path.name for path in logs.glob("*.log") if STAGE_LOG.match(path.name)
+                   and path.stat().st_mtime > written)
+    if later:
+        raise ReportError("flow did not finish, %s newer than %s"
+                          % (", ".join(later), corner_report))
 
 
 def read_drc(path):
@@ -84,19 +128,17 @@ def read_instances(path):
 
 
 def summarize(reports, logs, corners):
+    check_finished(reports, logs)
     corner_report = reports / "6_finish_corners.rpt"
-    if not corner_report.is_file():
-        raise ReportError("missing %s, written when the flow runs with "
-                          "POST_FINAL_REPORT_TCL=scripts/pnr_corners.tcl" % corner_report)
-    timing, (routed, unrouted) = read_corners(corner_report, corners)
+    timing, (routed, unrouted), ports = read_corners(corner_report, corners)
     drc = read_drc(logs / "5_2_route.log")
     cells, macros = read_instances(logs / "6_report.json")
-    return timing, routed, unrouted, drc, cells, macros
+    return timing, routed, unrouted, drc, cells, macros, ports
 
 
 def signoff_faults(corners, result):
     """Reasons a routed design fails sign-off, empty when it passes."""
-    timing, _, unrouted, drc, _, _ = result
+    timing, _, unrouted, drc, _, _, ports = result
     faults = []
     for corner in corners:
         for check in CHECKS:
@@ -107,11 +149,15 @@ def signoff_faults(corners, result):
         faults.append("%d unrouted nets" % unrouted)
     if drc:
         faults.append("%d router DRC violations" % drc)
+    if ports:
+        shown = ", ".join(ports[:5]) + (", ..." if len(ports) > 5 else "")
+        faults.append("%d ports without min and max delay (%s)" % (len(ports), shown))
     return faults
 
 
-def header(corners, width):
-    columns = ["design".ljust(width)]
+def header(corners, widths):
+    columns = ["block".ljust(widths[0])] if widths[0] else []
+    columns += ["design".ljust(widths[1])]
     for corner in corners:
         for check in CHECKS:
             columns += ["%s %s WS" % (corner, check), "WNS", "TNS"]
@@ -119,9 +165,10 @@ def header(corners, width):
     return columns
 
 
-def row(name, corners, width, result):
-    timing, routed, unrouted, drc, cells, macros = result
-    columns = [name.ljust(width)]
+def row(block, name, corners, widths, result):
+    timing, routed, unrouted, drc, cells, macros, _ = result
+    columns = [block.ljust(widths[0])] if widths[0] else []
+    columns += [name.ljust(widths[1])]
     for corner in corners:
         for check in CHECKS:
             columns += ["%.2f" % value for value in timing[(corner, check)]]
@@ -133,10 +180,15 @@ def main():
     parser = argparse.ArgumentParser(
         description="Print setup and hold WNS and TNS per corner, routed and unrouted nets, "
         "router DRC count and cell and macro counts. Times are in ps. Fails on a missing "
-        "or unparsed report, negative slack, an unrouted net or a router violation.")
+        "or unparsed report, a flow that did not finish, negative slack, an unrouted net, "
+        "a router violation or a data port without both a minimum and a maximum delay.")
     parser.add_argument("work", nargs="?", type=Path,
                         help="flow work folder (WORK_HOME) holding reports/ and logs/")
-    parser.add_argument("designs", nargs="+", metavar="nickname")
+    parser.add_argument("designs", nargs="*", metavar="nickname")
+    parser.add_argument("--block", nargs="+", action="append", default=[],
+                        metavar="ITEM",
+                        help="LABEL WORK NICKNAME..., a block's label, work folder and "
+                        "designs, once per block, with each row labelled by its block")
     parser.add_argument("--reports", type=Path, help="reports folder of one design")
     parser.add_argument("--logs", type=Path, help="logs folder of one design")
     parser.add_argument("--platform", default="asap7")
@@ -144,41 +196,63 @@ def main():
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     args = parser.parse_args()
 
+    def design_folders(work, name):
+        return (work / "reports" / args.platform / name / args.variant,
+                work / "logs" / args.platform / name / args.variant)
+
+    folders = {}
     if (args.reports is None) != (args.logs is None):
         parser.error("--reports and --logs go together")
     if args.reports is not None:
+        if args.block:
+            parser.error("--reports and --logs take no --block")
         if args.work is not None:
             args.designs.insert(0, str(args.work))
         if len(args.designs) != 1:
             parser.error("--reports and --logs take one design")
-        folders = {args.designs[0]: (args.reports, args.logs)}
+        folders[("", args.designs[0])] = (args.reports, args.logs)
+    elif args.block:
+        if args.work is not None:
+            parser.error("give either the work folder and designs or --block")
+        for block in args.block:
+            if len(block) < 3:
+                parser.error("--block takes a label, a work folder and at least one design")
+            label, work, names = block[0], Path(block[1]), block[2:]
+            for name in names:
+                if (label, name) in folders:
+                    parser.error("%s %s given twice" % (label, name))
+                folders[(label, name)] = design_folders(work, name)
     else:
-        if args.work is None:
-            parser.error("give the work folder or --reports and --logs")
-        folders = {name: (args.work / "reports" / args.platform / name / args.variant,
-                          args.work / "logs" / args.platform / name / args.variant)
-                   for name in args.designs}
+        if args.work is None or not args.designs:
+            parser.error("give the work folder and designs, --block or --reports and --logs")
+        for name in args.designs:
+            folders[("", name)] = design_folders(args.work, name)
 
-    width = max(len("design"), *(len(name) for name in folders))
-    lines = [header(args.corners, width)]
+    widths = (max(len("block"), *(len(block) for block, _ in folders)) if args.block else 0,
+              max(len("design"), *(len(name) for _, name in folders)))
+    lines = [header(args.corners, widths)]
     failed = []
-    for name, (reports, logs) in folders.items():
+    for (block, name), (reports, logs) in folders.items():
+        label = "%s %s" % (block, name) if block else name
         try:
             result = summarize(reports, logs, args.corners)
         except ReportError as error:
-            failed.append("%s: %s" % (name, error))
+            failed.append("%s: %s" % (label, error))
             continue
-        lines.append(row(name, args.corners, width, result))
+        lines.append(row(block, name, args.corners, widths, result))
         faults = signoff_faults(args.corners, result)
         if faults:
-            failed.append("%s fails sign-off: %s" % (name, ", ".join(faults)))
+            failed.append("%s fails sign-off: %s" % (label, ", ".join(faults)))
 
-    widths = [max(len(line[i]) for line in lines) for i in range(len(lines[0]))]
+    columns = [max(len(line[i]) for line in lines) for i in range(len(lines[0]))]
+    labels = 2 if widths[0] else 1
     for line in lines if len(lines) > 1 else []:
-        print("  ".join(cell.rjust(w) if i else cell for i, (cell, w) in
-                        enumerate(zip(line, widths))))
+        print("  ".join(cell.rjust(w) if i >= labels else cell for i, (cell, w) in
+                        enumerate(zip(line, columns))))
     for text in failed:
         print("pnr_report: " + text, file=sys.stderr)
+    if failed:
+        print("pnr_report: %d of %d designs fail" % (len(failed), len(folders)), file=sys.stderr)
     return 1 if failed else 0
 
 

@@ -2,7 +2,7 @@
 FLOW_HOME ?= /opt/orfs/flow
 ROOT := $(abspath ..)
 export TMPDIR := /tmp
-NUM_CORES ?= 2
+NUM_CORES ?= $(shell nproc)
 
 ORFS = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
 
@@ -155,13 +155,40 @@ place-block-run:
 	grep -q "^Worst slack per unit pair" $(BLOCK_REPORT) || \
 	  { echo "place-block: unit path report incomplete" >&2; exit 1; }
 
-# Layout of every unit at the layout sizes, then the figures of each
-pnr: units
-	python3 $(ROOT)/scripts/pnr_report.py $(UNIT_WORK) $(UNITS)
+# Layout of every unit of every block at the layout sizes, then one report over all of
+# them. Units are laid out one at a time by default, because detailed routing of the
+# largest takes 15 to 19 GB. PNR_JOBS=n lays out n at once, each on NUM_CORES threads.
+PNR_JOBS ?= 1
+PNR_REPORT = python3 $(ROOT)/scripts/pnr_report.py
+PNR_BLOCK_T2T = --block amb_t2t $(UNIT_WORK) $(UNITS)
+PNR_BLOCK_RG = --block amb_rg $(RG_UNIT_WORK) $(RG_UNITS) $(RG_REUSED_PNR)
+PNR_BLOCK_OE = --block amb_oe $(OE_UNIT_WORK) $(OE_REPORT_UNITS)
+PNR_UNITS = $(UNITS) $(RG_UNITS) $(RG_REUSED_TARGETS) $(OE_UNITS)
+
+# make -k goes on to the next unit when one fails, and the report runs whatever happened,
+# so every unit is tried and reported. The target fails if either step did.
+LAYOUT_AND_REPORT = status=0; \
+  $(MAKE) -k -j$(PNR_JOBS) $(1) || status=1; \
+  $(PNR_REPORT) $(2) || status=1; \
+  exit $$status
+
+# A final report older than its hook is made again with the rest of the layout kept,
+# so that every report has the hook's lines
+REFRESH_REPORT = if [ ! $(1)/reports/asap7/$(2)/base/6_finish_corners.rpt -nt \
+  $(ROOT)/scripts/pnr_corners.tcl ]; then rm -f $(1)/logs/asap7/$(2)/base/6_report.log; fi
+
+.PHONY: pnr-t2t
+
+pnr:
+	$(call LAYOUT_AND_REPORT,$(PNR_UNITS),$(PNR_BLOCK_T2T) $(PNR_BLOCK_RG) $(PNR_BLOCK_OE))
+
+pnr-t2t:
+	$(call LAYOUT_AND_REPORT,units,$(PNR_BLOCK_T2T))
 
 units: $(UNITS)
 
 $(UNITS):
+	$(call REFRESH_REPORT,$(UNIT_WORK),$@)
 	$(ORFS) WORK_HOME=$(UNIT_WORK) DESIGN_NAME=$@ DESIGN_NICKNAME=$@ \
 	  VERILOG_TOP_PARAMS="$(PARAMS_$@)" finish
 
@@ -251,12 +278,13 @@ rg-reuse:
 
 # Layout of every gate unit at the layout sizes, then the figures of each. The RAM tiles
 # are placed in rows, as for Amber-T2T's state and rule units.
-pnr-rg: rg-units
-	python3 $(ROOT)/scripts/pnr_report.py $(RG_UNIT_WORK) $(RG_UNITS) $(RG_REUSED_PNR)
+pnr-rg:
+	$(call LAYOUT_AND_REPORT,rg-units,$(PNR_BLOCK_RG))
 
 rg-units: $(RG_UNITS) $(RG_REUSED_TARGETS)
 
 $(RG_UNITS): $(RG_SIZES)
+	$(call REFRESH_REPORT,$(RG_UNIT_WORK),$@)
 	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_UNIT_WORK) DESIGN_NAME=$@ DESIGN_NICKNAME=$@ \
 	  AMB_BUDGETS=$(ROOT)/syn/rg_unit_budgets.sdc \
 	  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl finish
@@ -264,6 +292,7 @@ $(RG_UNITS): $(RG_SIZES)
 .PHONY: $(RG_REUSED_TARGETS)
 
 $(RG_REUSED_TARGETS): rg-%: $(RG_SIZES)
+	$(call REFRESH_REPORT,$(RG_UNIT_WORK),$*)
 	$(RG_LAYOUT_ORFS) WORK_HOME=$(RG_UNIT_WORK) DESIGN_NAME=$* DESIGN_NICKNAME=$* \
 	  VERILOG_TOP_PARAMS="$(PARAMS_RG_$*)" AMB_BUDGETS=$(ROOT)/syn/rg_unit_budgets.sdc \
 	  MACRO_PLACEMENT_TCL=$(ROOT)/syn/macro_rows.tcl finish
@@ -298,3 +327,6 @@ place-block-rg-run: $(RG_SIZES)
 	  openroad -exit -no_init unit_paths.tcl
 	grep -q "^Worst slack per unit pair" $(RG_BLOCK_REPORT) || \
 	  { echo "place-block-rg: unit path report incomplete" >&2; exit 1; }
+
+# The order-entry engine's unit layouts, OE_UNITS, and pnr-oe
+include oe.mk
