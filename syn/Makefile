@@ -298,3 +298,6 @@ place-block-rg-run: $(RG_SIZES)
 	  openroad -exit -no_init unit_paths.tcl
 	grep -q "^Worst slack per unit pair" $(RG_BLOCK_REPORT) || \
 	  { echo "place-block-rg: unit path report incomplete" >&2; exit 1; }
+
+# The order-entry engine's layout
+include oe.mk

@@ -73,12 +73,12 @@ proc pin_times {pin} {
   return $times
 }
 
-# Port names and directions from a unit's RTL
+# Port names and directions from a unit's RTL, declared in the body or in the header
 proc unit_ports {module} {
   set file [open [file join $::env(RTL_DIR) $module.v]]
   set ports {}
   foreach line [split [read $file] "\n"] {
-    if {[regexp {^\s*(input|output)\s+(?:wire|reg)?\s*(?:\[[^\]]+\])?\s*(\w+)\s*;} $line -> direction name]} {
+    if {[regexp {^\s*(input|output)\s+(?:wire|reg)?\s*(?:\[[^\]]+\])?\s*(\w+)\s*(?:;|,|$)} $line -> direction name]} {
       lappend ports $name $direction
     }
   }

@@ -62,6 +62,13 @@ ifeq ($(DESIGN_NAME),amb_field_extract)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# Resource sharing ran for over an hour on the per-descriptor state vectors of the
+# engine's accept unit without ending, so the engine and that unit are synthesized
+# without it
+ifneq ($(filter amb_oe amb_oe_accept,$(DESIGN_NAME)),)
+export SYNTH_ARGS = -noabc -noshare
+endif
+
 # Setup and hold per corner and the routed net count, written beside the final report
 export POST_FINAL_REPORT_TCL = $(AMB_ROOT)/scripts/pnr_corners.tcl
 
