@@ -1,13 +1,27 @@
 # Order-entry engine layout, unit by unit like the risk gate (included by the Makefile)
 
 # Layout sizes. The flow reads a copy of amb_oe_defs.vh placed ahead of rtl/include, in
-# which each NAME=VALUE of OE_SIZE_LINES replaces the value of that localparam. The list is
-# empty, so every unit is laid out at its shipped size. The accept unit and its
-# submodules are written for 16 connections, 1,024 descriptors and 8,192 transmit rows
-# (their port and index widths are literal), and the top's receive segment descriptor is
-# 25 bits, so the engine does not elaborate cleanly with fewer connections or descriptors
-# or smaller buffers.
-OE_SIZE_LINES =
+# which each NAME=VALUE of OE_SIZE_LINES replaces the value of that localparam. The
+# connection unit holds TCP state for every connection and the accept unit holds flops
+# for every descriptor, so both are cut, to 4 connections and 128 descriptors. The
+# buffers shrink with them to 1,024 rows each and the receive segments to 64, which keeps
+# 256 rows (2 KiB, more than one MSS) and 32 descriptors in each connection's reset region.
+OE_CONN_W_PNR = 2
+OE_TXB_AW_PNR = 10
+OE_MDESC_AW_PNR = 7
+OE_RXB_AW_PNR = 10
+OE_RSEG_AW_PNR = 6
+oe_pow2 = $(shell echo $$((1 << $(1))))
+oe_split = $(shell echo $$(($(1) - $(OE_CONN_W_PNR))))
+OE_SIZE_LINES = AMB_OE_CONNS=$(call oe_pow2,$(OE_CONN_W_PNR)) AMB_OE_CONN_W=$(OE_CONN_W_PNR) \
+  AMB_OE_TXB_ROWS=$(call oe_pow2,$(OE_TXB_AW_PNR)) AMB_OE_TXB_AW=$(OE_TXB_AW_PNR) \
+  AMB_OE_MDESC=$(call oe_pow2,$(OE_MDESC_AW_PNR)) AMB_OE_MDESC_AW=$(OE_MDESC_AW_PNR) \
+  AMB_OE_RXB_ROWS=$(call oe_pow2,$(OE_RXB_AW_PNR)) AMB_OE_RXB_AW=$(OE_RXB_AW_PNR) \
+  AMB_OE_RSEG=$(call oe_pow2,$(OE_RSEG_AW_PNR)) AMB_OE_RSEG_AW=$(OE_RSEG_AW_PNR) \
+  AMB_OE_TXB_LOG2_RESET=$(call oe_split,$(OE_TXB_AW_PNR)) \
+  AMB_OE_MDESC_LOG2_RESET=$(call oe_split,$(OE_MDESC_AW_PNR)) \
+  AMB_OE_RXB_LOG2_RESET=$(call oe_split,$(OE_RXB_AW_PNR)) \
+  AMB_OE_RSEG_LOG2_RESET=$(call oe_split,$(OE_RSEG_AW_PNR))
 OE_SIZES_DIR = $(ROOT)/build/syn/oe_sizes
 OE_SIZES = $(OE_SIZES_DIR)/amb_oe_defs.vh
 OE_LAYOUT_ORFS = $(ORFS) VERILOG_FILES="$(OE_FILES)" \
