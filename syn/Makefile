@@ -341,5 +341,5 @@ place-block-rg-run: $(RG_SIZES)
 	grep -q "^Worst slack per unit pair" $(RG_BLOCK_REPORT) || \
 	  { echo "place-block-rg: unit path report incomplete" >&2; exit 1; }
 
-# The order-entry engine's unit layouts, OE_UNITS, and pnr-oe
+# The order-entry engine's layout
 include oe.mk

@@ -13,12 +13,6 @@ export SDC_FILE = $(AMB_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-
-# Yosys's resource sharing ran for over an hour on the accept unit's 1,024-wide descriptor
-# vectors without ending, so the engine is synthesized without it
-ifeq ($(DESIGN_NAME),amb_oe)
-export SYNTH_ARGS = -noabc -noshare
-endif
 export ADDER_MAP_FILE :=
 
 # Macros
@@ -81,6 +75,13 @@ endif
 # its hold repair after clock tree synthesis and global routing aims 20 ps past zero
 ifeq ($(DESIGN_NAME),amb_field_extract)
 export HOLD_SLACK_MARGIN = 20
+endif
+
+# Resource sharing ran for over an hour on the per-descriptor state vectors of the
+# engine's accept unit without ending, so the engine and that unit are synthesized
+# without it
+ifneq ($(filter amb_oe amb_oe_accept,$(DESIGN_NAME)),)
+export SYNTH_ARGS = -noabc -noshare
 endif
 
 # Setup and hold per corner and the routed net count, written beside the final report
