@@ -119,3 +119,19 @@ gate-rg: setup gate-rg-netlist
 
 gate-rg-x: setup gate-rg-netlist
 	$(PY) dv/gate/run_gate.py rg_x_check --netlist $(GATE_RG_NETLIST)
+
+# Gate-level checks of the order-entry engine synthesized at its layout sizes, also kept out
+# of the test command. The model reads the sizes copy that the netlist was synthesized from.
+GATE_OE_NETLIST ?= build/syn/oe_reduced/results/asap7/amb_oe_reduced/base/1_2_yosys.v
+GATE_OE_SIZES ?= build/syn/oe_sizes
+
+.PHONY: gate-oe gate-oe-x gate-oe-netlist
+
+gate-oe-netlist:
+	$(MAKE) -C syn synth-oe-reduced
+
+gate-oe: setup gate-oe-netlist
+	$(PY) dv/gate/run_gate.py oe_smoke --netlist $(GATE_OE_NETLIST) --sizes $(GATE_OE_SIZES)
+
+gate-oe-x: setup gate-oe-netlist
+	$(PY) dv/gate/run_gate.py oe_x_check --netlist $(GATE_OE_NETLIST) --sizes $(GATE_OE_SIZES)

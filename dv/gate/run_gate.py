@@ -19,29 +19,41 @@ CELL_MODELS = FLOW_HOME / "platforms" / "asap7" / "verilog" / "stdcell"
 sys.path.insert(0, str(ROOT / "dv"))
 from tb.runner import read_filelist  # noqa: E402
 
-# Copy of amb_rg_defs.vh at the gate's layout sizes, made by make -C syn rg-sizes
+# Copies of the sizes files at the layout sizes, made by make -C syn rg-sizes and oe-sizes
 RG_SIZES_DIR = ROOT / "build" / "syn" / "rg_sizes"
+OE_SIZES_DIR = ROOT / "build" / "syn" / "oe_sizes"
 
 
 class Block:
-    def __init__(self, top, test_module, prefix, parameters, sizes_dir, rtl_macros):
+    def __init__(self, top, test_module, prefix, parameters, rtl_macros, sizes_dir=None,
+                 sizes_file=None, sizes_target=None, model_sizes=False):
         self.top = top
         self.test_module = test_module
         self.prefix = prefix
         self.parameters = parameters
-        self.sizes_dir = sizes_dir
         self.rtl_macros = rtl_macros
+        self.sizes_dir = sizes_dir
+        self.sizes_file = sizes_file
+        self.sizes_target = sizes_target
+        self.model_sizes = model_sizes
 
 
 # The RTL runs' macros for the X start check: Amber-T2T's host transmit RAM in two 256-word
-# tiles, and the gate's limit RAM in two 34-bit columns
-AMB_T2T = Block("amb_t2t", "tb_gate", "", {"FEED_AW": 3, "INSTR_AW": 8, "TMPL_AW": 4}, None,
+# tiles, the gate's limit RAM in two 34-bit columns, and the engine's host message staging
+# RAM in two 256-word tiles
+AMB_T2T = Block("amb_t2t", "tb_gate", "", {"FEED_AW": 3, "INSTR_AW": 8, "TMPL_AW": 4},
                 ["u_tx_mac.u_htx_ram.g_macro.g_rows[%d].g_cols[0].g_256x32.u_macro" % row
                  for row in range(2)])
-AMB_RG = Block("amb_rg", "tb_gate_rg", "rg_", {}, RG_SIZES_DIR,
+AMB_RG = Block("amb_rg", "tb_gate_rg", "rg_", {},
                ["u_state.u_limit_ram.g_macro.g_rows[0].g_cols[%d].g_256x34.u_macro" % col
-                for col in range(2)])
-TESTS = {"smoke": AMB_T2T, "x_check": AMB_T2T, "rg_smoke": AMB_RG, "rg_x_check": AMB_RG}
+                for col in range(2)],
+               RG_SIZES_DIR, "amb_rg_defs.vh", "rg-sizes")
+AMB_OE = Block("amb_oe", "tb_gate_oe", "oe_", {},
+               ["u_regs.u_hmsg_ram.g_macro.g_rows[%d].g_cols[0].g_256x32.u_macro" % row
+                for row in range(2)],
+               OE_SIZES_DIR, "amb_oe_defs.vh", "oe-sizes", model_sizes=True)
+TESTS = {"smoke": AMB_T2T, "x_check": AMB_T2T, "rg_smoke": AMB_RG, "rg_x_check": AMB_RG,
+         "oe_smoke": AMB_OE, "oe_x_check": AMB_OE}
 
 
 def fail(text):
@@ -126,8 +138,11 @@ def main():
     parser.add_argument("--rtl", action="store_true",
                         help="run the same test on the RTL at the layout sizes")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--sizes", type=Path,
+                        help="folder of the sizes copy the netlist was synthesized from")
     args = parser.parse_args()
     block = TESTS[args.test]
+    sizes_dir = args.sizes or block.sizes_dir
 
     for tool in ("iverilog", "vvp"):
         if shutil.which(tool) is None:
@@ -141,13 +156,19 @@ def main():
     extra_env = {"PYTHONPATH": os.pathsep.join([str(HERE), str(ROOT / "dv"),
                                                os.environ.get("PYTHONPATH", "")])}
     includes = [str(ROOT / "rtl" / "include")]
+    # The engine's model reads its sizes from the copy that the RTL or the netlist was built at
+    if block.sizes_file is not None and (args.rtl or block.model_sizes):
+        if not (sizes_dir / block.sizes_file).is_file():
+            fail("%s/%s missing, run make -C syn %s" % (sizes_dir, block.sizes_file,
+                                                         block.sizes_target))
+        print("gate: sizes from %s" % (sizes_dir / block.sizes_file))
+        if block.model_sizes:
+            extra_env["AMB_OE_SIZES"] = str(sizes_dir)
     if args.rtl:
         name = block.prefix + "rtl"
         sources = read_filelist(block.top) + rams
-        if block.sizes_dir is not None:
-            if not (block.sizes_dir / "amb_rg_defs.vh").is_file():
-                fail("%s/amb_rg_defs.vh missing, run make -C syn rg-sizes" % block.sizes_dir)
-            includes.insert(0, str(block.sizes_dir))
+        if block.sizes_file is not None:
+            includes.insert(0, str(sizes_dir))
         build_args = ["-DAMB_RAM_MACROS"]
         parameters = block.parameters
         extra_env["GATE_MACROS"] = ";".join(block.rtl_macros)
@@ -172,7 +193,10 @@ def main():
         print("gate: cell models %s" % ", ".join(c.name for c in cells))
     print("gate: RAM models %s" % ", ".join(r.name for r in rams))
 
+    # The runner checks the sources' times but not the include files', so an RTL build at
+    # the layout sizes is made again every time
     build_dir = BUILD / ("sim_" + name)
+    rebuild = bool(args.rtl and block.sizes_file)
     runner = get_runner("icarus")
     runner.build(
         sources=[str(s) for s in sources],
@@ -182,7 +206,7 @@ def main():
         parameters=parameters,
         build_args=build_args,
         timescale=("1ns", "1ps"),
-        always=False,
+        always=rebuild,
         waves=False,
     )
     started = time.time()

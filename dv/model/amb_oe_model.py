@@ -2,6 +2,7 @@
 
 import bisect
 import collections
+import os
 import re
 import struct
 from pathlib import Path
@@ -12,11 +13,11 @@ MASK32 = 0xFFFFFFFF
 INCLUDE = Path(__file__).resolve().parents[2] / "rtl" / "include"
 
 
-def _read_params(name):
+def _read_params(name, folder=INCLUDE):
     """Return the localparams of an include file as a name to integer map."""
     params = {}
     pattern = re.compile(r"localparam\s+(?:integer\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
-    for match in pattern.finditer((INCLUDE / name).read_text()):
+    for match in pattern.finditer((folder / name).read_text()):
         params[match.group(1)] = _param_value(match.group(2).strip(), params)
     return params
 
@@ -34,7 +35,9 @@ def _param_value(text, params):
     return int(eval(expression.replace("_", ""), {"__builtins__": {}}))
 
 
-DEFS = _read_params("amb_oe_defs.vh")
+# The gate-level checks point AMB_OE_SIZES at the copy of the sizes file that their netlist
+# was synthesized from
+DEFS = _read_params("amb_oe_defs.vh", Path(os.environ.get("AMB_OE_SIZES", INCLUDE)))
 REGMAP = _read_params("amb_oe_regmap.vh")
 
 
