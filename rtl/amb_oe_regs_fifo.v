@@ -150,6 +150,12 @@ module amb_oe_regs_fifo #(
         if (fifo_keep) begin
           fifo_vis_q <= (fifo_wr_go && !fifo_restart) ? fifo_wr_next : fifo_wr_q;
         end
+
+        // This form never holds a word, yet the hold is written on every edge. The slang
+        // frontend reads a flop that only its reset writes as a constant X, and fifo_used
+        // adds the hold flag.
+        fifo_hold_q <= 1'b0;
+        fifo_hold_data_q <= fifo_push_data;
       end
     end
   end
