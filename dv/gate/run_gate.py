@@ -142,7 +142,7 @@ def main():
                         help="folder of the sizes copy the netlist was synthesized from")
     args = parser.parse_args()
     block = TESTS[args.test]
-    sizes_dir = args.sizes or block.sizes_dir
+    sizes_dir = args.sizes.resolve() if args.sizes else block.sizes_dir
 
     for tool in ("iverilog", "vvp"):
         if shutil.which(tool) is None:
