@@ -9,9 +9,9 @@ finished arriving. Every message layout, rule and template is set at run time th
 
 This is release 1.0 of Amber-T2T, and its `VERSION` register reads 1.0. The release has
 every feature of the requirements and every functional target met. Its layout is not
-closed: of its twelve units, laid out alone at the layout sizes, ten are routed with no
-violation at either corner and the other two have not yet been routed to the end (see
-Layout and Known issues).
+closed: of its twelve units, laid out alone at the layout sizes, eleven are routed with no
+violation at either corner, and `amb_field_extract` misses BC hold by 2.06 ps in its last
+routed layout (see Layout and Known issues).
 
 The repository also holds the two companion blocks, the Amber risk gate and the Amber
 order-entry engine, each described in its own section below. Each is usable alone, and
@@ -93,14 +93,17 @@ make lint elab test
 | `make formal` | SymbiYosys proofs of both blocks and the deliberate test bugs of `dv/formal/run.py` (`dv/formal/README.rst`) |
 | `make formal-mutants` | every proof's deliberate test bugs, each run against its proof |
 | `make mutants` | runs every row of the three blocks' mutant table against the test named in it, and `make mutants MUTANT_ARGS=equiv` reruns the equivalence proofs |
-| `make synth`, `make synth-rg`, `make synth-oe` | ASAP7 synthesis of Amber-T2T, the risk gate or the order-entry engine at full size through the OpenROAD flow, then data-path timing of the netlist |
+| `make synth` | ASAP7 synthesis of Amber-T2T, the risk gate and the order-entry engine in turn, each at full size through the OpenROAD flow, then data-path timing of each netlist. It fails on negative setup slack, on a timing report line that is missing or does not parse, and on a unit without its worst path |
+| `make -C syn synth-t2t`, `make synth-rg`, `make synth-oe` | the same for one block |
 | `make model` | the Murphi models of the order-entry engine's protocol, outside CI (see Amber order-entry engine) |
 | `make -C syn budgets` | the unit boundary budgets of Amber-T2T (see Layout) |
-| `make pnr` | layout of every Amber-T2T unit at the layout sizes, then the figures of each (see Layout) |
+| `make pnr` | layout of every unit of the three blocks at their layout sizes, then one report of all of them that fails on any miss (see Layout) |
+| `make -C syn pnr-t2t`, `make -C syn pnr-rg`, `make -C syn pnr-oe` | the same for one block |
 | `make -C syn place-block` | global placement of the whole Amber-T2T block at the layout sizes and the worst paths between units |
 | `make gate`, `make gate-x` | gate-level checks of Amber-T2T synthesized at the layout sizes (see Gate-level checks) |
 | `make -C syn budgets-rg`, `make -C syn pnr-rg`, `make -C syn place-block-rg` | the risk gate's unit budgets, unit layouts and whole-gate placement at its layout sizes (see Amber risk gate) |
 | `make gate-rg`, `make gate-rg-x` | gate-level checks of the risk gate synthesized at its layout sizes |
+| `make -C syn budgets-oe`, `make gate-oe`, `make gate-oe-x` | the order-entry engine's unit budgets and gate-level checks at its layout sizes (see Amber order-entry engine) |
 
 The mutant table `dv/mutants/mutants.tsv` holds the deliberate test bugs of all three blocks.
 `make mutants` applies each row that is not proved equivalent to a copy of the RTL, fails
@@ -118,12 +121,13 @@ because Verilator's build scripts call `python3` and must get the virtual enviro
 
 `.ci/run` installs what it needs and runs `make setup`, the test command, `make coverage`,
 `make mutants` and `make formal`. The last run on a clean clone with an empty `HOME` took
-18 minutes with `JOBS=8` on this otherwise idle machine: 8 minutes of lint, elaboration and
-tests (755 passed, and the one listed known issue failing as listed), 4 of mutants (all 113
-rows as the table says: 106 killed, 7 equivalent, none waived or survived), 2 of formal
-tasks (68 of 68), then the mutants' equivalence proofs (7 of 7, 7 minutes). Its stages used
-about 5,360 processor-seconds, so on two idle cores the run would take about 45 minutes,
-inside CI's limit of 120 minutes.
+59 minutes with `JOBS=5` on this machine while layouts shared it and held most of its
+memory: 35 minutes of lint, elaboration and tests (765 passed, and the one listed known
+issue failing as listed), 11 of mutants (all 113 rows as the table says: 106 killed, 7
+equivalent, none waived or survived), 5 of formal tasks (68 of 68), then the mutants'
+equivalence proofs (7 of 7, 12 minutes). Its stages used about 9,040 processor-seconds,
+which would be about 75 minutes on two cores, inside CI's limit of 120 minutes. The run
+before it, on the idle machine with 10 fewer tests, used about 5,360.
 
 ## Layout
 
@@ -162,12 +166,24 @@ Table access gets 7% utilization because its pins need the die edge. RAM tiles a
 in rows by `syn/macro_rows.tcl`. The top level's own logic (counter increment wiring, the
 reset and kill synchronizers) is not part of any unit and is not laid out.
 
-`make pnr` ends with `scripts/pnr_report.py`, which reads each unit's reports and prints
-per corner the worst setup and hold slack, WNS and TNS, routed and unrouted nets, router
-DRC violations, and cells and macros (times in ps). It fails when a report is missing or
-does not parse, and on any negative slack at either corner, any unrouted net and any router
-violation, naming each failing unit and its faults. So `make pnr` fails until every unit is
-routed clean.
+`make pnr` lays out every unit of the three blocks at their layout sizes: Amber-T2T's
+twelve, the gate's seven and the three reused units at the gate's sizes, and the engine's
+eight and its reused receive MAC at the engine's sizes. It then runs
+`scripts/pnr_report.py` once over all of them, which prints per corner the worst setup and
+hold slack, WNS and TNS, routed and unrouted nets, router DRC violations, and cells and
+macros (times in ps), each row labelled with its block. Units are laid out one at a time,
+each on all of the machine's cores (`NUM_CORES`), because detailed routing of the largest
+units peaks at 15 to 20 GB. `PNR_JOBS=n` lays out n at once on a machine with more memory.
+A unit whose flow fails does not stop the others, and the report always runs. The target
+fails if any unit's flow failed, and the report fails on a missing or unparsable report, a
+flow that did not finish, negative setup or hold slack at WC or BC, an unrouted net, a
+router DRC violation, or a data port without both a minimum and a maximum delay at both
+edges (the flow's final step lists such ports through `scripts/pnr_corners.tcl`). Every
+layout recorded in this README ran before that port check was added, and `make pnr` makes
+the final report of such a layout again, keeping the layout, before it reads it. So
+`make pnr` fails until every unit of every block is routed clean. The recorded unit runs
+add up to about 20 hours on two cores for the first two blocks, and a whole `make pnr` has
+not been timed.
 
 The units routed before were laid out again with the output minimum delays of -50 ps, against the
 committed budgets, several at a time on one 8-core machine with 23 GB. `amb_regs`,
@@ -200,21 +216,29 @@ clock-to-output delay covers them, so hold repair inserted no buffer. The worst 
 path of `amb_regs` is now its `rg_oid_load` flop to the port of that name (+32.2 ps against
 a port budget of 343 ps), because the flop also selects the `ORDER_ID` read value.
 
-The other two units have not been routed to the end. Their figures at the last stage they
-finished are at the slow corner with global routing parasitics. `amb_field_extract` ran on
-the current RTL with the -50 ps output delays, and `amb_instr_state` before the output
-minimum delays changed:
+The other two units were routed to the end in a plain `make pnr` run of the current
+Amber-T2T RTL, before the hold margin below, on another 8-core machine with 24 GiB, which
+laid the units out one at a time on two cores each. Its figures for them, with the -50 ps output minimum delays and the
+committed budgets (times in ps):
 
-| Unit | Cells | Stopped in | WC setup WS after global route (ps) | Hold violations |
-| --- | --- | --- | --- | --- |
-| `amb_instr_state` | 57,192 | detailed routing, 40% of the first pass, killed by the kernel's out-of-memory killer at 18.4 GB while other layouts shared the machine | +503 | 0 |
-| `amb_field_extract` | 50,545 and 6 macros | detailed routing, twice: first killed by the kernel's out-of-memory killer at 12.9 GB in the first pass while another layout and test runs shared the machine, then resumed and stopped at 60% of the second pass with 10,291 router violations left and 18.3 GB in use, to free the machine for a CI run | +72.3 | one before detailed routing's repair, -4.9 ps at a RAM macro's data input |
+```
+design            WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS     TNS  routed  unrouted  DRC  cells  macros
+amb_field_extract       75.71  0.00  0.00       31.60  0.00  0.00       163.87  0.00  0.00       -2.06  -2.06  -57.16   54669         0    0  56664       6
+amb_instr_state        416.56  0.00  0.00       59.42  0.00  0.00       507.78  0.00  0.00        2.95   0.00    0.00   61863         0    0  65335      18
+```
 
-`amb_instr_state` was laid out against the budgets before their regeneration, because its
-run was started first. Its logic and ports did not change, but its port delays did, so its
-figure is indicative only. The extractor's new `hp_cut` input and the parser's output of
-that name have no rows in `syn/unit_budgets.sdc`, so both units give them the block ports'
-640 ps until the budgets are regenerated.
+`amb_instr_state` is clean. `amb_field_extract` misses BC hold by 2.06 ps, because the
+parasitics of detailed routing differ a little from the global-routing estimates that hold
+repair works on. `syn/config.mk` now gives this unit's hold repair after clock tree
+synthesis and after global routing a margin of 20 ps (`HOLD_SLACK_MARGIN`), which tightens
+the repair and relaxes nothing. Laid out again on this machine with that margin, the unit
+reaches the end of global routing with the worst hold slack at +30.78 ps WC and +15.04 ps
+BC, and WC setup +28.89 ps (read from the global-routing result with its parasitics). Its
+detailed routing was stopped in the second pass, with 14,409 violations left and 19.2 GB in
+use, because the machine, shared with other layouts, had run out of memory and the router
+had stopped making progress. So the routed figures with the margin are not measured yet,
+and the miss above stands until they are. `amb_instr_state` has not been laid out to the
+end on this machine, where its detailed routing needs about 19 GB.
 
 `make -C syn place-block` places the whole block to measure the wires between units. It
 takes the `make -C syn synth-reduced` netlist, runs the floorplan with the RAM macros in
@@ -268,7 +292,7 @@ the row says otherwise. Targets are the requirements' figures.
 | Poisoning under send-and-poison | every order triggered by a failed frame | every order of a bad-FCS, aborted, runt or oversized frame was poisoned or dropped, including aborts 1 to 90 cycles after the order's /S/, and every order frame's FCS was inverted exactly when the model said so | `make test` (`failed_frames`, `max_frame_cap`, `max_inbound_poison`, `abort_after_order_start`, `random_line_rate`) |
 | Hitless update | never half a rule | every frame used one bank for all of its decisions under swaps racing traffic on the same instrument and at random points of random traffic, and `SWAP_PENDING` is proved never to clear early | `make test` (`bank_swap_race`, `random_line_rate`), `make formal` |
 | Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | on the current RTL, 308,300 cells and 330,805 um2, worst data-path setup slack +866.9 ps at the slow corner before placement, with no wire load. The worst path runs from a row register of the lookup's slot RAM to the state unit's read index, where one gate takes 970 ps to drive its load (the netlist has 275 slew violations before placement). On the release RTL the worst slack was +1,247 ps, on the 64-bit cycle counter's increment | `make synth` |
-| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl`, `amb_regs`, `amb_table_access`, `amb_order_builder` and `amb_rule_engine` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. The other two have not been routed to the end. Both have positive setup slack after global routing, and `amb_field_extract` has one hold violation of -4.9 ps there, before the hold repair of detailed routing (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
+| Clock, laid out | 312.5 MHz, no negative setup or hold slack at WC and BC, every net routed, no DRC violation | not met. `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup`, `amb_hdr_parser`, `amb_commit_ctrl`, `amb_regs`, `amb_table_access`, `amb_order_builder` and `amb_rule_engine` are routed with every net routed, no DRC violation and no negative setup or hold slack at WC and BC, with the -50 ps output minimum delays and the current RTL of the changed units. `amb_instr_state` is routed clean as well in a `make pnr` run on another machine. `amb_field_extract` misses BC hold by 2.06 ps there (TNS -57.16 ps); with the hold margin now set for it, it reaches the end of global routing with +15.04 ps BC hold, and its routed figures are not measured (see Layout). Whole-block global placement on the release RTL: every path between units positive, +98.6 ps worst | `make pnr` |
 | Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate`: the smoke test passes on the 204,677-cell netlist in 5 minutes. `make gate-x`: `xgmii_txc`, `xgmii_txd`, `pready` and `pslverr` known in every cycle of the 1,500 after reset and `prdata` after every access, from X everywhere | `make gate`, `make gate-x` |
 | Line and branch coverage of `rtl/amb_t2t.f` | 90% | 98.2% of lines (1,915 of 1,950) and 98.3% of branches (2,265 of 2,304), all 37 cover points of the test plan hit | `make coverage` |
 | Mutants | 30, each killed or proved equivalent | 32 rows, 29 killed and 3 proved equivalent, none waived. M07 and M10 are proved by a whole-module SymbiYosys miter of the header parser at `FEED_AW` 1 (2 feeds, where the shipped parser has 64), and M18 by eqy with k-induction to depth 5. M93 and M94 joined in a later draw, and M114 carries the fault of M21, whose line left the parser, on the line that now computes the next expected sequence number; and 11 of 11 deliberate test bugs in instrument state caught by its proofs (`make formal-mutants`) | `make mutants` |
@@ -278,7 +302,7 @@ the row says otherwise. Targets are the requirements' figures.
 
 | Issue | Reason |
 | --- | --- |
-| Layout not closed after three attempts | Ten units are routed clean at both corners with the -50 ps output minimum delays: `amb_rx_mac`, `amb_tx_mac`, `amb_price_scale`, `amb_instr_lookup` (+27.7 ps WC setup), `amb_hdr_parser` (+54.6 ps), `amb_commit_ctrl`, `amb_regs` (+32.2 ps), `amb_table_access` (+70.1 ps), `amb_order_builder` (+111.0 ps) and `amb_rule_engine` (+305.2 ps). `amb_instr_state` was killed by the out-of-memory killer in detailed routing at 18.4 GB while other jobs shared the machine. `amb_field_extract` (+72.3 ps WC setup after global routing) was killed the same way at 12.9 GB, and a resumed run was stopped in the second pass of detailed routing at 18.3 GB with 10,291 router violations left. Both have positive setup slack after global routing, so what is missing is routing memory and time rather than logic. The best figures of each unit are in Layout. A closing run needs the machine to itself for `amb_instr_state` and about an hour and a half for each unit of 20,000 cells. |
+| Layout not closed | Eleven units are routed clean at both corners with the -50 ps output minimum delays, `amb_instr_state` in a `make pnr` run on another 8-core machine with 24 GiB. `amb_field_extract` misses BC hold by 2.06 ps (TNS -57.16 ps) in that run, its best routed figure. Its hold repair now has a 20 ps margin, which gives +15.04 ps BC hold after global routing, but its detailed routing with the margin did not finish on this machine (stopped at 19.2 GB with the machine out of memory), so no routed figure shows yet that the margin mends the miss. Detailed routing of `amb_field_extract` and `amb_instr_state` needs about 19 GB, so neither can share this 23 GB machine with another large job. |
 | Layout covers the units, not the whole block | The block is over 200,000 cells at the layout sizes, so each unit is laid out alone against budgets taken from the whole block's timing before placement. The top level's own logic is outside every unit layout, and the wires between units are measured only by the whole-block global placement, without clock tree or routing. |
 | Full-size clock figure is before placement | The `make synth` slack has no wire load and excludes the unbuffered reset tree. The lookup index into the state RAM address (through the slot RAM row select) is the path most at risk once wires are added: it is the worst path between units in the whole-block placement (+98.6 ps at the layout sizes), and `amb_instr_lookup` alone ends detailed routing at +27.7 ps. Registering the lookup outputs was tried and costs the spare latency cycle (worst case 14 of 14). |
 | `amb_rx_mac`'s event outputs have no budget | `syn/unit_budgets.sdc` has no rows for the nine `rxm_ev_*` outputs, which reach the counters through the top level's increment wiring, so the unit's layout gave them the block ports' 640 ps. `amb_regs` takes them at 585 ps. They come straight from flops, so the receive MAC's part of those paths is a clock-to-output delay, but its layout did not check it against 585 ps. The gate's budget script follows such ports through the top's instances and gives them budgets of about 2,700 ps. |
@@ -385,28 +409,13 @@ session table, the TCP sequence state and the token buckets are flops for every 
 `make -C syn budgets-rg` synthesizes the gate hierarchically at these sizes (186,073
 cells, 34 fakeram macros, +825.2 ps before placement) and writes the port budgets
 `syn/rg_unit_budgets.sdc` with the same `syn/budgets.tcl`. The committed budgets come
-from the RTL with the descriptor table in RAM. The two gate units already laid out used
-the budgets before that change (see Known issues).
+from the RTL with the descriptor table in RAM, and every gate layout below used them.
 
 The reused units need a gate layout only where a gate budget is tighter than their
 Amber-T2T budget. `make -C syn rg-reuse` compares the two files port by port into
 `syn/rg_reuse_budgets.txt`. All three are tighter at some port (`amb_rx_mac` at 12 ports,
 `amb_instr_lookup` at 3, `amb_price_scale` at 1), so `make -C syn pnr-rg` lays out the
 seven gate units and these three (`rg-amb_rx_mac` and so on) at the gate's sizes.
-
-`amb_rg_extract`, laid out on the RTL with the descriptor table in RAM and the new budgets,
-stopped in global routing after 1 hour 28 minutes with congestion (978 overflowing
-edges) on its first attempt. For the second, `syn/config.mk` gives it a core utilization
-of 20% and routability-driven global placement. That run (72 minutes, 19.3 GB at the peak
-of detailed routing) routes every net with no DRC violation and no hold violation, but
-misses WC setup by 61.78 ps (TNS -1,092.29 ps, 40 endpoints). The worst path runs from the
-input `rp_pl_data[13]` through about 3.1 ns of logic to the field capture flop
-`u_fields.rx_cx_value[2][16]`. The unit also has 265 max slew violations:
-
-```
-design          WC setup WS     WNS       TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rg_extract       -61.78  -61.78  -1092.29       17.30  0.00  0.00        93.73  0.00  0.00        7.51  0.00  0.00   31988         0    0  35968       6
-```
 
 So far `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs` and the gate's
 `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` have been laid out to the end, on the current RTL and budgets and with the output minimum delays of -50 ps, each
@@ -428,20 +437,30 @@ amb_instr_lookup     525.17  0.00  0.00       41.63  0.00  0.00       630.67  0.
 amb_price_scale       48.25  0.00  0.00       28.55  0.00  0.00       116.99  0.00  0.00        3.41  0.00  0.00   20862         0    0  21617       0
 ```
 
-`amb_rg_state`, laid out on the current RTL and budgets (its first attempt, 72 minutes,
-15.0 GB at the peak of detailed routing), routes every net with no DRC violation and no
-hold violation, but misses WC setup at four endpoints by up to 37.68 ps (TNS -82.42 ps;
-the worst path between its own flops has +525.23 ps). The worst is `rs_position[47]`, a flop driving the port straight, against its 211 ps
-output budget. The flop's clock arrives 402 ps down the routed clock tree, 62 ps later
-than the 340 ps of clock latency the output's required time is taken at, and
-clock-to-output and the output buffer add 187 ps, so the bit arrives at 589 ps against
-551 ps required. The budget was taken before placement, with an ideal clock. The unit also has 11 max slew violations, which the
-sign-off figures do not include:
+Both `amb_rg_state` and `amb_rg_extract` have their RAM tiles in rows along the bottom of
+the die, and the pin placer used to put most of their ports on that edge, under the tiles.
+In the state unit's first layout the output `rs_position[47]` left from the bottom edge,
+its flop sat above the tiles with a long wire to the port, and the clock tree ran a branch
+down under the tiles to reach it, so the bit arrived 38 ps after its 211 ps output budget
+(-37.68 ps WC setup, four endpoints). In the extract unit's (a core utilization of 20% and
+routability-driven placement, after a first attempt at 35% ran out of routing tracks
+around the tiles) the payload input `rp_pl_data[13]` entered under the tiles and its paths
+to the field capture flops crossed them (-61.78 ps WC setup, 40 endpoints). `syn/config.mk`
+now keeps the pins of both units off the bottom edge and off the side edges beside the
+tile rows (`PLACE_PINS_ARGS`), which moves nothing of the budgets, and the extract unit's
+placement is timing-driven as well. Laid out again with these settings, both are routed
+clean. `amb_rg_state` took 2 hours 18 minutes and `amb_rg_extract` 3 hours 34 minutes on
+this machine while other layouts and a CI run shared it, with peaks of 18.2 and 17.1 GB in
+detailed routing. They have 15 and 6 max slew violations, which the sign-off figures do
+not include:
 
 ```
-design        WC setup WS     WNS     TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
-amb_rg_state       -37.68  -37.68  -82.42       17.06  0.00  0.00        72.59  0.00  0.00        2.75  0.00  0.00   36473         0    0  39034      20
+design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_rg_state          35.99  0.00  0.00       24.06  0.00  0.00       122.32  0.00  0.00        5.70  0.00  0.00   36750         0    0  39282      20
+amb_rg_extract        38.43  0.00  0.00       30.77  0.00  0.00       144.50  0.00  0.00        6.24  0.00  0.00   30162         0    0  34129       6
 ```
+
+So all ten gate layouts are routed clean on the current RTL and budgets.
 
 Cells per unit after the hierarchical synthesis: `amb_rg_regs` 38,831, `amb_rg_state`
 32,304, `amb_rg_check` 23,997, `amb_price_scale` 19,653, `amb_rg_parser`
@@ -455,9 +474,7 @@ with the same two-hour stop as `place-block`. It has not been run.
 
 | Issue | Reason |
 | --- | --- |
-| Gate not released | The closure checks pass, but of the gate's ten unit layouts only `amb_rg_delay`, `amb_rg_verdict`, `amb_rg_parser`, `amb_rg_check`, `amb_rg_regs`, `amb_rx_mac`, `amb_instr_lookup` and `amb_price_scale` are routed clean, `amb_rg_state` and `amb_rg_extract` are routed with setup misses (next rows), and the whole-gate placement has not been run. `VERSION` reads 0.9 until the release. |
-| Gate state unit misses WC setup at its outputs | `make -C syn amb_rg_state`, the unit's first layout, ends routed with no DRC or hold violation but -37.68 ps WC setup (TNS -82.42 ps) at four endpoints. The worst, `rs_position[47]`, leaves a flop straight for a 211 ps output budget, and its flop's clock arrives 62 ps later in the routed clock tree than the latency the output is required against; the report lists the other three only by count. The worst path between the unit's own flops has +525.23 ps. A repair in the budgets or in the clock tree's insertion delay is still open. |
-| Gate extract unit misses WC setup | After two attempts (`make -C syn amb_rg_extract`: congestion in global routing, then with a sparser die and routability-driven placement) the unit routes with no DRC or hold violation but -61.78 ps WC setup (TNS -1,092.29 ps, 40 endpoints), the best figure so far. The worst path runs from the input `rp_pl_data[13]` to the field capture flop `u_fields.rx_cx_value[2][16]` through about 3.1 ns of logic. |
+| Gate not released | The closure checks pass and all ten of the gate's unit layouts are routed clean, but the whole-gate placement (`make -C syn place-block-rg`) has not been run and the gate-level checks were last run on an earlier netlist (see below). `VERSION` reads 0.9 until the release. |
 | Table command bound rests on a port assumption | The register proof shows the 544-cycle bound given that every datapath port acknowledges within 543 cycles. The datapath units' own port bounds are not proved. Every gate top-level test checks the bound, and `busy_against_longest_frames` measures at most 509 cycles (a descriptor write) against back-to-back 2,048-byte frames, in steps of the 3-cycle status poll. |
 | The state unit's no-overflow proof uses one charge per frame | Room in the pending table for eight charges per frame rests on the architecture's sizing arithmetic and on simulation, where no legal traffic has held more than 9 of the 24 entries. The table's limit is checked by an assertion, not a cover point. |
 | Proofs leave some values to simulation | The state proof cuts the row arithmetic and checks two bits of rows and quantities, and the verdict proof leaves out reason codes other than `SYN_PAYLOAD` and `SEQUENCE` and the reject port's message fields. These are checked against the model by simulation. |
@@ -532,9 +549,65 @@ Targets and invariants). Each figure was measured by the make target named besid
 | Message behind removed descriptors | found in a bounded time however many removed descriptors lie before it, and a connection still looking for its frame never holds the wire while other frames are due (Scheduling) | with 60 and with 400 cancelled descriptors before the message at SND.PTR: the message's /S/ 35 cycles after the previous frame's /S/ (its /T/ at 31, then the shortest gap), another connection's message 4 cycles from first beat to /S/, and an acknowledgement owed on that connection 34 cycles after its peer's segment began; the same figures for both | `make test` (`test_oe_removed_run`) |
 | Throughput, one connection with the whole store (OE-1) | line rate with acknowledgements 20 us late | 440 messages at 100% of line rate, every gap 14 bytes, acknowledgements 6,250 cycles late, at most 290 outstanding, none dropped; with the equal split the first drop came at exactly 64 outstanding | `make test` (`test_oe_perf[oe1_whole_store]`, `test_oe_perf[oe1_equal_split]`) |
 | Through the risk gate (OE-4, OE-5) | the peer's stream equals the committed messages minus the rejected ones and those behind them; the gate's exposure matches the gate model | the engine's transmit path runs through `amb_rg` with the reject port wired back, in 12 cases: rejects of first frames, of resends and of the first of three back-to-back messages with new messages reusing the numbers, a wrong supplied sum whose resend is rejected, speculative groups behind the gate, timeout resends that wait for the first frame's queue entry, an abort with a reject in flight, and an acknowledgement owed again after a gate reject. All pass, with every stream, report and exposure record matched | `make test` (`test_oe_system`) |
+| Clock, full size | 312.5 MHz (3.2 ns) on ASAP7 | not measured. `make synth-oe` does not finish: with Yosys's resource sharing turned off for the engine, technology mapping stalls in ABC's choice computation (`&dch`) on `amb_oe_accept_desc`, which ran over ten minutes on that module alone without ending (see Known issues) | `make synth-oe` |
+| Gate-level | one top-level test passes on the netlist, every control output known after reset from X | `make gate-oe`: a handshake and one 64-byte message whose 118-byte segment and FCS match the model, and its `ACKED` report, on the 186,900-instance netlist at the layout sizes (4 connections, 128 descriptors, 1,024-row buffers). `make gate-oe-x`: every control output known in all 1,500 cycles after reset from X, RAMs included, with traffic through both raw FIFOs, the transmit buffer and the consumer port. The first netlist dropped raw received frames (see Known issues, flops written only at reset) | `make gate-oe`, `make gate-oe-x` |
 | Line and branch coverage of `rtl/amb_oe.f` | 90% (the requirements' figure) | 99.2% of lines (3,436 of 3,463) and 99.2% of branches (4,027 of 4,060); the engine has no cover points of its own yet | `make coverage` |
 | Mutants | 30 drawn over the engine's units, each killed or proved equivalent (the requirements' figure) | 49 rows over the engine's units: M63 to M92 without M90, M95 and M96 of a later draw, M98 to M101 and M102 to M113, picked by hand on the persist look-up, descriptor positions, the wire status of a freed descriptor, rewinds after OPEN and the class 2 wait, and M115 and M116, the faults of M90 and M97 (whose lines left the RTL) on the lines that now clear a wait counter and take the look-up answer's found bit. 47 are killed by their unit tests (M63, M66 and M91 by new cases `ready_while_filling`, `rows_during_host_copy` and `control_not_first`), and 2 are proved equivalent by SymbiYosys (abc scorr and pdr): M85 by a whole-module miter of the parser, and M73, the row queue's write guard in `amb_oe_accept_fill` (`pq_push && !pq_overflow` made `pq_push || !pq_overflow`), by the gold and mutated fill side by side inside the accept unit, whose other sub-modules are black boxes with free outputs. That proof shows the queue never holds four rows, the only state where the extra write would land on a queued row. Run by hand, it fails on two copies of the fill that do differ (overflow flagged with one row left, row data inverted). None is waived and CI runs every row | `make mutants` |
 | Stream, poisoning, reports, delivery, window | the invariants of the plan | checked in every engine top-level test by the TCP peer, which reassembles each stream against the model, the report scoreboard, zlib on every FCS, the consumer monitor and a window check on every data segment. Every drained test also fails if an acknowledgement or window update is still owed at its end. All 74 directed cases, the 4 random cases, the 12 system cases and the 6 performance cases (the 5 targets and a wait bound under a line-rate burst) pass | `make test` (`test_oe_top`, `test_oe_system`, `test_oe_perf`) |
+
+### Layout
+
+The engine is laid out unit by unit like the other two blocks, from the same
+`syn/config.mk`, at its layout sizes of 4 connections, 128 message descriptors, 1,024-row
+transmit and receive buffers and 64 receive segment descriptors, with each connection's
+reset region a quarter of each store (256 rows and 32 message descriptors). The connection
+unit holds TCP state for every connection and the accept unit flops for every descriptor,
+so these two sizes set the unit sizes. The sizes are localparams of `amb_oe_defs.vh`, and
+`make -C syn oe-sizes` writes a copy with the changed lines, each of which must be found
+exactly once. Every width of the engine's RTL follows those localparams, and the engine
+lints without a width warning at these sizes. When the accept unit's widths were changed
+to follow them, a Yosys equivalence check against the former RTL at the shipped sizes
+proved nine of the ten changed modules unchanged; the check of `amb_oe_accept_desc` was
+stopped unfinished, with none of the 30,556 cells it had reached failing, and the engine's
+unit and top-level tests pass. `make -C syn budgets-oe` synthesizes the
+engine hierarchically at these sizes (16 minutes, worst slack +498.7 ps before placement)
+and writes `syn/oe_unit_budgets.sdc` with `syn/budgets.tcl`. The engine's budget of the
+reused receive MAC is tighter than Amber-T2T's at 10 ports (`syn/oe_reuse_budgets.txt`),
+so it is laid out again as `oe-amb_rx_mac`. Resource sharing is turned off in the synthesis
+of the engine and of `amb_oe_accept`, as at full size.
+
+Cells per unit after the hierarchical synthesis: `amb_oe_accept` about 56,000 (64,869
+synthesized alone), `amb_oe_conn` 45,279 (63,333 alone), `amb_oe_regs` about 25,000, `amb_oe_sched`
+18,361, `amb_oe_receive` 11,656, `amb_oe_tx` about 7,700, `amb_oe_parser` 3,694 and
+`amb_oe_deliver` 3,220.
+
+Routed clean so far, each alone with `make -C syn <unit>` on two cores on a machine shared
+with other layouts (times in ps):
+
+```
+design          WC setup WS   WNS   TNS  WC hold WS   WNS   TNS  BC setup WS   WNS   TNS  BC hold WS   WNS   TNS  routed  unrouted  DRC  cells  macros
+amb_oe_parser        244.84  0.00  0.00       34.92  0.00  0.00       317.82  0.00  0.00        2.63  0.00  0.00    4631         0    0   4683       0
+amb_oe_deliver       393.59  0.00  0.00       36.42  0.00  0.00       483.37  0.00  0.00        5.43  0.00  0.00    3952         0    0   4144       0
+amb_oe_tx            171.46  0.00  0.00       42.21  0.00  0.00       249.44  0.00  0.00        2.35  0.00  0.00    9602         0    0   9370       0
+```
+
+They took 21, 25 and 45 minutes and peaked at 2.5, 2.4 and 3.6 GB; the detailed routing of
+`amb_oe_deliver` and `amb_oe_tx` was ended by the kernel's out-of-memory killer while
+larger layouts shared the machine, and resumed. The other six have not been routed to the
+end, so `make pnr` fails on the engine:
+
+| Unit | Cells | Stopped in | Figures at that stage (WC, ps) |
+| --- | --- | --- | --- |
+| `amb_oe_conn` | 70,853 after clock tree synthesis (63,333 synthesized alone) | detailed routing, ended by the out-of-memory killer | setup -38.71 (TNS -284.73), hold +4.31 after global routing. The worst path is the flop of `con_send_limit[24]` driving its port against a 3,065 ps output budget, which leaves the unit 135 ps for 175 ps of clock-to-output, inverter and port buffer |
+| `amb_oe_accept` | 78,231 and 11 macros | global routing, stopped to free the machine | setup -33.73 (TNS -120.19), hold +0.21 after clock tree synthesis. The worst path is the flop of `acc_ready_desc[2]` to its port against a 2,955 ps budget, 245 ps left for 279 ps |
+| `amb_oe_receive` | 15,569 and 8 macros | detailed routing, ended twice by the out-of-memory killer, then stopped | setup +43.34, hold +9.92 after global routing |
+| `amb_oe_regs` | | placement, stopped to run one layout at a time | |
+| `amb_oe_sched`, `oe-amb_rx_mac` | | not started | |
+
+Both misses are outputs that leave a flop straight, against a budget that the budget
+script took from the clock-to-output before placement, the pattern that the gate's state
+unit showed before its pins were moved. `amb_oe_regs` last ran before the raw FIFO change
+(see Known issues), and the three routed units have not changed since their runs.
 
 ### Protocol models
 
@@ -560,8 +633,10 @@ minutes in both models.
 
 | Issue | Reason |
 | --- | --- |
-| Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no gate-level checks and no layouts. `VERSION` reads 0.1. |
-| Full-size timing not measured | `make synth-oe` has not finished: Yosys's resource-sharing pass ran for over an hour on the per-descriptor state vectors of `amb_oe_accept` without ending, and a second run with that pass turned off was still in technology mapping when it was stopped. No path of the engine has been timed at full size. The receive, deliver, transmit and parser units, synthesized alone before placement, have at least +2,066 ps. The connection unit applies every event of a cycle to each of the 16 connections in one cycle; its comparisons were moved to the start of the cycle to shorten that chain, but it has not been timed. |
+| Engine not released | The engine has every unit of its plan at the top level and meets its latency and throughput targets in simulation, but its closure is not done: no formal proofs, no cover points or test plan, no full-size timing, and unit layouts that are not all run or not all clean (see Layout). `VERSION` reads 0.1. |
+| Flops written only at reset | The slang frontend of the synthesis flow reads a flop whose clocked assignment sits under a parameter test that is false, so that only its reset writes it, as a constant X. The raw receive FIFO's unused hold flag was such a flop, and the synthesized engine dropped every raw received frame because the FIFO's fill count adds the flag. The flop is now written on every edge, and a check that compares Yosys's Verilog frontend with slang on `amb_oe_regs_raw` proves the two equal. Every engine unit was read alone with slang and none has another register driven by X. The units of Amber-T2T and of the risk gate have not been checked for this. |
+| Engine layout not closed | `make pnr` fails on the engine. Of its nine unit layouts `amb_oe_parser`, `amb_oe_deliver` and `amb_oe_tx` are routed clean. `amb_oe_conn` (-38.71 ps WC setup after global routing) and `amb_oe_accept` (-33.73 ps after clock tree synthesis) miss at outputs that leave a flop straight against output budgets of 135 and 245 ps, and neither was routed to the end. `amb_oe_receive` (+43.34 ps after global routing) was ended by the out-of-memory killer in detailed routing, and `amb_oe_regs`, `amb_oe_sched` and `oe-amb_rx_mac` have not been run. The budget script takes a registered output's time from its clock-to-output before placement, which leaves too little for the routed flop, its buffer and the clock tree's skew to the reference flop; the gate's state unit had the same miss and closed once its pins left the RAM tile edge, which is not the cause in the connection unit, which has no RAM. |
+| Full-size timing not measured, `make synth` fails | `make synth` stops at the engine, because `make synth-oe` does not finish. Yosys's resource sharing, which ran for over an hour on the accept unit's descriptor vectors, is turned off for the engine, and technology mapping then stalls in ABC's choice computation on `amb_oe_accept_desc` (214,405 cells of the 258,000 of the accept unit going into ABC; `&dch` ran over ten minutes on that module alone without ending). Timing ABC on cut-down copies of the module shows two causes: three look-ups that read the descriptor state after the cycle's events (`lk_gate_live`, `lk_end_live`, `lk_sched_live`, each a 1,024-way multiplexer over the next state) and the resolve timeout, whose same-cycle read at `otx_timeout_desc` feeds back into every descriptor. A rewrite that takes those look-ups at their index from the flops and synthesizes the timeout read and the descriptor state as kept modules mapped the accept unit in 18 minutes, but it is not proved equivalent, not tested and not landed, and the rest of the engine, flattened, is a second ABC problem of about 400,000 cells. No path of the engine has been timed at full size. At the layout sizes the engine's hierarchical synthesis times at +498.7 ps before placement (`make -C syn budgets-oe`). |
 | Wrong supplied sum poisons more than it must | Every first frame of a message whose supplied sum is wrong leaves poisoned and is resent with the computed sum, also a first frame sent from the backlog after the computed sum is known, whose checksum would have been right. The stream is unchanged, but such a message costs one frame more. |
 | First transmissions beyond 16 wait in the class 2 round robin | Class 1 holds 16 admitted messages. A message admitted while 16 are held goes to class 2, and its wait counts only once no message of its connection is held in class 1, so its wait is bounded by the class 1 queue and the round robin rather than by `WAIT_BOUND` alone, as the specification states. |
 | The engine model leaves some rules out | The model does not refuse a FIN while every segment descriptor is in use, does not abort at `RETRY_LIMIT`, does not restart the duplicate acknowledgement row on a non-duplicate acknowledgement equal to SND.UNA, and has no rule for a gate reject that matches no queue entry. Owed acknowledgements and window updates are bounded in time only by the tests written for them, and a frame that started up to 16 cycles before an owed event is taken as settling it. |
@@ -572,5 +647,5 @@ minutes in both models.
 | Timeouts are checked within a range | A retransmission timeout that expires next to the acknowledgement that stops its timer shows nothing at the ports unless a resend follows, so the reference model in `dv/model/` counts such timeouts as possible. `test_oe_removed_stress` checks `FAST_RETRANSMIT` exactly and `RTO` between the model's certain count and its certain and possible count together. |
 | Latency after a skip | A first transmission on a connection whose sender pointer still has a skip of a removed descriptor pending falls back to class 2 and leaves later than 4 cycles. The latency target's condition (no backlog) excludes this case. |
 | Host messages are copied at one word every 3 cycles | The copy into the transmit buffer uses write cycles the message port leaves free. |
-| CI is over half an hour on two cores | The last run's processor time gives about 46 minutes on two idle cores, inside CI's 120-minute limit but above the half hour aimed at. The figure is an estimate from a run on eight cores that shared the machine with a layout. |
+| CI is over half an hour on two cores | The last run's processor time gives about 75 minutes on two cores, inside CI's 120-minute limit but above the half hour aimed at. It was measured while detailed routing held most of the machine's memory, and the run before it, on the idle machine, gave about 45 minutes. |
 | Protocol models are cut down | Neither model runs two connections within five minutes, and the pipeline model runs 2 descriptors, so a removed descriptor between two live ones is not reached there (`dv/murphi/README.rst`). |
